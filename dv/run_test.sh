@@ -1,0 +1,40 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_test.sh : build and run one Verilator testbench
+# =============================================================================
+# Usage: run_test.sh NAME TOP DEFINES "FILE_LISTS" "FILES" "PRE" "ARGS"
+# Leaves PASS, FAIL or KNOWN in build/test/NAME/result.
+set -u
+name=$1 top=$2 defines=$3 lists=$4 files=$5 pre=$6 args=$7
+dir=build/test/$name
+rm -rf "$dir"
+mkdir -p "$dir"
+verdict() {
+  echo "$1" > "$dir/result"
+  echo "$name: $1${2:+ ($2)}"
+  exit 0
+}
+
+if [ -n "$pre" ]; then
+  if ! (BUILD="$dir" bash -c "$pre") > "$dir/pre.log" 2>&1; then
+    verdict FAIL "test input generation failed, see $dir/pre.log"
+  fi
+fi
+
+flist=()
+for list in $lists; do flist+=(-f "$list"); done
+if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    --x-assign unique --x-initial unique -j 2 \
+    $defines -Irtl/pkg --top-module "$top" "${flist[@]}" $files \
+    --Mdir "$dir/obj" -o sim > "$dir/build.log" 2>&1; then
+  verdict FAIL "build failed, see $dir/build.log"
+fi
+
+if ! timeout 600 "$dir/obj/sim" +verilator+rand+reset+2 +verilator+seed+7 $args \
+    > "$dir/run.log" 2>&1; then
+  verdict FAIL "simulation exited with an error, see $dir/run.log"
+fi
+if grep -q "TEST FAILED" "$dir/run.log" || ! grep -q "TEST PASSED" "$dir/run.log"; then
+  verdict FAIL "no pass line, see $dir/run.log"
+fi
+verdict PASS

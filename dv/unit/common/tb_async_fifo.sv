@@ -1,0 +1,120 @@
+// =============================================================================
+// tb_async_fifo.sv : async FIFO across resets of each domain
+// =============================================================================
+`timescale 1ns / 1ps
+
+module tb_async_fifo;
+
+  localparam int WIDTH = 32;
+
+  logic             wr_clk = 1'b0;
+  logic             rd_clk = 1'b0;
+  logic             wr_reset;
+  logic             rd_reset;
+  logic             wr_valid;
+  logic             wr_ready;
+  logic [WIDTH-1:0] wr_data;
+  logic             wr_in_reset;
+  logic             rd_valid;
+  logic             rd_ready;
+  logic [WIDTH-1:0] rd_data;
+  logic             rd_in_reset;
+
+  int errors = 0;
+  int received = 0;
+  int first_after_reset = 0;
+  longint written = 0;
+  longint last_seen = -1;
+
+  always #1.28 wr_clk = ~wr_clk;
+  always #1.25 rd_clk = ~rd_clk;
+
+  pmt_async_fifo #(
+      .WIDTH     (WIDTH),
+      .DEPTH_LOG2(4)
+  ) dut (
+      .wr_clk     (wr_clk),
+      .wr_reset   (wr_reset),
+      .wr_valid   (wr_valid),
+      .wr_ready   (wr_ready),
+      .wr_data    (wr_data),
+      .wr_in_reset(wr_in_reset),
+      .rd_clk     (rd_clk),
+      .rd_reset   (rd_reset),
+      .rd_valid   (rd_valid),
+      .rd_ready   (rd_ready),
+      .rd_data    (rd_data),
+      .rd_in_reset(rd_in_reset)
+  );
+
+  // Writer: a counter, valid most cycles and always as reset ends
+  logic was_in_reset;
+
+  always @(posedge wr_clk) begin
+    was_in_reset <= wr_in_reset;
+    if (wr_valid && wr_ready) begin
+      written <= written + 1;
+      if (was_in_reset) first_after_reset++;
+    end
+    wr_valid <= wr_in_reset || ($urandom_range(9) != 0);
+  end
+  assign wr_data = WIDTH'(written);
+
+  // Reader: every word is newer than the last one and was written
+  always @(posedge rd_clk) begin
+    rd_ready <= ($urandom_range(7) != 0);
+    if (rd_valid && rd_ready) begin
+      if (longint'(rd_data) <= last_seen || longint'(rd_data) >= written) begin
+        $display("%t: read %0d after %0d with %0d written", $time, rd_data, last_seen, written);
+        errors++;
+      end
+      last_seen = longint'(rd_data);
+      received++;
+    end
+  end
+
+  task automatic pulse_reset(input bit write_side, input int cycles);
+    if (write_side) begin
+      @(posedge wr_clk);
+      wr_reset <= 1'b1;
+      repeat (cycles) @(posedge wr_clk);
+      wr_reset <= 1'b0;
+    end else begin
+      @(posedge rd_clk);
+      rd_reset <= 1'b1;
+      repeat (cycles) @(posedge rd_clk);
+      rd_reset <= 1'b0;
+    end
+  endtask
+
+  initial begin
+    wr_reset = 1'b1;
+    rd_reset = 1'b1;
+    rd_ready = 1'b0;
+    repeat (5) @(posedge rd_clk);
+    wr_reset = 1'b0;
+    rd_reset = 1'b0;
+    for (int round = 0; round < 40; round++) begin
+      repeat ($urandom_range(20, 200)) @(posedge rd_clk);
+      pulse_reset(round % 2 == 0, $urandom_range(1, 6));
+    end
+    repeat (400) @(posedge rd_clk);
+    if (received < 2000 || first_after_reset < 40) begin
+      $display("only %0d words and %0d first-cycle writes", received, first_after_reset);
+      errors++;
+    end
+    if (errors != 0) begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1);
+    end
+    $display("TEST PASSED: %0d words across 40 resets", received);
+    $finish;
+  end
+
+  initial begin
+    #200000;
+    $display("TEST FAILED: watchdog");
+    $fatal(1);
+  end
+
+endmodule

@@ -1,0 +1,16 @@
+# =============================================================================
+# tests.mk : unit tests of the shared wrappers
+# =============================================================================
+
+UNIT_TESTS += common_secded common_ecc_ram common_async_fifo common_sync_fifo_arb common_inv_sqrt
+
+common_secded_TOP         := tb_secded
+common_secded_FILES       := dv/unit/common/tb_secded.sv
+common_ecc_ram_TOP        := tb_ecc_ram
+common_ecc_ram_FILES      := dv/unit/common/tb_ecc_ram.sv
+common_async_fifo_TOP     := tb_async_fifo
+common_async_fifo_FILES   := dv/unit/common/tb_async_fifo.sv
+common_sync_fifo_arb_TOP  := tb_sync_fifo_arb
+common_sync_fifo_arb_FILES := dv/unit/common/tb_sync_fifo_arb.sv
+common_inv_sqrt_TOP       := tb_inv_sqrt
+common_inv_sqrt_FILES     := dv/unit/common/tb_inv_sqrt.sv

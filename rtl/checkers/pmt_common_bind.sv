@@ -1,0 +1,53 @@
+// =============================================================================
+// pmt_common_bind.sv : binds checkers into the shared wrappers
+// =============================================================================
+
+bind pmt_async_fifo pmt_async_fifo_checker #(
+    .WIDTH(WIDTH)
+) u_checker (
+    .wr_clk     (wr_clk),
+    .wr_reset   (wr_reset),
+    .wr_ready   (wr_ready),
+    .wr_in_reset(wr_in_reset),
+    .rd_clk     (rd_clk),
+    .rd_reset   (rd_reset),
+    .rd_valid   (rd_valid),
+    .rd_ready   (rd_ready),
+    .rd_data    (rd_data),
+    .rd_in_reset(rd_in_reset)
+);
+
+bind pmt_sync_fifo pmt_sync_fifo_checker #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_checker (
+    .clk      (clk),
+    .reset    (reset),
+    .in_ready (in_ready),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_data (out_data),
+    .count    (count)
+);
+
+bind pmt_ecc_ram pmt_ecc_ram_checker #(
+    .DEPTH(DEPTH)
+) u_checker (
+    .clk          (clk),
+    .reset        (reset),
+    .write_enable (write_enable),
+    .write_address(write_address),
+    .read_enable  (read_enable),
+    .read_address (read_address),
+    .scrub_read   (scrub_read),
+    .scrub_write  (scrub_write)
+);
+
+bind pmt_rr_arb pmt_rr_arb_checker #(
+    .N(N)
+) u_checker (
+    .clk    (clk),
+    .reset  (reset),
+    .request(request),
+    .grant  (grant)
+);
