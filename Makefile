@@ -11,7 +11,7 @@ SIZE_full       :=
 SIZE_throughput := +define+PMT_SIZE_THROUGHPUT
 
 # Design file lists
-DESIGN_F   := rtl/pmt_design.f
+DESIGN_F   := rtl/pmt_full.f
 CHECKERS_F := rtl/pmt_checkers.f
 TOP        := pmt_top
 
@@ -68,9 +68,11 @@ test:
 # -----------------------------------------------------------------------------
 elab: $(addprefix elab-,$(BUILDS))
 
+# Checker modules are simulation-only, so the list is flattened without them
 elab-%:
 	@mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/$*.log -p 'read_slang -f $(DESIGN_F) --top $(TOP) $(subst -G,-G ,$(PARAMS_$*)); \
+	syn/flatten_filelist.sh rtl/pmt_full.f > $(BUILD)/elab/design.f
+	yosys -q -l $(BUILD)/elab/$*.log -p 'read_slang -f $(BUILD)/elab/design.f --top $(TOP) $(subst -G,-G ,$(PARAMS_$*)); \
 	  hierarchy -check -top $(TOP); proc; flatten; opt_clean; \
 	  select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr; \
 	  check -assert'

@@ -1,0 +1,1 @@
+-f rtl/pmt_common_checkers.f

@@ -1,0 +1,1 @@
+-f rtl/pmt_design.f

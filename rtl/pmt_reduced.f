@@ -1,0 +1,2 @@
++define+PMT_SIZE_REDUCED
+-f rtl/pmt_design.f

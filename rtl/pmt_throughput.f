@@ -1,0 +1,2 @@
++define+PMT_SIZE_THROUGHPUT
+-f rtl/pmt_design.f
