@@ -54,12 +54,11 @@ SLANG_WAIVERS := -Wno-unused-def
 # test-NAME builds and runs one test; test runs them all and prints a summary.
 # A test named in KNOWN_ISSUES is run and reported but does not fail the target.
 test-%:
-	@dv/run_test.sh $* "$($*_TOP)" "$(SIZE_$(or $($*_SIZE),reduced))" \
+	@BUILD=$(BUILD)/test/$*; export BUILD; dv/run_test.sh $* "$($*_TOP)" "$(SIZE_$(or $($*_SIZE),reduced))" \
 	  "$(or $($*_RTL),rtl/pmt_common.f rtl/pmt_common_checkers.f)" \
 	  "$($*_FILES)" "$($*_PRE)" "$($*_ARGS)"
 
 test:
-	@rm -rf $(BUILD)/test
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test-,$(TESTS))
 	@dv/summarize.sh "$(TESTS)" "$(KNOWN_ISSUES)"
 

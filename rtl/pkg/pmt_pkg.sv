@@ -175,6 +175,56 @@ package pmt_pkg;
     snr_t         snr;
   } trigger_offer_t;
 
+  // Boxcar running sums and statistics formats
+  localparam int BOX_SUM_W           = 21;
+  localparam int BOX_COUNT_W         = 17;
+  localparam int BOX_BAD_W           = 7;
+  localparam int MEAN_FRAC_BITS      = 11;
+  localparam int VARIANCE_FRAC_BITS  = 8;
+  localparam int VARIANCE_MIN        = 16;
+
+  typedef logic signed [BOX_SUM_W-1:0] box_sum_t;
+  typedef logic [BOX_COUNT_W-1:0]      box_count_t;
+  typedef logic [BOX_BAD_W-1:0]        box_bad_t;
+  typedef logic signed [15:0]          box_mean_t;
+  typedef logic [15:0]                 box_variance_t;
+
+  // Open-cluster slot of clustering, saved and restored per beam
+  typedef enum logic [1:0] {
+    CLUSTER_FREE   = 2'd0,
+    CLUSTER_OPEN   = 2'd1,
+    CLUSTER_CLOSED = 2'd2
+  } cluster_state_t;
+
+  typedef struct packed {
+    cluster_state_t        state;
+    logic                  continuation;
+    seq_t                  start_seq;
+    seq_t                  end_seq;
+    seq_t                  peak_seq;
+    fine_trial_t           trial_first;
+    fine_trial_t           trial_last;
+    fine_trial_t           peak_trial;
+    width_index_t          width_index;
+    snr_t                  snr;
+    logic [15:0]           member_count;
+    logic [FRACTION_W-1:0] min_fraction;
+  } cluster_t;
+
+  // Above-threshold event prepared for the cluster match
+  typedef struct packed {
+    seq_t                  peak_seq;
+    seq_t                  start_seq;
+    seq_t                  start_limit;
+    seq_t                  end_limit;
+    fine_trial_t           trial;
+    logic signed [17:0]    trial_low;
+    logic signed [17:0]    trial_high;
+    width_index_t          width_index;
+    snr_t                  snr;
+    logic [FRACTION_W-1:0] fraction;
+  } cluster_event_t;
+
   // Coincidence-map mark of one above-threshold event
   typedef struct packed {
     beam_t       beam;
@@ -208,6 +258,43 @@ package pmt_pkg;
 
   localparam int COUNTER_ID_W = 8;
 
+  // Ingest counter ids, also its log codes and frame outcomes
+  typedef enum logic [3:0] {
+    ING_ACCEPTED          = 4'd0,
+    ING_TRUNCATED         = 4'd1,
+    ING_FCS               = 4'd2,
+    ING_LENGTH            = 4'd3,
+    ING_DESTINATION_MAC   = 4'd4,
+    ING_ETHERTYPE         = 4'd5,
+    ING_VID_RESERVED      = 4'd6,
+    ING_IP_HEADER         = 4'd7,
+    ING_IP_CHECKSUM       = 4'd8,
+    ING_IP_DESTINATION    = 4'd9,
+    ING_UDP               = 4'd10,
+    ING_BEAMFORMER_HEADER = 4'd11,
+    ING_ADMISSION         = 4'd12,
+    ING_SOURCE_MOVE       = 4'd13,
+    ING_LOG_LOST          = 4'd14
+  } ing_event_t;
+
+  // Normalization counter ids
+  typedef enum logic [3:0] {
+    NRM_SPECTRA           = 4'd0,
+    NRM_NO_BUFFER         = 4'd1,
+    NRM_MISSING_BLOCKS    = 4'd2,
+    NRM_NO_VALID_CHANNELS = 4'd3,
+    NRM_READ_ERROR        = 4'd4,
+    NRM_STATISTICS_ECC    = 4'd5,
+    NRM_BUFFER_ECC        = 4'd6,
+    NRM_EPOCH_CLEAR       = 4'd7,
+    NRM_LOG_LOST          = 4'd8
+  } nrm_event_t;
+
+  // Normalization log codes
+  localparam logic [7:0] NRM_LOG_STATISTICS_ECC = 8'd1;
+  localparam logic [7:0] NRM_LOG_READ_ERROR     = 8'd2;
+  localparam logic [7:0] NRM_LOG_BUFFER_ECC     = 8'd3;
+
   // ---------------------------------------------------------------------------
   // Configuration
   // ---------------------------------------------------------------------------
@@ -240,6 +327,8 @@ package pmt_pkg;
     logic [3:0]  variance_shift;
     logic [6:0]  clip_level;
     logic        zero_dm_enable;
+    logic [31:0] initial_variance;
+    logic [NUM_CHANNELS-1:0] channel_mask;
   } cfg_normalize_t;
 
   // DRAM geometry
@@ -259,6 +348,8 @@ package pmt_pkg;
     logic [3:0]  baseline_shift;
     logic [15:0] cluster_trial_gap;
     logic [7:0]  cluster_time_gap;
+    logic [15:0] mean_reset;
+    logic [15:0] variance_reset;
   } cfg_detect_t;
 
   // Coincidence and output

@@ -1,0 +1,622 @@
+// =============================================================================
+// pmt_box.sv : boxcar filters, baseline and S/N per trial
+// =============================================================================
+
+module pmt_box
+  import pmt_pkg::*;
+(
+    input logic                  clk,
+    input logic                  reset,
+    input pmt_pkg::cfg_search_t  cfg_search[2],
+          pmt_fine_if.sink       fine,
+          pmt_box_if.source      box,
+          pmt_count_if.source    count,
+          pmt_log_if.source      log,
+          pmt_scrub_if.responder scrub
+);
+
+  localparam int SNR_LATENCY = 9;
+  localparam int SELECT_LATENCY = 2;
+  localparam int RESULT_LATENCY = SNR_LATENCY + SELECT_LATENCY;
+  localparam int OUTPUT_DEPTH = 24;
+  localparam int OUTSTANDING_W = $clog2(OUTPUT_DEPTH + 1);
+  localparam int LOG_DEPTH = 4;
+  localparam int COUNTERS = 4;
+  localparam fine_trial_t LAST_TRIAL = fine_trial_t'(NUM_FINE_TRIALS - 1);
+
+  localparam logic [7:0] LOG_HISTORY_ECC = 8'h01;
+  localparam logic [7:0] LOG_STATISTICS_ECC = 8'h02;
+
+  typedef enum logic [1:0] {
+    COUNT_HISTORY_LOST     = 2'd0,
+    COUNT_STATISTICS_RESET = 2'd1,
+    COUNT_INVALID_TRIALS   = 2'd2,
+    COUNT_EPOCH_STARTS     = 2'd3
+  } counter_id_t;
+
+  typedef struct packed {
+    beam_t                 beam;
+    block_t                block;
+    logic                  bank;
+    logic                  epoch_start;
+    fine_trial_t           trial;
+    sample_index_t sample;
+    fine_sample_t          value;
+    logic                  first;
+    logic                  last;
+  } fine_entry_t;
+
+  typedef struct packed {
+    beam_t                 beam;
+    block_t                block;
+    logic                  bank;
+    logic                  epoch_start;
+    fine_trial_t           trial;
+    sample_index_t sample;
+    logic                  first;
+    logic                  last;
+  } meta_t;
+
+  typedef struct packed {
+    meta_t                 meta;
+    width_index_t          width_index;
+    snr_t                  snr;
+    logic                  snr_valid;
+    logic [FRACTION_W-1:0] valid_fraction;
+  } result_t;
+
+  // ---------------------------------------------------------------------------
+  // Input queue and sample clean-up
+  // ---------------------------------------------------------------------------
+  fine_entry_t        fine_entry;
+  fine_entry_t        head;
+  logic               head_valid;
+  logic               input_ready;
+  logic               pop;
+  logic         [1:0] input_count;
+  fine_sample_t       head_sample;
+  logic               head_bad;
+
+  assign fine_entry = '{
+          beam: fine.beam,
+          block: fine.block,
+          bank: fine.bank,
+          epoch_start: fine.epoch_start,
+          trial: fine.trial,
+          sample : fine.sample,
+          value: fine.value,
+          first: fine.first,
+          last: fine.last
+      };
+
+  pmt_sync_fifo #(
+      .WIDTH($bits(fine_entry_t)),
+      .DEPTH(2)
+  ) u_input_queue (
+      .clk      (clk),
+      .reset    (reset),
+      .in_valid (fine.valid && !reset),
+      .in_ready (input_ready),
+      .in_data  (fine_entry),
+      .out_valid(head_valid),
+      .out_ready(pop),
+      .out_data (head),
+      .count    (input_count)
+  );
+
+  assign fine.ready = input_ready && !reset;
+
+  assign head_bad = head.value.invalid || (int'(head.value.count) > NUM_CHANNELS);
+  assign head_sample = head_bad ? '{invalid: 1'b1, count: '0, sum: '0} : head.value;
+
+  // ---------------------------------------------------------------------------
+  // Per-beam history state
+  // ---------------------------------------------------------------------------
+  logic          [                    1:0] beam_age        [     NUM_BEAMS];
+  logic                                    beam_newer      [     NUM_BEAMS];
+  logic                                    beam_seen       [     NUM_BEAMS];
+
+  // Context of the trial being processed, taken from its prefetch
+  logic                                    active_bank;
+  logic          [                    1:0] active_age;
+  logic                                    active_newer;
+  box_mean_t                               active_mean;
+  box_variance_t                           active_variance;
+
+  // ---------------------------------------------------------------------------
+  // Prefetch control
+  // ---------------------------------------------------------------------------
+  logic                                    prefetch_busy;
+  logic                                    prefetch_ready;
+  beam_t                                   ready_beam;
+  fine_trial_t                             ready_trial;
+  logic                                    ready_first;
+  logic                                    ready_bank;
+  logic          [                    1:0] ready_age;
+  logic                                    ready_newer;
+  fine_sample_t                            loaded_history  [ MAX_BOX_WIDTH];
+  box_sum_t                                loaded_sum      [NUM_BOX_WIDTHS];
+  box_count_t                              loaded_count    [NUM_BOX_WIDTHS];
+  box_bad_t                                loaded_bad      [NUM_BOX_WIDTHS];
+  box_mean_t                               loaded_mean;
+  box_variance_t                           loaded_variance;
+
+  logic                                    trial_start;
+  logic                                    prefetch_match;
+  logic                                    credit_ok;
+  logic                                    log_room;
+  logic                                    start_next;
+  logic                                    start_head;
+  logic                                    discard;
+  logic                                    start;
+  fine_trial_t                             start_trial;
+  logic                                    start_first;
+  logic                                    start_bank;
+  logic          [                    1:0] start_age;
+  logic                                    start_newer;
+  logic          [                    1:0] head_age;
+  logic          [      OUTSTANDING_W-1:0] outstanding;
+  logic          [$clog2(LOG_DEPTH+1)-1:0] log_count;
+
+  assign trial_start = head.sample == '0;
+  assign prefetch_match = prefetch_ready && ready_beam == head.beam && ready_trial == head.trial &&
+                          ready_first == head.first;
+  assign credit_ok = int'(outstanding) < OUTPUT_DEPTH;
+  assign log_room = int'(log_count) <= LOG_DEPTH - 2;
+
+  assign pop = head_valid && credit_ok && (!trial_start || (prefetch_match && log_room));
+
+  // Next trial of the same beam-block while this one streams in
+  assign start_next = pop && trial_start && head.trial != LAST_TRIAL;
+
+  // First trial of a beam-block, or recovery after an unexpected trial
+  assign start_head = !prefetch_busy && !prefetch_ready && head_valid && trial_start && log_room;
+  assign discard = prefetch_ready && head_valid && trial_start && !prefetch_match;
+
+  assign head_age = (head.epoch_start || !beam_seen[head.beam]) ? 2'd0 : beam_age[head.beam];
+
+  always_comb begin
+    start       = start_next || start_head;
+    start_trial = start_next ? head.trial + 1'b1 : head.trial;
+    start_first = start_next ? 1'b0 : head.first;
+    if (start_next) begin
+      start_bank  = ready_bank;
+      start_age   = ready_age;
+      start_newer = ready_newer;
+    end else if (head.first) begin
+      start_bank  = head.bank;
+      start_age   = head_age;
+      start_newer = beam_newer[head.beam];
+    end else begin
+      start_bank  = active_bank;
+      start_age   = active_age;
+      start_newer = active_newer;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // History and statistics memories
+  // ---------------------------------------------------------------------------
+  logic                 history_write;
+  beam_t                history_write_beam;
+  fine_trial_t          history_write_trial;
+  logic                 history_write_half;
+  logic          [ 2:0] history_write_word;
+  fine_sample_t         history_write_samples     [4];
+  logic                 statistics_write;
+  beam_t                statistics_write_beam;
+  fine_trial_t          statistics_write_trial;
+  box_mean_t            statistics_write_mean;
+  box_variance_t        statistics_write_variance;
+  logic                 history_lost;
+  logic                 statistics_lost;
+  beam_t                lost_beam;
+  logic          [15:0] lost_block;
+  fine_trial_t          lost_trial;
+  logic                 ecc_corrected;
+  logic                 ecc_uncorrectable;
+
+  pmt_box_history u_history (
+      .clk                      (clk),
+      .reset                    (reset),
+      .cfg_search               (cfg_search),
+      .start                    (start),
+      .start_beam               (head.beam),
+      .start_block              (head.block[15:0]),
+      .start_trial              (start_trial),
+      .start_first              (start_first),
+      .start_bank               (start_bank),
+      .start_age                (start_age),
+      .start_newer_half         (start_newer),
+      .busy                     (prefetch_busy),
+      .ready                    (prefetch_ready),
+      .release_trial            ((pop && trial_start) || discard),
+      .ready_beam               (ready_beam),
+      .ready_trial              (ready_trial),
+      .ready_first              (ready_first),
+      .ready_bank               (ready_bank),
+      .ready_age                (ready_age),
+      .ready_newer_half         (ready_newer),
+      .history                  (loaded_history),
+      .initial_sum              (loaded_sum),
+      .initial_count            (loaded_count),
+      .initial_bad              (loaded_bad),
+      .mean                     (loaded_mean),
+      .variance                 (loaded_variance),
+      .history_write            (history_write),
+      .history_write_beam       (history_write_beam),
+      .history_write_trial      (history_write_trial),
+      .history_write_half       (history_write_half),
+      .history_write_word       (history_write_word),
+      .history_write_samples    (history_write_samples),
+      .statistics_write         (statistics_write),
+      .statistics_write_beam    (statistics_write_beam),
+      .statistics_write_trial   (statistics_write_trial),
+      .statistics_write_mean    (statistics_write_mean),
+      .statistics_write_variance(statistics_write_variance),
+      .history_lost             (history_lost),
+      .statistics_lost          (statistics_lost),
+      .lost_beam                (lost_beam),
+      .lost_block               (lost_block),
+      .lost_trial               (lost_trial),
+      .scrub_tick               (scrub.tick),
+      .ecc_corrected            (ecc_corrected),
+      .ecc_uncorrectable        (ecc_uncorrectable)
+  );
+
+  assign scrub.corrected     = ecc_corrected;
+  assign scrub.uncorrectable = ecc_uncorrectable;
+
+  // ---------------------------------------------------------------------------
+  // Trial context and per-beam state
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      active_bank  <= 1'b0;
+      active_age   <= 2'd0;
+      active_newer <= 1'b0;
+    end else if (pop && trial_start) begin
+      active_bank  <= ready_bank;
+      active_age   <= ready_age;
+      active_newer <= ready_newer;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop && trial_start) begin
+      active_mean     <= loaded_mean;
+      active_variance <= loaded_variance;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      for (int b = 0; b < NUM_BEAMS; b++) begin
+        beam_age[b]   <= 2'd0;
+        beam_newer[b] <= 1'b0;
+        beam_seen[b]  <= 1'b0;
+      end
+    end else if (pop && head.last) begin
+      beam_age[head.beam]   <= (active_age == 2'd2) ? 2'd2 : active_age + 1'b1;
+      beam_newer[head.beam] <= !active_newer;
+      beam_seen[head.beam]  <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Running box sums
+  // ---------------------------------------------------------------------------
+  box_sum_t   box_sum  [NUM_BOX_WIDTHS];
+  box_count_t box_count[NUM_BOX_WIDTHS];
+  box_bad_t   box_bad  [NUM_BOX_WIDTHS];
+
+  pmt_box_window u_window (
+      .clk         (clk),
+      .advance     (pop),
+      .load        (trial_start),
+      .sample      (head_sample),
+      .load_history(loaded_history),
+      .load_sum    (loaded_sum),
+      .load_count  (loaded_count),
+      .load_bad    (loaded_bad),
+      .box_sum     (box_sum),
+      .box_count   (box_count),
+      .box_bad     (box_bad)
+  );
+
+  // Sample stage, aligned with the running sums
+  logic          sample_valid;
+  meta_t         sample_meta;
+  fine_sample_t  sample_value;
+  box_mean_t     sample_mean;
+  box_variance_t sample_variance;
+  logic          sample_half;
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      sample_valid <= 1'b0;
+    end else begin
+      sample_valid <= pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop) begin
+      sample_meta <= '{
+          beam: head.beam,
+          block: head.block,
+          bank: head.bank,
+          epoch_start: head.epoch_start,
+          trial: head.trial,
+          sample : head.sample,
+          first: head.first,
+          last: head.last
+      };
+      sample_value <= head_sample;
+      sample_mean <= trial_start ? loaded_mean : active_mean;
+      sample_variance <= trial_start ? loaded_variance : active_variance;
+      sample_half <= trial_start ? !ready_newer : !active_newer;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // History writes, four samples per word
+  // ---------------------------------------------------------------------------
+  fine_sample_t word_buffer[3];
+
+  always_ff @(posedge clk) begin
+    if (sample_valid && sample_meta.sample[1:0] != 2'd3) begin
+      word_buffer[sample_meta.sample[1:0]] <= sample_value;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      history_write <= 1'b0;
+    end else begin
+      history_write <= sample_valid && sample_meta.sample[1:0] == 2'd3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    history_write_beam       <= sample_meta.beam;
+    history_write_trial      <= sample_meta.trial;
+    history_write_half       <= sample_half;
+    history_write_word       <= sample_meta.sample[4:2];
+    history_write_samples[0] <= word_buffer[0];
+    history_write_samples[1] <= word_buffer[1];
+    history_write_samples[2] <= word_buffer[2];
+    history_write_samples[3] <= sample_value;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Baseline and variance update
+  // ---------------------------------------------------------------------------
+  logic  invalid_trial;
+  beam_t invalid_beam;
+
+  pmt_box_stats u_stats (
+      .clk           (clk),
+      .reset         (reset),
+      .cfg_search    (cfg_search),
+      .in_valid      (sample_valid),
+      .sample        (sample_value),
+      .sample_index  (sample_meta.sample),
+      .beam          (sample_meta.beam),
+      .trial         (sample_meta.trial),
+      .bank          (sample_meta.bank),
+      .mean          (sample_mean),
+      .variance      (sample_variance),
+      .write         (statistics_write),
+      .write_beam    (statistics_write_beam),
+      .write_trial   (statistics_write_trial),
+      .write_mean    (statistics_write_mean),
+      .write_variance(statistics_write_variance),
+      .invalid_trial (invalid_trial),
+      .invalid_beam  (invalid_beam)
+  );
+
+  // ---------------------------------------------------------------------------
+  // S/N of every width, then the best one
+  // ---------------------------------------------------------------------------
+  logic                  snr_valid    [NUM_BOX_WIDTHS];
+  logic                  snr_box_valid[NUM_BOX_WIDTHS];
+  snr_t                  snr_value    [NUM_BOX_WIDTHS];
+  logic [FRACTION_W-1:0] snr_fraction [NUM_BOX_WIDTHS];
+
+  for (genvar i = 0; i < NUM_BOX_WIDTHS; i++) begin : g_width
+    pmt_box_snr #(
+        .WIDTH_INDEX(i)
+    ) u_snr (
+        .clk          (clk),
+        .reset        (reset),
+        .in_valid     (sample_valid),
+        .box_sum      (box_sum[i]),
+        .box_count    (box_count[i]),
+        .box_bad      (box_bad[i]),
+        .mean         (sample_mean),
+        .variance     (sample_variance),
+        .min_fraction (cfg_search[sample_meta.bank].detect.min_valid_fraction),
+        .out_valid    (snr_valid[i]),
+        .out_box_valid(snr_box_valid[i]),
+        .out_snr      (snr_value[i]),
+        .out_fraction (snr_fraction[i])
+    );
+  end
+
+  logic                          best_valid;
+  logic                          best_snr_valid;
+  width_index_t                  best_width_index;
+  snr_t                          best_snr;
+  logic         [FRACTION_W-1:0] best_fraction;
+
+  pmt_box_select u_select (
+      .clk            (clk),
+      .reset          (reset),
+      .in_valid       (snr_valid[0]),
+      .box_valid      (snr_box_valid),
+      .box_snr        (snr_value),
+      .box_fraction   (snr_fraction),
+      .out_valid      (best_valid),
+      .out_snr_valid  (best_snr_valid),
+      .out_width_index(best_width_index),
+      .out_snr        (best_snr),
+      .out_fraction   (best_fraction)
+  );
+
+  // Sample fields follow the arithmetic
+  meta_t meta_delay[RESULT_LATENCY];
+
+  always_ff @(posedge clk) begin
+    meta_delay[0] <= sample_meta;
+    for (int k = 1; k < RESULT_LATENCY; k++) begin
+      meta_delay[k] <= meta_delay[k-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output queue with credits for every sample in flight
+  // ---------------------------------------------------------------------------
+  result_t result;
+  result_t output_entry;
+  logic    output_valid;
+  logic    output_pop;
+  logic    output_room;
+  logic [$clog2(OUTPUT_DEPTH+1)-1:0] output_count;
+
+  assign result = '{
+          meta: meta_delay[RESULT_LATENCY-1],
+          width_index: best_width_index,
+          snr: best_snr,
+          snr_valid: best_snr_valid,
+          valid_fraction: best_fraction
+      };
+
+  pmt_sync_fifo #(
+      .WIDTH($bits(result_t)),
+      .DEPTH(OUTPUT_DEPTH)
+  ) u_output_queue (
+      .clk      (clk),
+      .reset    (reset),
+      .in_valid (best_valid),
+      .in_ready (output_room),
+      .in_data  (result),
+      .out_valid(output_valid),
+      .out_ready(box.ready),
+      .out_data (output_entry),
+      .count    (output_count)
+  );
+
+  assign output_pop = output_valid && box.ready;
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      outstanding <= '0;
+    end else begin
+      outstanding <= outstanding + OUTSTANDING_W'(pop) - OUTSTANDING_W'(output_pop);
+    end
+  end
+
+  assign box.valid          = output_valid;
+  assign box.beam           = output_entry.meta.beam;
+  assign box.block          = output_entry.meta.block;
+  assign box.bank           = output_entry.meta.bank;
+  assign box.epoch_start    = output_entry.meta.epoch_start;
+  assign box.trial          = output_entry.meta.trial;
+  assign box.sample         = output_entry.meta.sample;
+  assign box.first          = output_entry.meta.first;
+  assign box.last           = output_entry.meta.last;
+  assign box.width_index    = output_entry.width_index;
+  assign box.snr            = output_entry.snr;
+  assign box.snr_valid      = output_entry.snr_valid;
+  assign box.valid_fraction = output_entry.valid_fraction;
+
+  // ---------------------------------------------------------------------------
+  // Counters: one pending increment per counter, lowest id first
+  // ---------------------------------------------------------------------------
+  logic  count_event  [COUNTERS];
+  beam_t count_beam_in[COUNTERS];
+  logic  pending      [COUNTERS];
+  beam_t pending_beam [COUNTERS];
+  logic  drain        [COUNTERS];
+
+  assign count_event[COUNT_HISTORY_LOST] = history_lost;
+  assign count_beam_in[COUNT_HISTORY_LOST] = lost_beam;
+  assign count_event[COUNT_STATISTICS_RESET] = statistics_lost;
+  assign count_beam_in[COUNT_STATISTICS_RESET] = lost_beam;
+  assign count_event[COUNT_INVALID_TRIALS] = invalid_trial;
+  assign count_beam_in[COUNT_INVALID_TRIALS] = invalid_beam;
+  assign count_event[COUNT_EPOCH_STARTS] = pop && trial_start && head.first && ready_age == 2'd0;
+  assign count_beam_in[COUNT_EPOCH_STARTS] = head.beam;
+
+  always_comb begin
+    logic taken;
+    taken = 1'b0;
+    for (int i = 0; i < COUNTERS; i++) begin
+      drain[i] = pending[i] && !taken;
+      taken    = taken || pending[i];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      for (int i = 0; i < COUNTERS; i++) begin
+        pending[i] <= 1'b0;
+      end
+      count.valid <= 1'b0;
+    end else begin
+      for (int i = 0; i < COUNTERS; i++) begin
+        pending[i] <= count_event[i] || (pending[i] && !drain[i]);
+      end
+      count.valid <= 1'b0;
+      for (int i = COUNTERS - 1; i >= 0; i--) begin
+        if (drain[i]) begin
+          count.valid <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < COUNTERS; i++) begin
+      if (count_event[i]) begin
+        pending_beam[i] <= count_beam_in[i];
+      end
+    end
+    for (int i = COUNTERS - 1; i >= 0; i--) begin
+      if (drain[i]) begin
+        count.counter <= COUNTER_ID_W'(unsigned'(i));
+        count.beam    <= pending_beam[i];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Error log
+  // ---------------------------------------------------------------------------
+  log_event_t log_entry;
+  logic       log_room_now;
+
+  assign log_entry = '{
+          unit: UNIT_BOX,
+          code: history_lost ? LOG_HISTORY_ECC : LOG_STATISTICS_ECC,
+          beam: 8'(lost_beam),
+          info: {16'(lost_trial), lost_block}
+      };
+
+  pmt_sync_fifo #(
+      .WIDTH($bits(log_event_t)),
+      .DEPTH(LOG_DEPTH)
+  ) u_log_queue (
+      .clk      (clk),
+      .reset    (reset),
+      .in_valid (history_lost || statistics_lost),
+      .in_ready (log_room_now),
+      .in_data  (log_entry),
+      .out_valid(log.valid),
+      .out_ready(log.ready),
+      .out_data (log.event_entry),
+      .count    (log_count)
+  );
+
+endmodule

@@ -1,0 +1,3 @@
+rtl/checkers/pmt_box_checker.sv
+rtl/checkers/pmt_box_history_checker.sv
+rtl/checkers/pmt_box_bind.sv

@@ -1,0 +1,51 @@
+// =============================================================================
+// pmt_box_bind.sv : binds the boxcar checkers
+// =============================================================================
+
+bind pmt_box pmt_box_checker #(
+    .OUTPUT_DEPTH (OUTPUT_DEPTH),
+    .OUTSTANDING_W(OUTSTANDING_W),
+    .COUNTERS     (COUNTERS)
+) u_checker (
+    .clk            (clk),
+    .reset          (reset),
+    .pop            (pop),
+    .head_beam      (head.beam),
+    .head_trial     (head.trial),
+    .head_sample    (head.sample),
+    .head_first     (head.first),
+    .head_last      (head.last),
+    .input_count    (input_count),
+    .best_valid     (best_valid),
+    .output_room    (output_room),
+    .outstanding    (outstanding),
+    .output_count   (output_count),
+    .history_lost   (history_lost),
+    .statistics_lost(statistics_lost),
+    .log_room_now   (log_room_now),
+    .count_event    (count_event),
+    .pending        (pending),
+    .drain          (drain)
+);
+
+bind pmt_box_history pmt_box_history_checker #(
+    .HISTORY_ADDR_W   (HISTORY_ADDR_W),
+    .STATISTICS_ADDR_W(STATISTICS_ADDR_W)
+) u_checker (
+    .clk(clk),
+    .reset(reset),
+    .start(start),
+    .busy(busy),
+    .ready(ready),
+    .release_trial(release_trial),
+    .history_read(issuing && half_used),
+    .history_read_address({request_beam, request_trial, read_half, ~read_index[2:0]}),
+    .history_write(history_write),
+    .history_write_address({
+      history_write_beam, history_write_trial, history_write_half, history_write_word
+    }),
+    .statistics_read(issuing && read_index == '0 && request_age != 2'd0),
+    .statistics_read_address({request_beam, request_trial}),
+    .statistics_write(statistics_write),
+    .statistics_write_address({statistics_write_beam, statistics_write_trial})
+);

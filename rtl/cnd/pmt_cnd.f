@@ -1,0 +1,3 @@
+rtl/cnd/pmt_cnd_table.sv
+rtl/cnd/pmt_cnd_order.sv
+rtl/cnd/pmt_cnd.sv

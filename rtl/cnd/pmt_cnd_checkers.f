@@ -1,0 +1,2 @@
+rtl/checkers/pmt_cnd_checker.sv
+rtl/checkers/pmt_cnd_bind.sv
