@@ -37,7 +37,7 @@ all: lint test elab
 lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
 
 lint-verilator-%:
-	verilator --lint-only -Wall -Wno-MULTITOP rtl/lint/verilator_waivers.vlt \
+	verilator --lint-only -Wall -Wno-MULTITOP rtl/lint/lint_waivers.vlt \
 	  -f $(DESIGN_F) -f $(CHECKERS_F) --top-module $(TOP) $(PARAMS_$*)
 
 lint-slang-%:

@@ -1,1 +1,5 @@
 -f rtl/pmt_common_checkers.f
+-f rtl/checkers/pmt_ing_checkers.f
+-f rtl/checkers/pmt_nrm_checkers.f
+-f rtl/box/pmt_box_checkers.f
+-f rtl/cnd/pmt_cnd_checkers.f
