@@ -166,13 +166,13 @@ AXI4-Stream protocol specifications.
      - Full strobes
    * - m_axi_dram_b*: bid, bresp, bvalid, bready
      - ID 2
-     - bready is always high outside reset
+     - bready is low in reset and may fall for short waits (section 7)
    * - m_axi_dram_ar*: arid, araddr, arlen, arsize, arburst, arvalid, arready
      - ID 2, address 40
      - INCR bursts of 32-byte beats, never across 4 KB
    * - m_axi_dram_r*: rid, rdata, rresp, rlast, rvalid, rready
      - ID 2, data 256
-     - rready is always high outside reset
+     - rready is low in reset and may fall for short waits (section 7)
 
 .. list-table:: Host ring (AXI4 manager, write channels only, clk)
    :header-rows: 1

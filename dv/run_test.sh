@@ -21,6 +21,15 @@ if [ -n "$pre" ]; then
   fi
 fi
 
+# A Python self-test names its script as python:PATH in place of a top module
+if [[ "$top" == python:* ]]; then
+  if ! timeout 600 python3 "${top#python:}" $args > "$dir/run.log" 2>&1; then
+    verdict FAIL "script exited with an error, see $dir/run.log"
+  fi
+  grep -q "TEST PASSED" "$dir/run.log" || verdict FAIL "no pass line, see $dir/run.log"
+  verdict PASS
+fi
+
 flist=()
 for list in $lists; do flist+=(-f "$list"); done
 if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \

@@ -3,9 +3,14 @@
 // =============================================================================
 `verilator_config
 
-// The package defines sizes for every build; each build uses only some
-lint_off -rule UNUSEDPARAM -file "*rtl/pkg/pmt_pkg.sv"
+// Packages define whole maps and every size; each build uses only some
+lint_off -rule UNUSEDPARAM -file "*_pkg.sv"
 
 // Status outputs of wrappers (FIFO counts and the like) are left open where
 // a unit does not need them
 lint_off -rule PINCONNECTEMPTY
+
+// The coincidence unit is not built: offers and marks are taken and dropped
+// at the top, and the trigger port stays idle
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/pmt_offer_if.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/pmt_top.sv" -match "*m_axis_trigger_tready*"

@@ -120,8 +120,8 @@ module pmt_top
   pmt_window_read_if  window_read ();
   pmt_fine_if         fine ();
   pmt_box_if          box ();
-  pmt_record_if       record ();
-  pmt_offer_if        offer ();
+  pmt_record_if       records ();
+  pmt_offer_if        offers ();
   pmt_table_if        plan_table ();
   pmt_table_if        delay_table ();
 
@@ -319,8 +319,8 @@ module pmt_top
       .reset     (reset),
       .cfg_search(cfg_search),
       .box       (box),
-      .record    (record),
-      .offer     (offer),
+      .record    (records),
+      .offer     (offers),
       .count     (count_cnd),
       .log       (log_cnd),
       .scrub     (scrub_cnd)
@@ -331,7 +331,7 @@ module pmt_top
   // ---------------------------------------------------------------------------
   // The coincidence unit is not built yet: records pass straight to the host
   // ring, offers are taken and dropped, and the trigger port stays idle.
-  assign offer.offer_ready     = 1'b1;
+  assign offers.offer_ready    = 1'b1;
   assign m_axis_trigger_tvalid = 1'b0;
   assign m_axis_trigger_tdata  = '0;
   assign m_axis_trigger_tlast  = 1'b0;
@@ -351,7 +351,7 @@ module pmt_top
       .ring_consumer     (ring_consumer),
       .ring_producer     (ring_producer),
       .interrupt_request (dma_interrupt),
-      .record            (record),
+      .record            (records),
       .m_axi_host_awaddr (m_axi_host_awaddr),
       .m_axi_host_awlen  (m_axi_host_awlen),
       .m_axi_host_awsize (m_axi_host_awsize),

@@ -1,0 +1,476 @@
+# =============================================================================
+# pmt_model.py : transaction-level model, packets to candidate records
+# =============================================================================
+"""Transaction-level reference model of the search engine.
+
+Run as a program, it turns a test case description into the files that the
+end-to-end testbench replays and compares::
+
+    python3 dv/model/pmt_model.py CASE.json OUTPUT_FOLDER [--size reduced]
+
+The model follows the unit parts of the Interface and Datapath
+Specifications: admission (pmt_model_ing), the reorder window
+(pmt_model_rob), normalization (pmt_model_nrm), the input and subband rings
+with their epochs and both dedispersion stages (pmt_model_dd), boxcars,
+S/N and clustering (pmt_model_detect). Records leave in the order the host
+ring receives them per beam, with no drops, so a case must keep the ring
+large enough, or switch it off (host_ring_entries 0), in which case every
+record is dropped and counted. Timing-dependent behaviour is outside the model: DRAM errors
+and timeouts, ECC errors, pool overruns, the lost-beam timeout and host ring
+backpressure that fills the ring. Bank 1 holds the tables and settings of the
+case and is committed for the first block with a new epoch; bank 0 keeps its
+reset values and no tables.
+
+Test case description (JSON)
+----------------------------
+Every key is optional. Sequence numbers count spectra from first_seq.
+
+================  =============================================================
+Key               Meaning
+================  =============================================================
+seed              random seed of noise, pulses and channel effects (1)
+size              reduced, throughput or full (reduced)
+blocks            blocks of 32 spectra sent on every beam (24)
+first_seq         sequence number of the first spectrum (0)
+pulses            list of {beam, trial, width, arrival, snr}; arrival is the
+                  spectrum index (from first_seq) of the leading edge at the
+                  bottom of the band
+random_pulses     {count, snr: [low, high], first_block, spacing}
+loss              {probability, bursts: [{first, length, beams}]}; first is a
+                  spectrum index, beams a list (all when absent)
+seq_shift         list of {from, by, beams, length}: the sequence numbers of
+                  the given beams (all when absent) from spectrum index from,
+                  for length spectra (to the end when absent), are moved by
+                  by, as in a stream jump or a beam running ahead
+reorder           {probability, distance} in packets
+duplicate         {probability, distance} in packets
+faults            {probability, kinds: [...]}; kinds as pmt_frames.FAULTS
+vid               list per beam of a VID (null = untagged)
+frame_gap         idle mac_clk cycles between frames (3)
+f_low, f_high     band edges in MHz (1200, 1500)
+config            overrides of Config fields by name (max_jump, resync_beams,
+                  beam_timeout, ring geometry) or of the bank 1 search
+                  settings (mean_shift, clip_level, candidate_threshold, ...)
+trace             true to write trace.txt
+================  =============================================================
+
+Output folder
+-------------
+``mac_beats.txt``
+    MAC stream beats, format in pmt_frames.
+``registers.txt``
+    Register writes applied in order after both resets end and before the
+    first beat: one per line, ``<address> <data>``, 4 and 8 lower-case hex
+    digits (``0040 0000001f``). Byte address on the AXI4-Lite port, WSTRB all
+    ones. No comments or blank lines. Every write expects OKAY. The table
+    window writes are rejected while pmt_sb1 and pmt_sb2 clear their RAMs
+    after a core reset (2 x PLAN_DEPTH cycles, 6,144 at the reduced size), so
+    the first write must wait that long after reset ends.
+``records.txt``
+    The expected candidate records as the host ring holds them, one per line,
+    64 lower-case hex digits: the 256-bit record value of the record format
+    with byte 0 in bits 7:0, so that byte 0 is the last two digits and
+    ``$fscanf(fd, "%h\\n", record)`` reads it into a ``pmt_pkg::record_t``.
+    Records are grouped by beam (beam 0 first), and within a beam they are in
+    the order the chip writes them. No comments or blank lines.
+``counters.txt``
+    Counter values the model expects once every released spectrum has been
+    processed, one per line, ``<unit> <id> <beam> <value>`` in decimal, for
+    COUNTER_INDEX (unit and id as in the register map and the unit parts).
+    Only counters the model follows are listed, and a counter that is not
+    listed is expected to read 0 only where the case is loss- and fault-free.
+``trace.txt``
+    With --trace only: one line per beam-block in processing order with
+    checksums of the coarse and fine sums, the box results and the boxcar
+    statistics, to find the first beam-block where a design departs.
+``summary.json``
+    Resolved case, records per beam, counter values the model expects and the
+    number of beats.
+"""
+
+import argparse
+import dataclasses
+import json
+import os
+import random
+import sys
+from typing import Dict, List, Optional
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+sys.path.insert(0, os.path.join(HERE, "..", "gen"))
+
+import pmt_arith  # noqa: E402
+import pmt_frames  # noqa: E402
+import pmt_pulses  # noqa: E402
+import pmt_registers  # noqa: E402
+import pmt_tables  # noqa: E402
+from pmt_model_dd import Stage1, Stage2, load_delays, load_plan  # noqa: E402
+from pmt_model_detect import Boxcar, Clustering, DetectSettings  # noqa: E402
+from pmt_model_ing import Binding, Ingest  # noqa: E402
+from pmt_model_nrm import NormalizeSettings, Normalize  # noqa: E402
+from pmt_model_rob import Reorder  # noqa: E402
+
+# ------------------------------------------------------------------------------
+# Sizes and configuration
+# ------------------------------------------------------------------------------
+SIZES = {
+    "reduced": dict(beams=4, channels=256, trials=128, ring_blocks=16, max_delay_blocks=8,
+                    subband_ring_base=0x40000),
+    "throughput": dict(beams=4, channels=1024, trials=1024, ring_blocks=72, max_delay_blocks=64,
+                       subband_ring_base=0x100000),
+    "full": dict(beams=32, channels=1024, trials=1024, ring_blocks=72, max_delay_blocks=64,
+                 subband_ring_base=0x800000),
+}
+
+
+@dataclasses.dataclass
+class Config:
+    beams: int = 4
+    channels: int = 256
+    trials: int = 128
+    f_low: float = 1200.0
+    f_high: float = 1500.0
+    max_jump: int = 128
+    beam_timeout: int = 0
+    resync_beams: int = 2
+    input_ring_base: int = 0x0000000000
+    subband_ring_base: int = 0x0000040000
+    ring_blocks: int = 16
+    max_delay_blocks: int = 8
+    host_ring_base: int = 0x0000000100000000
+    host_ring_entries: int = 4096
+    zero_dm_built: bool = True
+    normalize: NormalizeSettings = dataclasses.field(default_factory=NormalizeSettings)
+    detect: DetectSettings = dataclasses.field(default_factory=DetectSettings)
+
+    def override(self, values: Dict):
+        for key, value in values.items():
+            for target in (self, self.normalize, self.detect):
+                if hasattr(target, key) and key not in ("normalize", "detect"):
+                    setattr(target, key, value)
+                    break
+            else:
+                raise KeyError(f"unknown configuration field {key}")
+
+
+CORE_PER_MAC_CYCLE = 400.0 / 390.625
+UNIT_ING, UNIT_ROB, UNIT_NRM, UNIT_MEM, UNIT_SB1, UNIT_SB2, UNIT_BOX, UNIT_CND, UNIT_COI, UNIT_DMA = range(1, 11)
+NORMALIZE_IDS = {"SPECTRA": 0, "NO_VALID_CHANNELS": 3, "EPOCH_CLEAR": 7}
+
+
+# ------------------------------------------------------------------------------
+# Record packing
+# ------------------------------------------------------------------------------
+RECORD_FIELDS = (
+    ("peak_seq", 32), ("start_seq", 32), ("end_seq", 32), ("peak_trial", 16), ("trial_first", 16),
+    ("trial_last", 16), ("snr", 16), ("beam", 8), ("width_index", 8), ("min_valid_fraction", 8),
+    ("flags", 8), ("coincidence_count", 16), ("drop_count", 16), ("member_count", 16),
+    ("record_sequence", 16),
+)
+
+
+def pack_record(record: dict) -> int:
+    value = 0
+    position = 0
+    for name, width in RECORD_FIELDS:
+        value |= (record[name] & ((1 << width) - 1)) << position
+        position += width
+    return value
+
+
+def unpack_record(value: int) -> dict:
+    record = {}
+    position = 0
+    for name, width in RECORD_FIELDS:
+        record[name] = (value >> position) & ((1 << width) - 1)
+        position += width
+    return record
+
+
+# ------------------------------------------------------------------------------
+# Model
+# ------------------------------------------------------------------------------
+class Model:
+    """Frames in, records per beam out; bank 1 carries the loaded tables and settings."""
+
+    def __init__(self, config: Config, net: pmt_frames.Network, plan_words, delay_words, first_seq: int):
+        self.config = config
+        beams, channels, trials = config.beams, config.channels, config.trials
+        bindings = [Binding(True, vid, mac, first, last) for vid, mac, first, last in net.bindings()]
+        self.ingest = Ingest(beams, channels // 256, net.station_mac, net.station_ip, net.udp_port,
+                             net.port_vid, bindings)
+        self.reorder = Reorder(beams, channels // 256, config.max_jump, config.resync_beams,
+                               commit_block=(first_seq >> 5) & 0x7FFFFFF, beam_timeout=config.beam_timeout)
+        self.normalize = Normalize(beams, channels, config.zero_dm_built)
+        self.stage1 = Stage1(beams, channels)
+        self.stage2 = Stage2(beams, channels // 32, trials)
+        self.boxcar = Boxcar(beams, channels, trials)
+        self.clustering = Clustering(beams)
+        budget = pmt_tables.plan_budget(channels)
+        self.plans = [None, load_plan(plan_words, channels, budget)]
+        self.delays = [None, load_delays(delay_words, trials, channels // 32, config.max_delay_blocks)]
+        self.normalize_settings = [NormalizeSettings(), config.normalize]
+        self.detect_settings = [DetectSettings(), config.detect]
+        self.writer = [None] * beams
+        self.blocks_processed = [0] * beams
+        self.sequence_errors = [0] * beams
+        self.counts: Dict[tuple, int] = {}
+        self.trace: Optional[List[str]] = None
+
+    def count(self, unit: int, counter: int, beam: int, amount: int = 1):
+        if amount:
+            key = (unit, counter, beam)
+            self.counts[key] = self.counts.get(key, 0) + amount
+
+    # Input ring writer
+    def _spectrum(self, token, spectrum: np.ndarray):
+        beam, seq = token.beam, token.seq
+        state = self.writer[beam]
+        new_epoch = state is None or token.epoch_start
+        if state is not None and not token.epoch_start and seq != (state["previous"] + 1) & 0xFFFFFFFF:
+            self.sequence_errors[beam] += 1
+            self.count(UNIT_MEM, 2, beam)
+            new_epoch = True
+        self.count(UNIT_MEM, 0, beam)
+        if new_epoch:
+            state = dict(block=seq >> 5, epoch_start=True, first_seq=seq, bank=token.bank)
+        elif seq & 31 == 0:
+            state = dict(block=seq >> 5, epoch_start=False, first_seq=seq, bank=token.bank)
+        state["previous"] = seq
+        self.writer[beam] = state
+        self.stage1.store(beam, seq, spectrum)
+        if seq & 31 == 31:
+            self._block(beam, state)
+
+    def _block(self, beam: int, state: dict):
+        block, epoch_start, bank = state["block"], state["epoch_start"], state["bank"]
+        plan, delays = self.plans[bank], self.delays[bank]
+        coarse = self.stage1.block(beam, block, epoch_start, state["first_seq"], plan)
+        fine = self.stage2.block(beam, block, epoch_start, coarse, delays, self.config.max_delay_blocks)
+        result = self.boxcar.block(beam, *fine, epoch_start, self.detect_settings[bank])
+        records_before = len(self.clustering.records[beam])
+        opened_before = self.clustering.clusters_opened[beam]
+        dropped_before = self.clustering.events_dropped[beam]
+        self.clustering.block(beam, block, epoch_start, result, self.detect_settings[bank])
+        self.blocks_processed[beam] += 1
+        if self.trace is not None:
+            coarse_total = sum(int(values[0].sum()) for values in coarse.values())
+            self.trace.append(
+                f"beam {beam} block {block:#09x} epoch {int(epoch_start)} bank {bank} "
+                f"coarse_sum {coarse_total} fine_sum {int(fine[0].sum())} fine_count {int(fine[1].sum())} "
+                f"invalid_groups {int(fine[2][::8, 0].sum())} box_valid {int(result.snr_valid.sum())} "
+                f"snr_sum {int(result.snr.sum())} mean_sum {int(self.boxcar.mean[beam].sum())} "
+                f"variance_sum {int(self.boxcar.variance[beam].sum())} "
+                f"records {len(self.clustering.records[beam])}")
+
+        # Counters
+        self.count(UNIT_SB1, 0, beam)
+        self.count(UNIT_SB1, 7, beam, plan is None)
+        self.count(UNIT_SB2, 0, beam)
+        self.count(UNIT_SB2, 1, beam, int(fine[2][::8, 0].sum()))
+        self.count(UNIT_SB2, 7, beam, delays is None)
+        self.count(UNIT_BOX, 2, beam, int((fine[2] | (fine[1] > self.config.channels)).any(axis=1).sum()))
+        self.count(UNIT_BOX, 3, beam, self.boxcar.last_age == 0)
+        self.count(UNIT_CND, 0, beam, self.clustering.clusters_opened[beam] - opened_before)
+        self.count(UNIT_CND, 1, beam, self.clustering.events_dropped[beam] - dropped_before)
+        released = len(self.clustering.records[beam]) - records_before
+        self.count(UNIT_CND, 2, beam, released)
+        # With the ring off every record is dropped and counted, and none is written
+        self.count(UNIT_DMA, 0 if self.config.host_ring_entries else 3, beam, released)
+
+    def _slot(self, token):
+        valid = np.zeros(self.config.channels, dtype=bool)
+        raw = np.zeros(self.config.channels, dtype=np.uint8)
+        self.count(UNIT_NRM, 1, token.beam, not token.has_buffer)
+        self.count(UNIT_NRM, 2, token.beam,
+                   token.has_buffer and token.present != (1 << (self.config.channels // 256)) - 1)
+        if token.has_buffer:
+            for block in range(self.config.channels // 256):
+                if token.present >> block & 1:
+                    valid[256 * block:256 * block + 256] = True
+                    raw[256 * block:256 * block + 256] = np.frombuffer(token.data[block], dtype=np.uint8)
+        spectrum = self.normalize.spectrum(token.beam, raw, valid, token.epoch_start,
+                                           self.normalize_settings[token.bank])
+        self._spectrum(token, spectrum)
+
+    def host_records(self) -> List[List[dict]]:
+        """Records as the host ring receives them, per beam."""
+        if not self.config.host_ring_entries:
+            return [[] for _ in self.clustering.records]
+        return self.clustering.records
+
+    def run(self, frames, times: Optional[List[float]] = None) -> List[List[dict]]:
+        """Records per beam; times gives each frame's end in core cycles for the beam timeout."""
+        if self.config.beam_timeout and times is None:
+            raise ValueError("a beam timeout needs the frame times")
+        for index, (frame, tuser) in enumerate(frames):
+            admitted = self.ingest.receive(frame, tuser)
+            if admitted is None:
+                # A header that passed every check is started towards pmt_rob before FCS and length fail
+                reason, _ = self.ingest.classify(frame, tuser)
+                if reason in ("fcs", "length"):
+                    beam = self.ingest.started(frame)
+                    if beam is not None:
+                        self.reorder.aborted(beam)
+                continue
+            for token in self.reorder.receive(admitted, None if times is None else times[index]):
+                self._slot(token)
+        return self.host_records()
+
+    def counter_values(self) -> Dict[tuple, int]:
+        """Expected counters {(unit, id, beam): value} of the units the model covers."""
+        values = dict(self.counts)
+        for (counter, beam), value in self.ingest.counts.items():
+            values[(UNIT_ING, counter, beam)] = value
+        for (name, beam), value in self.normalize.counters.items():
+            values[(UNIT_NRM, NORMALIZE_IDS[name], beam)] = value
+        for (counter, beam), value in self.reorder.counts.items():
+            values[(UNIT_ROB, counter, beam)] = value
+        return values
+
+    def counters(self) -> dict:
+        return dict(
+            ingest_accepted=self.ingest.accepted,
+            ingest_drops={key: value for key, value in self.ingest.drops.items() if value},
+            ingest_source_moves=self.ingest.source_moves,
+            reorder=self.reorder.counter_summary(),
+            normalize={f"{name}[{beam}]": value for (name, beam), value in sorted(self.normalize.counters.items())},
+            memory_sequence_errors=self.sequence_errors,
+            blocks_processed=self.blocks_processed,
+            events_dropped=self.clustering.events_dropped,
+            records=[len(records) for records in self.clustering.records],
+        )
+
+
+# ------------------------------------------------------------------------------
+# Test case
+# ------------------------------------------------------------------------------
+def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
+    """Runs one case; writes its files unless folder is None."""
+    size = case.get("size", "reduced")
+    config = Config(**{key: value for key, value in SIZES[size].items()})
+    band_size = pmt_tables.SIZES["full" if size != "reduced" else "reduced"]
+    config.f_low = case.get("f_low", band_size["f_low"])
+    config.f_high = case.get("f_high", band_size["f_high"])
+    config.override(case.get("config", {}))
+    seed = case.get("seed", 1)
+    rng = np.random.default_rng(seed)
+    channel_rng = random.Random(seed)
+    first_seq = case.get("first_seq", 0) & 0xFFFFFFFF
+    blocks = case.get("blocks", 24)
+    num_spectra = 32 * blocks
+
+    # Tables
+    tables = pmt_tables.build_tables(config.f_low, config.f_high, config.channels, config.trials)
+    band = pmt_pulses.Band.edges(config.f_low, config.f_high, config.channels)
+
+    # Pulses and spectra
+    pulses = [pmt_pulses.Pulse(**pulse) for pulse in case.get("pulses", [])]
+    if "random_pulses" in case:
+        spec = case["random_pulses"]
+        pulses += pmt_pulses.spaced_pulses(spec.get("count", 8), config.beams, config.trials,
+                                           32 * spec.get("first_block", 3), spec.get("spacing", 96), rng,
+                                           tuple(spec.get("snr", (12.0, 30.0))))
+    spectra, noise = pmt_pulses.make_spectra(num_spectra, config.beams, config.channels, pulses, band, rng)
+
+    # Packets and channel effects
+    net = pmt_frames.Network(num_beams=config.beams, beam_vid=case.get("vid"))
+    packets = pmt_frames.spectra_packets(spectra, first_seq)
+    loss = case.get("loss", {})
+    if loss.get("probability"):
+        packets = pmt_frames.drop_random(packets, loss["probability"], channel_rng)
+    for burst in loss.get("bursts", []):
+        packets = pmt_frames.drop_burst(packets, (first_seq + burst["first"]) & 0xFFFFFFFF, burst["length"],
+                                        burst.get("beams"))
+    for shift in case.get("seq_shift", []):
+        beams = set(shift.get("beams", range(config.beams)))
+        start = (first_seq + shift["from"]) & 0xFFFFFFFF
+        for packet in packets:
+            if packet.beam in beams and pmt_arith.serial(packet.seq, start) >= 0 \
+                    and pmt_arith.serial(packet.seq, (start + shift.get("length", 1 << 30)) & 0xFFFFFFFF) < 0:
+                packet.seq = (packet.seq + shift["by"]) & 0xFFFFFFFF
+    if "reorder" in case:
+        packets = pmt_frames.reorder(packets, case["reorder"]["probability"], case["reorder"]["distance"],
+                                     channel_rng)
+    if "duplicate" in case:
+        packets = pmt_frames.duplicate(packets, case["duplicate"]["probability"], case["duplicate"]["distance"],
+                                       channel_rng)
+    if "faults" in case:
+        packets = pmt_frames.inject_faults(packets, case["faults"]["probability"], channel_rng,
+                                           case["faults"].get("kinds", pmt_frames.FAULTS))
+    frames = [pmt_frames.build_frame(net, packet, config.channels // 256) for packet in packets]
+
+    # Model
+    model = Model(config, net, tables["plan_words"], tables["delay_words"], first_seq)
+    if case.get("trace"):
+        model.trace = []
+    frame_gap = case.get("frame_gap", 3)
+    times = pmt_frames.frame_times(frames, frame_gap, CORE_PER_MAC_CYCLE)
+    records = model.run(frames, times)
+    for warning in model.reorder.ambiguous:
+        print(f"warning: {warning}", file=sys.stderr)
+
+    result = dict(records=records, pulses=pulses, spectra=spectra, noise=noise, band=band, model=model,
+                  config=config)
+    if folder is None:
+        return result
+
+    # Files
+    os.makedirs(folder, exist_ok=True)
+    beats = pmt_frames.write_beat_file(os.path.join(folder, "mac_beats.txt"), frames, frame_gap)
+    writes = pmt_registers.configuration(net, config, tables["plan_words"], tables["delay_words"], first_seq >> 5)
+    pmt_registers.write_file(os.path.join(folder, "registers.txt"), writes)
+    with open(os.path.join(folder, "records.txt"), "w") as handle:
+        for beam_records in records:
+            for record in beam_records:
+                handle.write(f"{pack_record(record):064x}\n")
+    summary = dict(
+        case=case,
+        size=size,
+        frames=len(frames),
+        beats=beats,
+        register_writes=len(writes),
+        records_per_beam=[len(beam_records) for beam_records in records],
+        counters=model.counters(),
+        pulses=[dataclasses.asdict(pulse) for pulse in pulses],
+        host_ring_base=config.host_ring_base,
+        host_ring_entries=config.host_ring_entries,
+        timing_ambiguous=model.reorder.ambiguous,
+    )
+    if model.trace is not None:
+        with open(os.path.join(folder, "trace.txt"), "w") as handle:
+            handle.write("\n".join(model.trace) + "\n")
+    with open(os.path.join(folder, "counters.txt"), "w") as handle:
+        for (unit, counter, beam), value in sorted(model.counter_values().items()):
+            handle.write(f"{unit} {counter} {beam} {value}\n")
+    with open(os.path.join(folder, "summary.json"), "w") as handle:
+        json.dump(summary, handle, indent=1, default=int)
+    if not quiet:
+        print(f"{len(frames)} frames, {beats} beats, {len(writes)} register writes, "
+              f"records per beam {summary['records_per_beam']}")
+    result["summary"] = summary
+    return result
+
+
+def main(argv=None) -> int:
+    parser = argparse.ArgumentParser(description="Writes the files of one end-to-end test case.")
+    parser.add_argument("case", help="test case description (JSON file)")
+    parser.add_argument("folder", help="output folder")
+    parser.add_argument("--size", choices=sorted(SIZES))
+    parser.add_argument("--trace", action="store_true", help="write trace.txt, one line per beam-block")
+    args = parser.parse_args(argv)
+    with open(args.case) as handle:
+        case = json.load(handle)
+    if args.size:
+        case["size"] = args.size
+    if args.trace:
+        case["trace"] = True
+    build_case(case, args.folder)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,242 @@
+# =============================================================================
+# pmt_model_rob.py : reorder window model
+# =============================================================================
+"""Reorder window at transaction level.
+
+Every packet is decided at once, so tokens leave in the order the window
+releases them. The lost-beam timeout is followed when every packet comes with
+its arrival time in core cycles; a gap within TIMEOUT_MARGIN cycles of the
+limit is reported as ambiguous, because the declaration also depends on the
+pipeline and on the order in which beams are checked. Buffer pool overruns and
+the wait for a beam that is still finishing an earlier epoch before a
+resynchronization are left out.
+"""
+
+import dataclasses
+from typing import Dict, List, Optional
+
+from pmt_arith import serial
+
+WINDOW = 16
+BLOCK = 32
+MASK = 0xFFFFFFFF
+TIMEOUT_MARGIN = 256
+
+# Counter ids
+WRITTEN = 0
+DUPLICATE = 1
+LATE = 2
+AHEAD = 3
+OUTSIDE = 4
+OVERRUN = 5
+REJOIN_DROP = 6
+ABORTED = 7
+SLOT_FLAGGED = 8
+BEAM_LOST = 9
+STREAM_RESYNC = 10
+COUNTER_NAMES = ("WRITTEN", "DUPLICATE", "LATE", "AHEAD", "OUTSIDE", "OVERRUN", "REJOIN_DROP", "ABORTED",
+                 "SLOT_FLAGGED", "BEAM_LOST", "STREAM_RESYNC")
+
+
+@dataclasses.dataclass
+class SlotToken:
+    beam: int
+    seq: int
+    epoch_start: bool
+    bank: int
+    has_buffer: bool
+    present: int
+    data: List[Optional[bytes]]
+
+
+@dataclasses.dataclass
+class BeamState:
+    head: int = 0
+    reach: int = 0
+    outside: Optional[int] = None
+    epoch_seq: Optional[int] = None
+    slots: Dict[int, Dict[int, bytes]] = dataclasses.field(default_factory=dict)
+    lost: bool = False
+    rejoin: Optional[int] = None
+    last_accept: Optional[float] = None
+
+
+def block_ceiling(seq: int) -> int:
+    return (seq + (-seq % BLOCK)) & MASK
+
+
+class Reorder:
+    """Window of 16 spectra per beam behind a time base reached by a quorum of beams."""
+
+    def __init__(self, num_beams: int, channel_blocks: int, max_jump: int, resync_beams: int,
+                 commit_block: int = 0, beam_timeout: int = 0):
+        self.num_beams = num_beams
+        self.channel_blocks = channel_blocks
+        self.max_jump = max_jump
+        self.quorum = min(max(resync_beams, 1), num_beams)
+        self.commit_block = commit_block
+        self.synced = False
+        self.time_base = 0
+        self.beams = [BeamState() for _ in range(num_beams)]
+        self.counts: Dict[tuple, int] = {}
+        self.beam_timeout = beam_timeout
+        self.ambiguous: List[str] = []
+
+    # ------------------------------------------------------------------------------
+    # Bookkeeping
+    # ------------------------------------------------------------------------------
+    def _count(self, counter: int, beam: int):
+        self.counts[(counter, beam)] = self.counts.get((counter, beam), 0) + 1
+
+    def counter_summary(self):
+        return {f"{COUNTER_NAMES[counter]}[{beam}]": value for (counter, beam), value in sorted(self.counts.items())}
+
+    def _bank(self, seq: int) -> int:
+        # The commit of bank 1 is written before traffic, so it passes before the first
+        # resynchronization and every token carries the new current bank
+        return 1
+
+    def aborted(self, beam: int):
+        self._count(ABORTED, beam)
+
+    # ------------------------------------------------------------------------------
+    # Release
+    # ------------------------------------------------------------------------------
+    def _pass_head(self, beam: int, out: List[SlotToken]):
+        state = self.beams[beam]
+        seq = state.head
+        slot = state.slots.pop(seq, None) or {}
+        present = 0
+        data: List[Optional[bytes]] = [None] * self.channel_blocks
+        for block, payload in slot.items():
+            present |= 1 << block
+            data[block] = payload
+        epoch = state.epoch_seq == seq
+        if epoch:
+            state.epoch_seq = None
+        out.append(SlotToken(beam, seq, epoch, self._bank(seq), present != 0, present, data))
+        if present != (1 << self.channel_blocks) - 1:
+            self._count(SLOT_FLAGGED, beam)
+        state.head = (seq + 1) & MASK
+        if state.rejoin is not None and serial(state.head, state.rejoin) > 0:
+            state.rejoin = None
+
+    def _advance(self, beam: int, target: int, out: List[SlotToken]):
+        while serial(target, self.beams[beam].head) > 0:
+            self._pass_head(beam, out)
+
+    def _complete(self, beam: int) -> bool:
+        state = self.beams[beam]
+        return len(state.slots.get(state.head, ())) == self.channel_blocks
+
+    def _settle(self, out: List[SlotToken]):
+        for beam, state in enumerate(self.beams):
+            while True:
+                if self.synced and serial(self.time_base, state.head) >= WINDOW:
+                    self._advance(beam, (self.time_base - WINDOW + 1) & MASK, out)
+                    if serial((state.head - 1) & MASK, state.reach) > 0:
+                        state.reach = (state.head - 1) & MASK
+                elif self._complete(beam):
+                    self._pass_head(beam, out)
+                else:
+                    break
+
+    # ------------------------------------------------------------------------------
+    # Resynchronization
+    # ------------------------------------------------------------------------------
+    def _outside(self, beam: int, seq: int, out: List[SlotToken], now: Optional[float] = None):
+        self.beams[beam].outside = seq
+        consistent = 0
+        newest = seq
+        for state in self.beams:
+            if state.outside is None:
+                continue
+            offset = serial(state.outside, seq)
+            if -self.max_jump <= offset <= self.max_jump:
+                consistent += 1
+                if serial(state.outside, newest) > 0:
+                    newest = state.outside
+        if consistent < self.quorum:
+            return
+        start = block_ceiling(newest)
+        for index, state in enumerate(self.beams):
+            if self.synced:
+                self._advance(index, (state.head + WINDOW) & MASK, out)
+            state.head = start
+            state.reach = (start - 1) & MASK
+            state.outside = None
+            state.epoch_seq = start
+            state.slots = {}
+            state.lost = False
+            state.rejoin = None
+            state.last_accept = now
+        self.synced = True
+        self.time_base = (start - 1) & MASK
+        self._count(STREAM_RESYNC, beam)
+
+    # ------------------------------------------------------------------------------
+    # Packets
+    # ------------------------------------------------------------------------------
+    def _check_timeout(self, beam: int, now: Optional[float]):
+        state = self.beams[beam]
+        if not self.beam_timeout or now is None or state.last_accept is None or state.lost:
+            return
+        silence = now - state.last_accept
+        if abs(silence - self.beam_timeout) < TIMEOUT_MARGIN:
+            self.ambiguous.append(f"beam {beam} silent for {silence:.0f} cycles against a timeout of "
+                                  f"{self.beam_timeout}")
+        if silence >= self.beam_timeout:
+            state.lost = True
+            self._count(BEAM_LOST, beam)
+
+    def receive(self, packet, now: Optional[float] = None) -> List[SlotToken]:
+        """Tokens released by one good packet; now is its arrival in core cycles, if known."""
+        beam, seq = packet.beam, packet.seq & MASK
+        state = self.beams[beam]
+        out: List[SlotToken] = []
+        self._check_timeout(beam, now)
+
+        # Outside packets
+        if not self.synced or abs(serial(seq, self.time_base)) > self.max_jump:
+            self._count(OUTSIDE, beam)
+            self._outside(beam, seq, out, now)
+            self._settle(out)
+            return out
+
+        # Time base by quorum
+        if serial(seq, state.reach) > 0:
+            state.reach = seq
+        if serial(seq, self.time_base) > 0:
+            reached = sum(1 for other in self.beams if serial(other.reach, seq) >= 0)
+            if reached >= self.quorum:
+                self.time_base = seq
+                for other in self.beams:
+                    other.outside = None
+
+        # Packet cases
+        if serial(seq, self.time_base) > WINDOW:
+            self._count(AHEAD, beam)
+        elif serial(seq, state.head) < 0:
+            self._count(LATE, beam)
+        else:
+            state.last_accept = now
+            if serial(seq, state.head) >= WINDOW:
+                self._advance(beam, (seq - WINDOW + 1) & MASK, out)
+            if state.lost:
+                # Rejoin at the first block boundary at or after the packet
+                state.lost = False
+                state.rejoin = block_ceiling(seq)
+                if state.epoch_seq is None:
+                    state.epoch_seq = state.rejoin
+            if state.rejoin is not None and serial(seq, state.rejoin) < 0:
+                self._count(REJOIN_DROP, beam)
+            else:
+                state.rejoin = None
+                slot = state.slots.setdefault(seq, {})
+                if packet.block in slot:
+                    self._count(DUPLICATE, beam)
+                else:
+                    slot[packet.block] = packet.data
+                    self._count(WRITTEN, beam)
+        self._settle(out)
+        return out

@@ -1,0 +1,408 @@
+# =============================================================================
+# test_model.py : self-test of the reference model on hand-computed cases
+# =============================================================================
+
+import os
+import random
+import sys
+import tempfile
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "gen"))
+
+import pmt_arith  # noqa: E402
+import pmt_model_dd  # noqa: E402
+import pmt_model  # noqa: E402
+import pmt_model_detect  # noqa: E402
+import pmt_model_nrm  # noqa: E402
+import pmt_model_rob  # noqa: E402
+import pmt_frames  # noqa: E402
+import pmt_model_ing  # noqa: E402
+import pmt_pulses  # noqa: E402
+import pmt_tables  # noqa: E402
+
+
+# ------------------------------------------------------------------------------
+# Frames
+# ------------------------------------------------------------------------------
+def _ingest(net):
+    bindings = [pmt_model_ing.Binding(True, vid, mac, first, last) for vid, mac, first, last in net.bindings()]
+    return pmt_model_ing.Ingest(net.num_beams, 1, net.station_mac, net.station_ip, net.udp_port,
+                                net.port_vid, bindings)
+
+
+def test_frame_layout():
+    net = pmt_frames.Network()
+    frame, tuser = pmt_frames.build_frame(net, pmt_frames.Packet(2, 0, 0x01020304, bytes(range(256))))
+    assert len(frame) == 314 and tuser == 0
+    assert frame[12:14] == b"\x08\x00"
+    assert frame[42:44] == b"\x50\x46"
+    assert frame[44] == 1
+    assert frame[46:48] == b"\x00\x02"
+    assert frame[50:54] == b"\x01\x02\x03\x04"
+    assert frame[54:56] == b"\x01\x00"
+    assert frame[58:] == bytes(range(256))
+    beats = pmt_frames.frame_beats(frame, 0)
+    assert len(beats) == 40
+    assert beats[0][0] & 0xFF == frame[0]
+    assert beats[-1][1] == 0x03 and beats[-1][2] == 1
+
+
+def test_tagged_frame():
+    net = pmt_frames.Network(beam_vid=[None, 9, 0, None])
+    frame, _ = pmt_frames.build_frame(net, pmt_frames.Packet(1, 0, 7, bytes(256)))
+    assert len(frame) == 318 and frame[12:14] == b"\x81\x00" and frame[14:16] == b"\x00\x09"
+    ingest = _ingest(net)
+    for beam in range(4):
+        assert ingest.receive(*pmt_frames.build_frame(net, pmt_frames.Packet(beam, 0, 7, bytes(256)))) is not None
+
+
+def test_faults_dropped():
+    net = pmt_frames.Network()
+    ingest = _ingest(net)
+    expected = {"fcs": "fcs", "truncate": "length", "extend": "length", "ip_checksum": "ip_checksum",
+                "fragment_mf": "ip_header", "vid_reserved": "vid_reserved", "src_unbound": "admission",
+                "vid_unbound": "admission", "magic": "beamformer_header", "udp_port": "udp"}
+    for fault, reason in expected.items():
+        packet = pmt_frames.Packet(1, 0, 5, bytes(256), fault=fault)
+        assert ingest.classify(*pmt_frames.build_frame(net, packet))[0] == reason, fault
+
+
+def test_source_move_and_priority_tag():
+    net = pmt_frames.Network(beam_vid=[0, None, None, None])
+    bindings = [pmt_model_ing.Binding(True, 1, net.beam_source_mac[0], 0, 1),
+                pmt_model_ing.Binding(True, 1, 0x02_00_5E_30_00_00, 0, 3)]
+    ingest = pmt_model_ing.Ingest(4, 1, net.station_mac, net.station_ip, net.udp_port, 1, bindings)
+    # VID 0 is classified by the port VID, so entry 0 admits beam 0
+    assert ingest.receive(*pmt_frames.build_frame(net, pmt_frames.Packet(0, 0, 1, bytes(256)))) is not None
+    moved = pmt_frames.Packet(0, 0, 2, bytes(256), source_mac=0x02_00_5E_30_00_00)
+    assert ingest.receive(*pmt_frames.build_frame(net, moved)) is not None
+    assert ingest.source_moves == 1 and ingest.counts[(13, 0)] == 1
+    # Beam 2 is covered by entry 1 only; its first frame is no move
+    assert ingest.receive(*pmt_frames.build_frame(net, pmt_frames.Packet(2, 0, 2, bytes(256)))) is None
+    assert ingest.counts[(12, 2)] == 1
+
+
+def test_beat_file_round_trip():
+    net = pmt_frames.Network()
+    frames = [pmt_frames.build_frame(net, pmt_frames.Packet(beam, 0, 3, bytes([beam]) * 256)) for beam in range(4)]
+    with tempfile.TemporaryDirectory() as folder:
+        path = os.path.join(folder, "mac_beats.txt")
+        pmt_frames.write_beat_file(path, frames, beat_gap_probability=0.2, rng=random.Random(1))
+        assert pmt_frames.read_beat_file(path) == frames
+
+
+# ------------------------------------------------------------------------------
+# Pulses
+# ------------------------------------------------------------------------------
+def test_pulse_recovered():
+    rng = np.random.default_rng(5)
+    band = pmt_pulses.Band.edges(1200.0, 1500.0, 256)
+    pulse = pmt_pulses.Pulse(0, 60, 8, 300, 25.0)
+    spectra, noise = pmt_pulses.make_spectra(600, 1, 256, [pulse], band, rng)
+    snr, trial, width, sample = pmt_pulses.brute_force(spectra, noise, band, pulse, 128)
+    assert abs(trial - 60) <= 1 and width == 8 and sample == 307
+    assert 20.0 < snr < 30.0
+
+
+def test_band_lead():
+    band = pmt_pulses.Band.edges(1200.0, 1500.0, 256)
+    lead = band.lead(100)
+    assert lead[0] == 1 and lead[-1] == 200
+    assert np.all(np.diff(lead) >= 0)
+
+
+def test_tables_match_dispersion():
+    band = pmt_pulses.Band.edges(1200.0, 1500.0, 256)
+    tables = pmt_tables.build_tables(1200.0, 1500.0, 256, 128)
+    fraction = band.fraction()
+    for trial in range(128):
+        lead = band.lead(trial)
+        for subband in range(8):
+            assert tables["offset"][trial][subband] == lead[32 * subband], (trial, subband)
+    for group in range(16):
+        for subband in range(8):
+            spread = fraction[32 * subband + 31] - fraction[32 * subband]
+            assert tables["coarse"][group][subband] == int(np.floor((16 * group + 7) * spread + 0.5))
+
+
+# ------------------------------------------------------------------------------
+# Stage 1 against a direct reading of the plan semantics
+# ------------------------------------------------------------------------------
+def _plan_reference(plan, subband, history, values):
+    """Scalar P_l,p[t] by recursion; values[c][t] is a sample or None (flagged)."""
+    levels = plan.subbands[subband]
+    cache = {}
+
+    def read(level, index, u):
+        if level == 0:
+            if index >= 32 or u < -history or u > 31:
+                return (0, 0)
+            value = values[index].get(u)
+            return (0, 0) if value is None else (value, 1)
+        entries = levels[level - 1]
+        if index >= len(entries.a) or u < 32 - 16 * int(entries.r[index]) or u > 31:
+            return (0, 0)
+        key = (level, index, u)
+        if key not in cache:
+            first = read(level - 1, int(entries.a[index]), u)
+            second = read(level - 1, int(entries.b[index]), u - int(entries.d[index]))
+            cache[key] = (first[0] + second[0], first[1] + second[1])
+        return cache[key]
+
+    top = len(levels)
+    return [[read(top, k, t) for t in range(32)] for k in range(min(len(levels[-1].a), 128))]
+
+
+def test_fdmt_matches_plan_semantics():
+    tables = pmt_tables.build_tables(1200.0, 1500.0, 256, 128)
+    plan = pmt_model_dd.load_plan(tables["plan_words"], 256, pmt_tables.plan_budget(256))
+    assert plan is not None
+    rng = np.random.default_rng(2)
+    for subband in (0, 5):
+        history = plan.histories[subband // 4]
+        span = pmt_model_dd.SPAN
+        samples = rng.integers(-127, 128, (32, span))
+        samples[rng.random((32, span)) < 0.1] = -128
+        values = [{t: int(samples[c, t + 160]) for t in range(-history, 32) if samples[c, t + 160] != -128}
+                  for c in range(32)]
+        valid = samples != -128
+        times = np.arange(span) - 160
+        valid &= times[None, :] >= -history
+        coarse_sum, coarse_count = pmt_model_dd.fdmt_subband(plan, subband, np.where(valid, samples, 0),
+                                                             valid.astype(np.int64))
+        reference = _plan_reference(plan, subband, history, values)
+        assert coarse_sum.shape[0] == len(reference)
+        for k, series in enumerate(reference):
+            for t, (total, count) in enumerate(series):
+                assert coarse_count[k, t] == count, (subband, k, t)
+                assert coarse_sum[k, t] == min(max((total + 4) >> 3, -512), 511), (subband, k, t)
+
+
+def test_fdmt_follows_dispersion():
+    band = pmt_pulses.Band.edges(1200.0, 1500.0, 256)
+    fraction = band.fraction()
+    tables = pmt_tables.build_tables(1200.0, 1500.0, 256, 128)
+    plan = pmt_model_dd.load_plan(tables["plan_words"], 256, pmt_tables.plan_budget(256))
+    span = pmt_model_dd.SPAN
+    for subband in range(8):
+        weight = (fraction[32 * subband:32 * subband + 32] - fraction[32 * subband])
+        weight /= weight[-1]
+        for k, end in [(k, end) for k in range(tables["counts"][subband]) for end in (0, 31)]:
+            # Sweep of k samples from channel 0 to channel 31, ending at t = end on channel 0
+            samples = np.zeros((32, span), dtype=np.int64)
+            for c in range(32):
+                samples[c, end - int(np.floor(k * weight[c] + 0.5)) + 160] = 8
+            coarse_sum, _ = pmt_model_dd.fdmt_subband(plan, subband, samples, np.ones((32, span), dtype=np.int64))
+            # The tree rounds at every level, so a few channels may land one sample off
+            assert coarse_sum[k, end] >= 24, (subband, k, end, coarse_sum[k, end])
+
+
+# ------------------------------------------------------------------------------
+# Normalization
+# ------------------------------------------------------------------------------
+def test_normalize_seed_then_one_sigma():
+    normalize = pmt_model_nrm.Normalize(1, 256)
+    settings = pmt_model_nrm.NormalizeSettings()
+    valid = np.ones(256, dtype=bool)
+    first = normalize.spectrum(0, np.full(256, 100, dtype=np.uint8), valid, True, settings)
+    assert np.all(first == 0)
+    # d = 16 * 2^16, e = 4096, W = 2^24 gives m = 32756, s = 12, z0 = (4096 * 32756 + 2^22) >> 23 = 16
+    second = normalize.spectrum(0, np.full(256, 116, dtype=np.uint8), valid, False, settings)
+    assert np.all(second == 16)
+    assert normalize.mean[0, 0] == 100 * 65536 + (16 * 65536 >> 6) and normalize.variance[0, 0] == 1 << 24
+    # Zero-DM: every channel at +16 codes gives zdm = (16 * 256 * 65536 + 2^23) >> 24 = 16
+    normalize = pmt_model_nrm.Normalize(1, 256)
+    settings = pmt_model_nrm.NormalizeSettings(zero_dm_enable=1, channel_mask=1 << 255)
+    normalize.spectrum(0, np.full(256, 100, dtype=np.uint8), valid, True, settings)
+    third = normalize.spectrum(0, np.full(256, 116, dtype=np.uint8), valid, False, settings)
+    # 255 valid channels: zdm = (16 * 255 * R[255] + 2^23) >> 24 with R[255] = 65793
+    assert pmt_model_nrm.reciprocal(255) == 65793
+    assert np.all(third[:255] == 16 - ((16 * 255 * 65793 + (1 << 23)) >> 24)) and third[255] == -128
+
+
+# ------------------------------------------------------------------------------
+# Reorder window
+# ------------------------------------------------------------------------------
+class _Packet:
+    def __init__(self, beam, seq, block=0):
+        self.beam, self.seq, self.block, self.data = beam, seq & 0xFFFFFFFF, block, bytes([beam]) * 256
+
+
+def _feed(rob, packets):
+    out = []
+    for beam, seq in packets:
+        out += rob.receive(_Packet(beam, seq))
+    return out
+
+
+def test_rob_start_and_loss():
+    rob = pmt_model_rob.Reorder(4, 1, 128, 2)
+    # The first two packets are outside; the second completes the quorum at block boundary 0
+    tokens = _feed(rob, [(0, 0), (1, 0), (2, 0), (3, 0)])
+    assert [(token.beam, token.seq, token.epoch_start, token.has_buffer) for token in tokens] == \
+        [(2, 0, True, True), (3, 0, True, True)]
+    assert rob.counts[(pmt_model_rob.OUTSIDE, 0)] == 1 and rob.counts[(pmt_model_rob.STREAM_RESYNC, 1)] == 1
+    # Beam 2 loses spectrum 5; its later slots wait until the time base is 16 past it
+    stream = [(beam, seq) for seq in range(1, 21) for beam in range(4) if (beam, seq) != (2, 5)]
+    tokens = _feed(rob, stream)
+    assert [token.seq for token in tokens if token.beam == 2] == [1, 2, 3, 4]
+    assert [(token.seq, token.epoch_start) for token in tokens if token.beam == 0][:2] == [(0, True), (1, False)]
+    tokens = _feed(rob, [(0, 21), (1, 21)])
+    beam2 = [token for token in tokens if token.beam == 2]
+    assert [token.seq for token in beam2] == list(range(5, 21)) and not beam2[0].has_buffer
+    # A duplicate held behind a hole is dropped; one behind the head is late
+    _feed(rob, [(2, 23), (2, 23), (3, 21), (0, 3)])
+    assert rob.counts[(pmt_model_rob.DUPLICATE, 2)] == 1 and rob.counts[(pmt_model_rob.LATE, 0)] == 1
+
+
+def test_rob_ahead_and_resync():
+    rob = pmt_model_rob.Reorder(4, 1, 64, 2)
+    _feed(rob, [(beam, seq) for seq in range(0, 40) for beam in range(4)])
+    # One beam 20 ahead of the time base is dropped as ahead
+    _feed(rob, [(1, 59)])
+    assert rob.counts[(pmt_model_rob.AHEAD, 1)] == 1
+    # The whole stream jumps by 1000: two consistent outside packets resynchronize at 1056
+    tokens = _feed(rob, [(0, 1040), (3, 1050)])
+    assert rob.time_base == 1055 and all(state.head == 1056 for state in rob.beams)
+    # Every window is flushed, 16 slots from head 40, as they are
+    assert sorted({token.seq for token in tokens}) == list(range(40, 56))
+    tokens = _feed(rob, [(beam, 1056) for beam in range(4)])
+    assert all(token.epoch_start and token.seq == 1056 for token in tokens) and len(tokens) == 4
+
+
+def test_rob_lost_beam_rejoins_at_block():
+    rob = pmt_model_rob.Reorder(4, 1, 128, 2, beam_timeout=1000)
+    tokens = []
+    for seq in range(0, 80):
+        for beam in range(4):
+            if beam == 2 and 20 <= seq < 50:
+                continue
+            tokens += rob.receive(_Packet(beam, seq), now=100.0 * (4 * seq + beam))
+    assert rob.counts[(pmt_model_rob.BEAM_LOST, 2)] == 1
+    # Back at 50, the beam drops 50..63 and rejoins at the block boundary 64 with an epoch start
+    assert rob.counts[(pmt_model_rob.REJOIN_DROP, 2)] == 14
+    beam2 = [token for token in tokens if token.beam == 2]
+    assert [token.seq for token in beam2] == list(range(0, 80))
+    assert [token.seq for token in beam2 if token.epoch_start] == [0, 64]
+    assert all(not token.has_buffer for token in beam2 if 20 <= token.seq < 64)
+
+
+def test_fault_stays_in_beam():
+    # Beam 2 runs 64 spectra ahead for 120 spectra; the other beams must give the same records
+    case = dict(seed=41, blocks=14, pulses=[dict(beam=0, trial=40, width=8, arrival=200, snr=25.0),
+                                            dict(beam=3, trial=90, width=2, arrival=300, snr=25.0)])
+    clean = pmt_model.build_case(case, None, quiet=True)["records"]
+    case["seq_shift"] = [dict({"from": 150, "by": 64, "beams": [2], "length": 120})]
+    case["loss"] = dict(bursts=[dict(first=100, length=40, beams=[2])])
+    faulty = pmt_model.build_case(case, None, quiet=True)
+    assert faulty["model"].reorder.counts[(pmt_model_rob.AHEAD, 2)] == 120
+    for beam in (0, 1, 3):
+        assert faulty["records"][beam] == clean[beam], beam
+    assert len(clean[0]) >= 1 and len(clean[3]) >= 1
+
+
+# ------------------------------------------------------------------------------
+# Boxcar and clustering
+# ------------------------------------------------------------------------------
+def test_box_single_sample():
+    box = pmt_model_detect.Boxcar(1, 256, 8)
+    fine_sum = np.zeros((8, 32), dtype=np.int64)
+    fine_sum[0, 5] = 64
+    fine_count = np.full((8, 32), 256, dtype=np.int64)
+    invalid = np.zeros((8, 32), dtype=bool)
+    settings = pmt_model_detect.DetectSettings()
+    result = box.block(0, fine_sum, fine_count, invalid, True, settings)
+    # D = 64 * 2048, Dq = 256, X = 1025 * 256 = 262400 gives m = 32742, e = 9
+    # snr = (256 * 32742 + 2^14) >> 15 = 256
+    assert result.snr_valid[0, 5] and result.snr[0, 5] == 256 and result.width_index[0, 5] == 0
+    assert result.fraction[0, 5] == 255
+    # Width 64 holds 6 valid samples only, below the half fraction, so sample 0 gives no box of 2 or more
+    assert result.snr[0, 0] == 0 and result.snr_valid[0, 0]
+    # mu' = rnd(131072, 17) = 1, v' = 1025 + rnd(4096 * 256 - 1025 * 8192, 17) = 969
+    assert box.mean[0, 0] == 1 and box.variance[0, 0] == 969
+    assert box.mean[0, 1] == 0 and box.variance[0, 1] == 1025 + ((-1025 * 8192 + 65536) >> 17)
+
+
+def _result(events, trials=64):
+    shape = (trials, 32)
+    result = pmt_model_detect.BoxResult(np.zeros(shape, dtype=bool), np.zeros(shape, dtype=np.int64),
+                                        np.zeros(shape, dtype=np.int64), np.zeros(shape, dtype=np.int64))
+    for trial, sample, snr, width in events:
+        result.snr_valid[trial, sample] = True
+        result.snr[trial, sample] = snr
+        result.width_index[trial, sample] = width
+        result.fraction[trial, sample] = 200
+    return result
+
+
+def test_clusters_close_one_block_after_peak():
+    clustering = pmt_model_detect.Clustering(1)
+    settings = pmt_model_detect.DetectSettings()
+    clustering.block(0, 5, True, _result([(10, 3, 1000, 2), (12, 4, 1300, 0), (40, 3, 900, 1)]), settings)
+    assert clustering.records[0] == []
+    clustering.block(0, 6, False, _result([]), settings)
+    records = clustering.records[0]
+    assert [record["peak_trial"] for record in records] == [40, 12]
+    first, second = records
+    assert first["peak_seq"] == 163 and first["start_seq"] == 162 and first["member_count"] == 1
+    assert first["record_sequence"] == 0 and first["flags"] == 0
+    assert second["start_seq"] == 160 and second["end_seq"] == 164 and second["trial_first"] == 10
+    assert second["snr"] == 1300 and second["member_count"] == 2 and second["record_sequence"] == 1
+    assert second["flags"] == 1 << 2
+
+
+def test_continuation_and_table_full():
+    clustering = pmt_model_detect.Clustering(1)
+    settings = pmt_model_detect.DetectSettings(trigger_threshold=0x7FFF)
+    clustering.block(0, 5, True, _result([(10, 31, 1000, 0)]), settings)
+    clustering.block(0, 6, False, _result([(10, sample, 900, 0) for sample in range(32)]), settings)
+    assert len(clustering.records[0]) == 1
+    assert clustering.records[0][0]["end_seq"] == 223 and clustering.records[0][0]["member_count"] == 33
+    # An event next to the closed cluster opens a continuation
+    clustering.block(0, 7, False, _result([(11, 0, 1000, 0)]), settings)
+    clustering.block(0, 8, False, _result([]), settings)
+    assert clustering.records[0][1]["flags"] == 1 << 0
+    # Seventeen events that match nothing: the last finds all 16 slots open
+    events = [(trial, sample, 1000, 0) for sample in (0, 20) for trial in range(0, 130, 10)][:17]
+    clustering.block(0, 9, False, _result(events, trials=128), settings)
+    assert clustering.events_dropped[0] == 1
+    clustering.block(0, 10, False, _result([], trials=128), settings)
+    records = clustering.records[0][2:]
+    assert len(records) == 16
+    assert records[0]["flags"] == 1 << 4 and all(record["flags"] == 0 for record in records[1:])
+    # Arrival order is trial by trial, so trial 120 at sample 0 is the one dropped
+    assert [record["peak_seq"] for record in records] == [288] * 12 + [308] * 4
+    assert [record["record_sequence"] for record in records] == list(range(2, 18))
+
+
+# ------------------------------------------------------------------------------
+# Arithmetic
+# ------------------------------------------------------------------------------
+def test_inv_sqrt_hand_cases():
+    # x = 1: p = 0, e = 0, m = 2^30, mh = 16384, y0 = SEED[16] = 32268
+    # q = 1041223824 >> 15 = 31775, t = 16384 * 31775 >> 14 = 31775
+    # c = 98304 - 31775 = 66529, y = 32268 * 66529 >> 16 = 32756
+    assert pmt_arith.inv_sqrt(1) == (32756, 0)
+    assert pmt_arith.inv_sqrt(0) == (0, 0)
+    # x = 4: p = 2, e = 1, same mantissa path as x = 1
+    assert pmt_arith.inv_sqrt(4) == (32756, 1)
+    mantissa, shift = pmt_arith.inv_sqrt(1000)
+    assert abs(mantissa * 2.0 ** (-15 - shift) * 1000 ** 0.5 - 1) < 4e-4
+
+
+if __name__ == "__main__":
+    failures = 0
+    for name, function in sorted(globals().items()):
+        if name.startswith("test_") and callable(function):
+            try:
+                function()
+                print(f"PASS {name}")
+            except AssertionError as error:
+                failures += 1
+                print(f"FAIL {name}: {error}")
+    print("TEST FAILED" if failures else "TEST PASSED")
+    sys.exit(1 if failures else 0)
