@@ -3,3 +3,4 @@
 -f rtl/checkers/pmt_nrm_checkers.f
 -f rtl/box/pmt_box_checkers.f
 -f rtl/cnd/pmt_cnd_checkers.f
+-f rtl/checkers/pmt_mem_checkers.f

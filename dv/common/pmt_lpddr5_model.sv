@@ -1,0 +1,391 @@
+// =============================================================================
+// pmt_lpddr5_model.sv : LPDDR5 AXI4 subordinate model for testbenches
+// =============================================================================
+
+module pmt_lpddr5_model #(
+    parameter int DATA_W        = 256,
+    parameter int ADDR_W        = 40,
+    parameter int ID_W          = 2,
+    parameter int LATENCY       = 80,
+    parameter int WRITE_LATENCY = 40
+) (
+    input logic clk,
+    input logic aresetn,
+
+    input  logic [    ID_W-1:0] awid,
+    input  logic [  ADDR_W-1:0] awaddr,
+    input  logic [         7:0] awlen,
+    input  logic [         2:0] awsize,
+    input  logic [         1:0] awburst,
+    input  logic                awvalid,
+    output logic                awready,
+    input  logic [  DATA_W-1:0] wdata,
+    input  logic [DATA_W/8-1:0] wstrb,
+    input  logic                wlast,
+    input  logic                wvalid,
+    output logic                wready,
+    output logic [    ID_W-1:0] bid,
+    output logic [         1:0] bresp,
+    output logic                bvalid,
+    input  logic                bready,
+    input  logic [    ID_W-1:0] arid,
+    input  logic [  ADDR_W-1:0] araddr,
+    input  logic [         7:0] arlen,
+    input  logic [         2:0] arsize,
+    input  logic [         1:0] arburst,
+    input  logic                arvalid,
+    output logic                arready,
+    output logic [    ID_W-1:0] rid,
+    output logic [  DATA_W-1:0] rdata,
+    output logic [         1:0] rresp,
+    output logic                rlast,
+    output logic                rvalid,
+    input  logic                rready
+);
+
+  localparam int IDS = 1 << ID_W;
+  localparam int BEAT_BYTES = DATA_W / 8;
+  localparam int BEAT_SHIFT = $clog2(BEAT_BYTES);
+
+  // ---------------------------------------------------------------------------
+  // Fault kinds for the injection tasks
+  // ---------------------------------------------------------------------------
+  localparam int FAULT_SLVERR = 1;
+  localparam int FAULT_DECERR = 2;
+  localparam int FAULT_DROP = 3;
+  localparam int FAULT_LATE = 4;
+
+  typedef struct {
+    logic [ADDR_W-1:0] address;
+    int                beats;
+    longint            ready_time;
+    logic [1:0]        resp;
+    bit                dropped;
+  } read_burst_t;
+
+  typedef struct {
+    logic [ID_W-1:0]   id;
+    logic [ADDR_W-1:0] address;
+    int                beats;
+  } write_address_t;
+
+  typedef struct {
+    logic [DATA_W-1:0]   data;
+    logic [DATA_W/8-1:0] strobe;
+    bit                  last;
+  } write_beat_t;
+
+  typedef struct {
+    longint     ready_time;
+    logic [1:0] resp;
+    bit         dropped;
+  } write_response_t;
+
+  typedef struct {
+    int kind;
+    int after;
+    int delay;
+  } fault_t;
+
+  // Memory holds only written beats, and others read as a hash of the address
+  logic            [DATA_W-1:0] memory            [longint];
+
+  read_burst_t                  read_queue        [IDS]     [$];
+  write_address_t               write_addresses   [  $];
+  write_beat_t                  write_beats       [  $];
+  write_response_t              response_queue    [IDS]     [$];
+  fault_t                       read_faults       [IDS]     [$];
+  fault_t                       write_faults      [IDS]     [$];
+  int                           read_accepted     [IDS];
+  int                           write_accepted    [IDS];
+
+  longint                       cycle;
+  longint unsigned              random_state;
+  int                           stall_percent;
+  int                           seed;
+  bit                           read_busy;
+  int                           read_id;
+  int                           read_beat;
+
+  // Statistics for the testbench
+  longint                       read_bursts;
+  longint                       write_bursts;
+  longint                       read_beats;
+  longint                       write_beats_total;
+  longint                       dropped_responses;
+
+  // ---------------------------------------------------------------------------
+  // Random numbers
+  // ---------------------------------------------------------------------------
+  function automatic longint unsigned mix(input longint unsigned value);
+    longint unsigned z;
+    z = value + 64'h9E37_79B9_7F4A_7C15;
+    z = (z ^ (z >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+    z = (z ^ (z >> 27)) * 64'h94D0_49BB_1331_11EB;
+    return z ^ (z >> 31);
+  endfunction
+
+  function automatic int unsigned next_random();
+    random_state = mix(random_state);
+    return random_state[31:0];
+  endfunction
+
+  function automatic bit stall();
+    return int'(next_random() % 100) < stall_percent;
+  endfunction
+
+  function automatic logic [DATA_W-1:0] power_up_beat(input longint index);
+    logic [DATA_W-1:0] value;
+    for (int word = 0; word < DATA_W / 64; word++) begin
+      value[word*64+:64] = mix(longint'(index) * 8 + word + longint'(seed) * 64'h1000_0000_0000);
+    end
+    return value;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Testbench access
+  // ---------------------------------------------------------------------------
+  // Fault on the burst accepted after `after` further bursts of the ID
+  task automatic inject_read_error(input int id, input int kind, input int after,
+                                   input int delay = 0);
+    fault_t fault;
+    fault.kind  = kind;
+    fault.after = read_accepted[id] + after;
+    fault.delay = delay;
+    read_faults[id].push_back(fault);
+  endtask
+
+  task automatic inject_write_error(input int id, input int kind, input int after,
+                                    input int delay = 0);
+    fault_t fault;
+    fault.kind  = kind;
+    fault.after = write_accepted[id] + after;
+    fault.delay = delay;
+    write_faults[id].push_back(fault);
+  endtask
+
+  function automatic logic [DATA_W-1:0] peek(input logic [ADDR_W-1:0] address);
+    longint index;
+    index = longint'(address >> BEAT_SHIFT);
+    if (memory.exists(index)) begin
+      return memory[index];
+    end
+    return power_up_beat(index);
+  endfunction
+
+  function automatic bit written(input logic [ADDR_W-1:0] address);
+    return memory.exists(longint'(address >> BEAT_SHIFT));
+  endfunction
+
+  task automatic set_stall_percent(input int percent);
+    stall_percent = percent;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+  task automatic check_burst(input string channel, input logic [ADDR_W-1:0] address,
+                             input logic [7:0] len, input logic [2:0] size,
+                             input logic [1:0] burst);
+    int first_offset;
+    int bytes;
+    first_offset = int'(address[11:0]);
+    bytes        = (int'(len) + 1) * BEAT_BYTES;
+    if (size != 3'(BEAT_SHIFT) || burst != 2'd1) begin
+      $fatal(1, "lpddr5 model: %s burst at 0x%h has size %0d burst %0d", channel, address, size,
+             burst);
+    end
+    if (address[BEAT_SHIFT-1:0] != '0) begin
+      $fatal(1, "lpddr5 model: %s burst at 0x%h is not beat aligned", channel, address);
+    end
+    if (first_offset + bytes > 4096) begin
+      $fatal(1, "lpddr5 model: %s burst at 0x%h of %0d beats crosses a 4 KB boundary", channel,
+             address, int'(len) + 1);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Channel model
+  // ---------------------------------------------------------------------------
+  initial begin
+    seed          = 1;
+    stall_percent = 20;
+    void'($value$plusargs("lpddr5_seed=%d", seed));
+    void'($value$plusargs("lpddr5_stall=%d", stall_percent));
+    random_state = mix(longint'(seed));
+  end
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      for (int id = 0; id < IDS; id++) begin
+        read_queue[id].delete();
+        response_queue[id].delete();
+      end
+      write_addresses.delete();
+      write_beats.delete();
+      read_busy = 1'b0;
+      arready <= 1'b0;
+      awready <= 1'b0;
+      wready  <= 1'b0;
+      rvalid  <= 1'b0;
+      bvalid  <= 1'b0;
+      cycle = 0;
+    end else begin
+      cycle++;
+
+      // Read addresses
+      if (arvalid && arready) begin
+        read_burst_t burst;
+        check_burst("read", araddr, arlen, arsize, arburst);
+        burst.address    = araddr;
+        burst.beats      = int'(arlen) + 1;
+        burst.ready_time = cycle + LATENCY;
+        burst.resp       = 2'd0;
+        burst.dropped    = 1'b0;
+        for (int index = 0; index < read_faults[arid].size(); index++) begin
+          fault_t fault;
+          fault = read_faults[arid][index];
+          if (fault.after == read_accepted[arid]) begin
+            case (fault.kind)
+              FAULT_SLVERR: burst.resp = 2'd2;
+              FAULT_DECERR: burst.resp = 2'd3;
+              FAULT_DROP: burst.dropped = 1'b1;
+              FAULT_LATE: burst.ready_time += fault.delay;
+              default: ;
+            endcase
+          end
+        end
+        read_accepted[arid]++;
+        read_queue[arid].push_back(burst);
+        read_bursts++;
+      end
+
+      // Write addresses and data
+      if (awvalid && awready) begin
+        write_address_t request;
+        check_burst("write", awaddr, awlen, awsize, awburst);
+        request.id      = awid;
+        request.address = awaddr;
+        request.beats   = int'(awlen) + 1;
+        write_addresses.push_back(request);
+      end
+      if (wvalid && wready) begin
+        write_beat_t beat;
+        beat.data   = wdata;
+        beat.strobe = wstrb;
+        beat.last   = wlast;
+        write_beats.push_back(beat);
+        write_beats_total++;
+      end
+
+      // Complete write bursts in address order
+      while (write_addresses.size() > 0 && write_beats.size() >= write_addresses[0].beats) begin
+        write_address_t  request;
+        write_response_t response;
+        request = write_addresses.pop_front();
+        for (int beat = 0; beat < request.beats; beat++) begin
+          write_beat_t              data_beat;
+          longint                   index;
+          logic        [DATA_W-1:0] old_value;
+          data_beat = write_beats.pop_front();
+          if (data_beat.last != (beat == request.beats - 1)) begin
+            $fatal(1, "lpddr5 model: WLAST at beat %0d of a %0d-beat burst", beat, request.beats);
+          end
+          index     = longint'((request.address >> BEAT_SHIFT) + beat);
+          old_value = memory.exists(index) ? memory[index] : power_up_beat(index);
+          for (int lane = 0; lane < DATA_W / 8; lane++) begin
+            if (data_beat.strobe[lane]) begin
+              old_value[lane*8+:8] = data_beat.data[lane*8+:8];
+            end
+          end
+          memory[index] = old_value;
+        end
+        response.ready_time = cycle + WRITE_LATENCY;
+        response.resp       = 2'd0;
+        response.dropped    = 1'b0;
+        for (int index = 0; index < write_faults[request.id].size(); index++) begin
+          fault_t fault;
+          fault = write_faults[request.id][index];
+          if (fault.after == write_accepted[request.id]) begin
+            case (fault.kind)
+              FAULT_SLVERR: response.resp = 2'd2;
+              FAULT_DECERR: response.resp = 2'd3;
+              FAULT_DROP: response.dropped = 1'b1;
+              FAULT_LATE: response.ready_time += fault.delay;
+              default: ;
+            endcase
+          end
+        end
+        write_accepted[request.id]++;
+        response_queue[request.id].push_back(response);
+        write_bursts++;
+      end
+
+      // Read data one burst at a time, IDs in random order, in order per ID
+      if (rvalid && rready) begin
+        read_beats++;
+        read_beat++;
+        if (read_beat == read_queue[read_id][0].beats) begin
+          void'(read_queue[read_id].pop_front());
+          read_busy = 1'b0;
+        end
+      end
+      if (!(rvalid && !rready)) begin
+        rvalid <= 1'b0;
+        if (!read_busy) begin
+          int start;
+          start = int'(next_random() % IDS);
+          for (int step = 0; step < IDS && !read_busy; step++) begin
+            int id;
+            id = (start + step) % IDS;
+            if (read_queue[id].size() > 0 && !read_queue[id][0].dropped &&
+                read_queue[id][0].ready_time <= cycle) begin
+              read_busy = 1'b1;
+              read_id   = id;
+              read_beat = 0;
+            end
+          end
+        end
+        if (read_busy && !stall()) begin
+          logic [ADDR_W-1:0] address;
+          address = read_queue[read_id][0].address + ADDR_W'(read_beat * BEAT_BYTES);
+          rvalid <= 1'b1;
+          rid    <= ID_W'(read_id);
+          rdata  <= peek(address);
+          rresp  <= read_queue[read_id][0].resp;
+          rlast  <= read_beat == read_queue[read_id][0].beats - 1;
+        end
+      end
+
+      // Write responses
+      if (bvalid && bready) begin
+        void'(response_queue[bid].pop_front());
+      end
+      if (!(bvalid && !bready)) begin
+        int start;
+        bit found;
+        bvalid <= 1'b0;
+        found = 1'b0;
+        start = int'(next_random() % IDS);
+        for (int step = 0; step < IDS && !found; step++) begin
+          int id;
+          id = (start + step) % IDS;
+          if (response_queue[id].size() > 0 && !response_queue[id][0].dropped &&
+              response_queue[id][0].ready_time <= cycle) begin
+            found = 1'b1;
+            if (!stall()) begin
+              bvalid <= 1'b1;
+              bid    <= ID_W'(id);
+              bresp  <= response_queue[id][0].resp;
+            end
+          end
+        end
+      end
+
+      arready <= !stall();
+      awready <= !stall();
+      wready  <= !stall();
+    end
+  end
+
+endmodule

@@ -1,0 +1,169 @@
+// =============================================================================
+// pmt_mem_checker.sv : AXI bursts, ring guards and fatal state
+// =============================================================================
+
+module pmt_mem_checker
+  import pmt_pkg::*;
+  import pmt_mem_pkg::*;
+(
+    input logic clk,
+    input logic reset,
+
+    // AXI
+    input logic [  DRAM_ID_W-1:0] awid,
+    input logic [DRAM_ADDR_W-1:0] awaddr,
+    input logic [            7:0] awlen,
+    input logic [            2:0] awsize,
+    input logic [            1:0] awburst,
+    input logic                   awvalid,
+    input logic                   awready,
+    input logic [DRAM_DATA_W-1:0] wdata,
+    input logic                   wlast,
+    input logic                   wvalid,
+    input logic                   wready,
+    input logic [  DRAM_ID_W-1:0] arid,
+    input logic [DRAM_ADDR_W-1:0] araddr,
+    input logic [            7:0] arlen,
+    input logic [            2:0] arsize,
+    input logic [            1:0] arburst,
+    input logic                   arvalid,
+    input logic                   arready,
+    input logic                   fatal_error,
+
+    // Issue and quarantine per ID
+    input logic input_grant,
+    input logic input_quarantined,
+    input logic series_grant,
+    input logic series_quarantined,
+    input logic tile_issue,
+    input logic tile_quarantined,
+    input logic window_issue,
+    input logic window_quarantined,
+
+    // DRAM reads as classified, with the ring state they met
+    input logic                      tile_read,
+    input beam_t                     tile_beam,
+    input block_t                    tile_block,
+    input logic   [INPUT_SLOT_W-1:0] tile_slot,
+    input logic                      window_read,
+    input beam_t                     window_beam,
+    input block_t                    window_block,
+    input logic   [ RING_SLOT_W-1:0] window_slot,
+    input logic   [ RING_SLOT_W-1:0] max_delay,
+    input logic                      input_started[NUM_BEAMS],
+    input block_t                    input_block  [NUM_BEAMS],
+    input logic   [INPUT_SLOT_W-1:0] input_slot   [NUM_BEAMS],
+    input logic                      grant1_active[NUM_BEAMS],
+    input block_t                    grant1_block [NUM_BEAMS],
+    input logic   [ RING_SLOT_W-1:0] series_slot  [NUM_BEAMS],
+    input logic                      grant2_active[NUM_BEAMS],
+    input block_t                    grant2_block [NUM_BEAMS]
+);
+
+  localparam int unsigned PAGE_BYTES = 4096;
+  localparam int unsigned BEAT_BYTES = DRAM_DATA_W / 8;
+
+  // ---------------------------------------------------------------------------
+  // Bursts never cross 4 KB
+  // ---------------------------------------------------------------------------
+  read_within_page :
+  assert property (@(posedge clk) disable iff (reset)
+                   arvalid |-> 13'(araddr[11:0]) + (13'(arlen) + 13'd1) * 13'(BEAT_BYTES) <=
+                               13'(PAGE_BYTES));
+
+  write_within_page :
+  assert property (@(posedge clk) disable iff (reset)
+                   awvalid |-> 13'(awaddr[11:0]) + (13'(awlen) + 13'd1) * 13'(BEAT_BYTES) <=
+                               13'(PAGE_BYTES));
+
+  // ---------------------------------------------------------------------------
+  // Burst shapes per ID
+  // ---------------------------------------------------------------------------
+  read_shape :
+  assert property (@(posedge clk) disable iff (reset)
+                   arvalid |-> arsize == AXI_SIZE_BEAT && arburst == AXI_BURST_INCR &&
+                               araddr[4:0] == '0 &&
+                               ((arid == AXI_ID_TILE && arlen == 8'd3) ||
+                                (arid == AXI_ID_WINDOW && arlen <= 8'd3)));
+
+  write_shape :
+  assert property (@(posedge clk) disable iff (reset)
+                   awvalid |-> awsize == AXI_SIZE_BEAT && awburst == AXI_BURST_INCR &&
+                               awaddr[4:0] == '0 &&
+                               ((awid == AXI_ID_INPUT && awlen == 8'(unsigned'(SPECTRUM_BEATS - 1))) ||
+                                (awid == AXI_ID_SERIES && awlen == 8'd1)));
+
+  // ---------------------------------------------------------------------------
+  // Handshakes
+  // ---------------------------------------------------------------------------
+  read_address_held :
+  assert property (@(posedge clk) disable iff (reset) arvalid && !arready |=> arvalid && $stable(
+      arid
+  ) && $stable(
+      araddr
+  ) && $stable(
+      arlen
+  ));
+
+  write_address_held :
+  assert property (@(posedge clk) disable iff (reset) awvalid && !awready |=> awvalid && $stable(
+      awid
+  ) && $stable(
+      awaddr
+  ) && $stable(
+      awlen
+  ));
+
+  write_data_held :
+  assert property (@(posedge clk) disable iff (reset) wvalid && !wready |=> wvalid && $stable(
+      wdata
+  ) && $stable(
+      wlast
+  ));
+
+  // ---------------------------------------------------------------------------
+  // A quarantined ID and the fatal state issue nothing new
+  // ---------------------------------------------------------------------------
+  input_held_in_quarantine :
+  assert property (@(posedge clk) disable iff (reset)
+                   input_grant |-> !input_quarantined && !fatal_error);
+
+  series_held_in_quarantine :
+  assert property (@(posedge clk) disable iff (reset)
+                   series_grant |-> !series_quarantined && !fatal_error);
+
+  tile_held_in_quarantine :
+  assert property (@(posedge clk) disable iff (reset)
+                   tile_issue |-> !tile_quarantined && !fatal_error);
+
+  window_held_in_quarantine :
+  assert property (@(posedge clk) disable iff (reset)
+                   window_issue |-> !window_quarantined && !fatal_error);
+
+  fatal_sticky :
+  assert property (@(posedge clk) disable iff (reset) fatal_error |=> fatal_error);
+
+  // ---------------------------------------------------------------------------
+  // Ring guards: a DRAM read stays within the reader's history and never
+  // meets the slot its writer is filling
+  // ---------------------------------------------------------------------------
+  tile_guard :
+  assert property (@(posedge clk) disable iff (reset)
+                   tile_read |-> grant1_active[tile_beam] &&
+                                 grant1_block[tile_beam] - tile_block <= block_t'(INPUT_HISTORY_BLOCKS));
+
+  tile_not_written :
+  assert property (@(posedge clk) disable iff (reset)
+                   tile_read && input_started[tile_beam] && input_block[tile_beam] != tile_block
+                   |-> input_slot[tile_beam] != tile_slot);
+
+  window_guard :
+  assert property (@(posedge clk) disable iff (reset)
+                   window_read |-> grant2_active[window_beam] &&
+                                   grant2_block[window_beam] - window_block <= block_t'(max_delay));
+
+  window_not_written :
+  assert property (@(posedge clk) disable iff (reset)
+                   window_read && grant1_active[window_beam] |-> series_slot[window_beam] != window_slot);
+
+endmodule

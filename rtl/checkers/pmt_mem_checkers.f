@@ -1,0 +1,2 @@
+rtl/checkers/pmt_mem_checker.sv
+rtl/checkers/pmt_mem_bind.sv
