@@ -7,6 +7,6 @@
 -f rtl/sb2/pmt_sb2.f
 -f rtl/box/pmt_box.f
 -f rtl/cnd/pmt_cnd.f
--f rtl/dma/pmt_dma.f
 -f rtl/csr/pmt_csr.f
+-f rtl/dma/pmt_dma.f
 rtl/top/pmt_top.sv

@@ -1,0 +1,3 @@
+rtl/checkers/pmt_csr_checker.sv
+rtl/checkers/pmt_csr_counter_checker.sv
+rtl/checkers/pmt_csr_bind.sv

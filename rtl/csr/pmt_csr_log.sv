@@ -1,0 +1,158 @@
+// =============================================================================
+// pmt_csr_log.sv : error-log arbitration, FIFO and overflow count
+// =============================================================================
+
+module pmt_csr_log
+  import pmt_pkg::*;
+  import pmt_csr_map_pkg::*;
+#(
+    localparam int UNIT_PORTS  = COUNTER_UNITS - 1,
+    localparam int OWN_KINDS   = 6,
+    localparam int LOG_DEPTH   = 32,
+    localparam int LOG_COUNT_W = $clog2(LOG_DEPTH + 1)
+) (
+    input  logic                         clk,
+    input  logic                         reset,
+    input  logic                         log_valid     [UNIT_PORTS],
+    input  log_event_t                   log_entry     [UNIT_PORTS],
+    output logic                         log_ready     [UNIT_PORTS],
+    input  logic                         own_event     [ OWN_KINDS],
+    input  logic       [           31:0] own_info      [ OWN_KINDS],
+    input  logic                         pop,
+    output logic                         head_valid,
+    output log_event_t                   head,
+    output logic       [LOG_COUNT_W-1:0] count,
+    output logic                         pushed,
+    output logic                         dropped,
+    input  logic                         overflow_clear,
+    output logic       [           31:0] overflow_count
+);
+
+  // ---------------------------------------------------------------------------
+  // Own events, merged per kind while waiting
+  // ---------------------------------------------------------------------------
+  localparam logic [7:0] OWN_CODE[OWN_KINDS] = '{
+      PMT_CSR_LOG_WRITE_REJECTED[7:0],
+      PMT_CSR_LOG_COMMIT_REJECTED[7:0],
+      PMT_CSR_LOG_TABLE_LOAD_ERROR[7:0],
+      PMT_CSR_LOG_TABLE_LOAD_ERROR[7:0],
+      PMT_CSR_LOG_ECC_UNCORRECTABLE[7:0],
+      PMT_CSR_LOG_COUNTER_RESTARTED[7:0]
+  };
+  // Kind 4 carries a port mask that accumulates while the entry waits
+  localparam int MASK_KIND = 4;
+
+  logic                       own_pending [OWN_KINDS];
+  logic       [         31:0] own_held    [OWN_KINDS];
+  logic       [OWN_KINDS-1:0] own_first;
+  logic                       own_request;
+  log_event_t                 own_entry;
+  logic                       own_served;
+
+  always_comb begin
+    own_first   = '0;
+    own_request = 1'b0;
+    own_entry   = '{unit: UNIT_CSR, code: 8'h00, beam: 8'h00, info: 32'h0};
+    for (int kind = OWN_KINDS - 1; kind >= 0; kind--) begin
+      if (own_pending[kind]) begin
+        own_first = '0;
+        own_first[kind] = 1'b1;
+        own_request = 1'b1;
+        own_entry.code = OWN_CODE[kind];
+        own_entry.info = own_held[kind];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int kind = 0; kind < OWN_KINDS; kind++) begin
+      if (reset) begin
+        own_pending[kind] <= 1'b0;
+        own_held[kind]    <= '0;
+      end else begin
+        logic taken;
+        taken = own_served && own_first[kind];
+        if (own_event[kind]) begin
+          own_pending[kind] <= 1'b1;
+          if (!own_pending[kind] || taken) begin
+            own_held[kind] <= own_info[kind];
+          end else if (kind == MASK_KIND) begin
+            own_held[kind] <= own_held[kind] | own_info[kind];
+          end
+        end else if (taken) begin
+          own_pending[kind] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Arbitration between the units and the register block
+  // ---------------------------------------------------------------------------
+  localparam int SOURCES = UNIT_PORTS + 1;
+
+  logic       [SOURCES-1:0] request;
+  logic       [SOURCES-1:0] grant;
+  log_event_t               chosen;
+  logic                     fifo_ready;
+
+  always_comb begin
+    for (int port = 0; port < UNIT_PORTS; port++) begin
+      request[port] = log_valid[port] && !reset;
+    end
+    request[UNIT_PORTS] = own_request && !reset;
+  end
+
+  pmt_rr_arb #(
+      .N(SOURCES)
+  ) u_arb (
+      .clk    (clk),
+      .reset  (reset),
+      .request(request),
+      .accept (1'b1),
+      .grant  (grant)
+  );
+
+  always_comb begin
+    chosen = own_entry;
+    for (int port = 0; port < UNIT_PORTS; port++) begin
+      log_ready[port] = grant[port];
+      if (grant[port]) begin
+        chosen = log_entry[port];
+      end
+    end
+  end
+
+  assign own_served = grant[UNIT_PORTS];
+  assign pushed     = (grant != '0) && fifo_ready;
+  assign dropped    = (grant != '0) && !fifo_ready;
+
+  // ---------------------------------------------------------------------------
+  // Log FIFO
+  // ---------------------------------------------------------------------------
+  pmt_sync_fifo #(
+      .WIDTH($bits(log_event_t)),
+      .DEPTH(LOG_DEPTH)
+  ) u_fifo (
+      .clk      (clk),
+      .reset    (reset),
+      .in_valid (grant != '0),
+      .in_ready (fifo_ready),
+      .in_data  (chosen),
+      .out_valid(head_valid),
+      .out_ready(pop),
+      .out_data (head),
+      .count    (count)
+  );
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      overflow_count <= '0;
+    end else if (overflow_clear) begin
+      overflow_count <= 32'(dropped);
+    end else if (dropped && overflow_count != 32'hFFFF_FFFF) begin
+      overflow_count <= overflow_count + 1'b1;
+    end
+  end
+
+endmodule

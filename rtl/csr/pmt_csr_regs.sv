@@ -1,0 +1,602 @@
+// =============================================================================
+// pmt_csr_regs.sv : register file, commit and table windows
+// =============================================================================
+
+module pmt_csr_regs
+  import pmt_pkg::*;
+  import pmt_csr_map_pkg::*;
+#(
+    parameter bit ENABLE_COINCIDENCE = 1'b1,
+    parameter bit ENABLE_ZERO_DM = 1'b1,
+    localparam int IRQ_BITS = 8,
+    localparam int LOG_COUNT_W = 6
+) (
+    input  logic                               clk,
+    input  logic                               reset,
+    // Register access
+    input  logic                               access_valid,
+    input  logic                               access_write,
+    input  logic         [     CSR_ADDR_W-1:0] access_address,
+    input  logic         [     CSR_DATA_W-1:0] access_data,
+    input  logic         [                3:0] access_strobe,
+    output logic                               access_done,
+    output logic         [     CSR_DATA_W-1:0] access_read_data,
+    output logic         [                1:0] access_response,
+    // Configuration
+    output cfg_network_t                       cfg_network,
+    output binding_t                           bindings            [BINDING_ENTRIES],
+    output cfg_reorder_t                       cfg_reorder,
+    output cfg_search_t                        cfg_search          [              2],
+    output cfg_memory_t                        cfg_memory,
+    output cfg_output_t                        cfg_output,
+    // Commit
+    output logic                               commit_pending,
+    output block_t                             commit_block,
+    output logic                               commit_new_epoch,
+    output logic                               current_bank,
+    input  logic                               commit_passed,
+    output logic                               commit_applied,
+    // Table loading
+    output logic                               plan_write_valid,
+    output logic         [               15:0] plan_write_address,
+    output logic         [               31:0] plan_write_data,
+    input  logic                               plan_bank_busy,
+    input  logic                               plan_load_error,
+    input  logic         [               31:0] plan_cost,
+    output logic                               delay_write_valid,
+    output logic         [               15:0] delay_write_address,
+    output logic         [               31:0] delay_write_data,
+    input  logic                               delay_bank_busy,
+    input  logic                               delay_load_error,
+    input  logic         [               31:0] delay_cost,
+    // Status and ring indices
+    input  logic                               fatal_error,
+    input  logic         [               31:0] ring_producer,
+    output logic         [               31:0] ring_consumer,
+    // Interrupts, measurement and scrubbing
+    output logic         [       IRQ_BITS-1:0] irq_clear,
+    output logic         [       IRQ_BITS-1:0] irq_force,
+    output logic         [       IRQ_BITS-1:0] irq_enable,
+    input  logic         [       IRQ_BITS-1:0] irq_status,
+    output logic                               measure_run,
+    output logic                               measure_clear,
+    input  logic         [               31:0] measure_cycles,
+    input  logic         [               31:0] measure_busy,
+    output logic         [               31:0] scrub_interval,
+    output logic                               write_rejected,
+    output logic         [     CSR_ADDR_W-1:0] rejected_address,
+    output logic                               commit_rejected,
+    // Counters
+    output logic                               counter_read_request,
+    output logic         [                3:0] counter_read_unit,
+    output logic         [LOCAL_COUNTER_W-1:0] counter_read_local,
+    output beam_t                              counter_read_beam,
+    input  logic                               counter_read_done,
+    input  logic         [               31:0] counter_read_value,
+    input  logic                               counter_read_error,
+    input  logic                               counters_ready,
+    input  logic         [               31:0] counter_lost,
+    // Error log
+    output logic                               log_pop,
+    input  logic                               log_head_valid,
+    input  log_event_t                         log_head,
+    input  logic         [    LOG_COUNT_W-1:0] log_count,
+    output logic                               log_overflow_clear,
+    input  logic         [               31:0] log_overflow_count
+);
+
+  localparam logic [1:0] RESPONSE_OKAY = 2'b00;
+  localparam logic [1:0] RESPONSE_SLVERR = 2'b10;
+  localparam logic [1:0] RESPONSE_DECERR = 2'b11;
+
+  localparam logic [31:0] BUILD_VALUE = {
+    6'h0, ENABLE_ZERO_DM, ENABLE_COINCIDENCE, 8'(NUM_GROUPS), 8'(NUM_SUBBANDS), 8'(NUM_BEAMS)
+  };
+
+  localparam logic [3:0] LAST_UNIT = 4'(unsigned'(COUNTER_UNITS));
+  localparam logic [7:0] LAST_BEAM = 8'(unsigned'(NUM_BEAMS - 1));
+
+  // ---------------------------------------------------------------------------
+  // Stored registers
+  // ---------------------------------------------------------------------------
+  logic [          31:0] scratch;
+  logic [           7:0] counter_beam;
+  logic [           4:0] counter_local;
+  logic [           3:0] counter_unit;
+  logic                  counter_auto;
+  logic [           3:0] plan_page;
+  logic [           3:0] delay_page;
+
+  // ---------------------------------------------------------------------------
+  // Address decode
+  // ---------------------------------------------------------------------------
+  logic                  is_search;
+  logic                  search_bank;
+  logic [           2:0] search_register;
+  logic                  is_mask;
+  logic [MASK_WORDS-1:0] mask_hit;
+  logic                  mask_bank;
+  logic [           4:0] mask_word;
+  logic                  is_binding;
+  logic [           3:0] binding_entry;
+  logic [           1:0] binding_register;
+  logic                  is_plan_window;
+  logic                  is_delay_window;
+
+  assign search_register = access_address[4:2];
+  assign is_search = access_address[15:6] == PMT_REG_SEARCH_BANK0[15:6] && search_register <= 3'd5;
+  assign search_bank = access_address[5];
+  assign mask_word = access_address[6:2];
+  assign is_mask = access_address[15:8] == PMT_REG_CHANNEL_MASK0[15:8] && mask_hit != '0;
+  assign mask_bank = access_address[7];
+  assign is_binding = access_address[15:8] == PMT_REG_BINDING0[15:8];
+  assign binding_entry = access_address[7:4];
+  assign binding_register = access_address[3:2];
+  assign is_plan_window = access_address[15:14] == PMT_PLAN_WINDOW[15:14];
+  assign is_delay_window = access_address[15:14] == PMT_DELAY_WINDOW[15:14];
+
+  // ---------------------------------------------------------------------------
+  // Read view of every register
+  // ---------------------------------------------------------------------------
+  logic [31:0] view;
+  logic        mapped;
+  logic [31:0] status_view;
+  logic [31:0] search_view;
+  logic [31:0] binding_view;
+  logic [31:0] log_head_view;
+
+  assign status_view = {
+    24'h0,
+    delay_load_error,
+    plan_load_error,
+    delay_bank_busy,
+    plan_bank_busy,
+    counters_ready,
+    current_bank,
+    commit_pending,
+    fatal_error
+  };
+
+  always_comb begin
+    cfg_search_t bank;
+    bank = cfg_search[search_bank];
+    case (search_register)
+      3'd0: begin
+        search_view = {
+          15'h0,
+          bank.normalize.zero_dm_enable,
+          1'b0,
+          bank.normalize.clip_level,
+          bank.normalize.variance_shift,
+          bank.normalize.mean_shift
+        };
+      end
+      3'd1: search_view = {bank.detect.trigger_threshold, bank.detect.candidate_threshold};
+      3'd2: search_view = {20'h0, bank.detect.baseline_shift, bank.detect.min_valid_fraction};
+      3'd3: search_view = {8'h0, bank.detect.cluster_time_gap, bank.detect.cluster_trial_gap};
+      3'd4: search_view = bank.normalize.initial_variance;
+      default: search_view = {bank.detect.variance_reset, bank.detect.mean_reset};
+    endcase
+  end
+
+  logic [31:0] mask_view;
+
+  always_comb begin
+    mask_view = '0;
+    for (int word = 0; word < MASK_WORDS; word++) begin
+      mask_hit[word] = mask_word == 5'(unsigned'(word));
+      if (mask_hit[word]) begin
+        mask_view = cfg_search[mask_bank].normalize.channel_mask[32*word+:32];
+      end
+    end
+  end
+
+  always_comb begin
+    binding_t entry;
+    entry = bindings[binding_entry];
+    case (binding_register)
+      2'd0: binding_view = entry.source_mac[31:0];
+      2'd1: binding_view = {16'h0, entry.source_mac[47:32]};
+      2'd2: binding_view = {20'h0, entry.vid};
+      default: binding_view = {entry.valid, 15'h0, entry.beam_last, entry.beam_first};
+    endcase
+  end
+
+  assign log_head_view = log_head_valid ?
+      {1'b1, 11'h0, log_head.unit, log_head.code, log_head.beam} : 32'h0;
+
+  always_comb begin
+    view   = 32'h0;
+    mapped = 1'b1;
+    case (access_address)
+      PMT_REG_ID:                    view = PMT_ID_VALUE;
+      PMT_REG_VERSION:               view = PMT_VERSION_VALUE;
+      PMT_REG_BUILD:                 view = BUILD_VALUE;
+      PMT_REG_SCRATCH:               view = scratch;
+      PMT_REG_STATUS:                view = status_view;
+      PMT_REG_SCRUB_INTERVAL:        view = scrub_interval;
+      PMT_REG_IRQ_STATUS:            view = 32'(irq_status);
+      PMT_REG_IRQ_ENABLE:            view = 32'(irq_enable);
+      PMT_REG_IRQ_PENDING:           view = 32'(irq_status & irq_enable);
+      PMT_REG_IRQ_FORCE:             view = 32'h0;
+      PMT_REG_COMMIT_CONTROL:        view = {29'h0, current_bank, commit_new_epoch, commit_pending};
+      PMT_REG_COMMIT_BLOCK:          view = 32'(commit_block);
+      PMT_REG_MEASURE_CONTROL:       view = {31'h0, measure_run};
+      PMT_REG_MEASURE_CYCLES:        view = measure_cycles;
+      PMT_REG_MEASURE_BUSY:          view = measure_busy;
+      PMT_REG_NET_MAC_LOW:           view = cfg_network.station_mac[31:0];
+      PMT_REG_NET_MAC_HIGH:          view = {16'h0, cfg_network.station_mac[47:32]};
+      PMT_REG_NET_IP:                view = cfg_network.station_ip;
+      PMT_REG_NET_UDP_PORT:          view = {16'h0, cfg_network.udp_port};
+      PMT_REG_NET_PORT_VID:          view = {20'h0, cfg_network.port_vid};
+      PMT_REG_ROB_MAX_JUMP:          view = {16'h0, cfg_reorder.max_jump};
+      PMT_REG_ROB_BEAM_TIMEOUT:      view = cfg_reorder.beam_timeout;
+      PMT_REG_ROB_RESYNC_BEAMS:      view = {28'h0, cfg_reorder.resync_beams};
+      PMT_REG_MEM_INPUT_BASE_LOW:    view = cfg_memory.input_ring_base[31:0];
+      PMT_REG_MEM_INPUT_BASE_HIGH:   view = {24'h0, cfg_memory.input_ring_base[39:32]};
+      PMT_REG_MEM_SUBBAND_BASE_LOW:  view = cfg_memory.subband_ring_base[31:0];
+      PMT_REG_MEM_SUBBAND_BASE_HIGH: view = {24'h0, cfg_memory.subband_ring_base[39:32]};
+      PMT_REG_MEM_RING_BLOCKS: begin
+        view = {16'h0, cfg_memory.max_delay_blocks, cfg_memory.subband_ring_blocks};
+      end
+      PMT_REG_MEM_RESPONSE_TIMEOUT:  view = {16'h0, cfg_memory.response_timeout};
+      PMT_REG_OUT_VETO_BEAMS:        view = {24'h0, cfg_output.veto_beams};
+      PMT_REG_OUT_DECIDE_DEADLINE:   view = cfg_output.decide_deadline;
+      PMT_REG_OUT_TRIGGER_HOLDOFF:   view = {16'h0, cfg_output.trigger_holdoff};
+      PMT_REG_RING_BASE_LOW:         view = {cfg_output.ring_base[31:5], 5'h0};
+      PMT_REG_RING_BASE_HIGH:        view = cfg_output.ring_base[63:32];
+      PMT_REG_RING_ENTRIES:          view = cfg_output.ring_entries;
+      PMT_REG_RING_PRODUCER:         view = ring_producer;
+      PMT_REG_RING_CONSUMER:         view = ring_consumer;
+      PMT_REG_RING_COALESCE_COUNT:   view = {16'h0, cfg_output.interrupt_coalesce_count};
+      PMT_REG_RING_COALESCE_CYCLES:  view = cfg_output.interrupt_coalesce_cycles;
+      PMT_REG_COUNTER_INDEX: begin
+        view = {counter_auto, 11'h0, counter_unit, 3'h0, counter_local, counter_beam};
+      end
+      PMT_REG_COUNTER_DATA:          view = counter_read_value;
+      PMT_REG_COUNTER_LOST:          view = counter_lost;
+      PMT_REG_LOG_STATUS:            view = 32'(log_count);
+      PMT_REG_LOG_HEAD:              view = log_head_view;
+      PMT_REG_LOG_INFO:              view = log_head_valid ? log_head.info : 32'h0;
+      PMT_REG_LOG_POP:               view = 32'h0;
+      PMT_REG_LOG_OVERFLOW:          view = log_overflow_count;
+      PMT_REG_PLAN_PAGE:             view = {28'h0, plan_page};
+      PMT_REG_DELAY_PAGE:            view = {28'h0, delay_page};
+      PMT_REG_PLAN_COST:             view = plan_cost;
+      PMT_REG_DELAY_COST:            view = delay_cost;
+      default: begin
+        if (is_search) begin
+          view = search_view;
+        end else if (is_mask) begin
+          view = mask_view;
+        end else if (is_binding) begin
+          view = binding_view;
+        end else if (is_plan_window || is_delay_window) begin
+          view = 32'h0;
+        end else begin
+          mapped = 1'b0;
+        end
+      end
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Write data with byte strobes
+  // ---------------------------------------------------------------------------
+  logic [31:0] lane_mask;
+  logic [31:0] merged;
+  logic [IRQ_BITS-1:0] command;
+
+  assign lane_mask = {
+    {8{access_strobe[3]}}, {8{access_strobe[2]}}, {8{access_strobe[1]}}, {8{access_strobe[0]}}
+  };
+  assign merged = (access_data & lane_mask) | (view & ~lane_mask);
+  assign command = access_data[IRQ_BITS-1:0] & lane_mask[IRQ_BITS-1:0];
+
+  // ---------------------------------------------------------------------------
+  // Write checks
+  // ---------------------------------------------------------------------------
+  logic do_write;
+  logic banks_busy;
+  logic search_reject;
+  logic mask_reject;
+  logic plan_reject;
+  logic delay_reject;
+  logic commit_start;
+  logic commit_reject;
+  logic write_reject;
+
+  assign do_write = access_valid && access_write;
+  assign banks_busy = plan_bank_busy || delay_bank_busy;
+  assign search_reject = search_bank == current_bank || commit_pending || banks_busy;
+  assign mask_reject = mask_bank == current_bank || commit_pending || banks_busy;
+  assign plan_reject = access_strobe != 4'hF || commit_pending || plan_bank_busy;
+  assign delay_reject = access_strobe != 4'hF || commit_pending || delay_bank_busy;
+  assign commit_start = do_write && access_address == PMT_REG_COMMIT_CONTROL && command[0];
+  assign commit_reject = commit_start && (commit_pending || banks_busy);
+
+  always_comb begin
+    write_reject = 1'b0;
+    if (do_write && access_address[15:14] == 2'b00) begin
+      if (is_search) begin
+        write_reject = search_reject;
+      end else if (is_mask) begin
+        write_reject = mask_reject;
+      end
+    end else if (do_write && is_plan_window) begin
+      write_reject = plan_reject;
+    end else if (do_write && is_delay_window) begin
+      write_reject = delay_reject;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Counter data reads
+  // ---------------------------------------------------------------------------
+  logic counter_data_read;
+  logic counter_index_valid;
+  logic counter_read_finished;
+
+  assign counter_data_read = access_valid && !access_write && access_address == PMT_REG_COUNTER_DATA;
+  assign counter_index_valid = counter_unit >= 4'd1 && counter_unit <= LAST_UNIT &&
+      counter_beam <= LAST_BEAM;
+  assign counter_read_request = counter_data_read && counter_index_valid && counters_ready;
+  assign counter_read_unit = counter_unit;
+  assign counter_read_local = counter_local;
+  assign counter_read_beam = beam_t'(counter_beam);
+  assign counter_read_finished = counter_data_read && (!counter_index_valid || counter_read_done);
+
+  // ---------------------------------------------------------------------------
+  // Access completion
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    access_done      = access_valid && (!counter_data_read || counter_read_finished);
+    access_read_data = view;
+    access_response  = RESPONSE_OKAY;
+    if (!mapped) begin
+      access_response = RESPONSE_DECERR;
+    end else if (access_write && (write_reject || commit_reject)) begin
+      access_response = RESPONSE_SLVERR;
+    end else if (counter_data_read) begin
+      if (!counter_index_valid) begin
+        access_read_data = 32'h0;
+        access_response  = RESPONSE_SLVERR;
+      end else if (counter_read_error) begin
+        access_response = RESPONSE_SLVERR;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Register writes
+  // ---------------------------------------------------------------------------
+  logic write_ok;
+
+  assign commit_applied = commit_passed && commit_pending;
+  assign write_ok = do_write && mapped && !write_reject;
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      scratch        <= '0;
+      scrub_interval <= RESET_SCRUB_INTERVAL;
+      irq_enable     <= '0;
+      measure_run    <= 1'b1;
+      counter_beam   <= '0;
+      counter_local  <= '0;
+      counter_unit   <= '0;
+      counter_auto   <= 1'b0;
+      plan_page      <= '0;
+      delay_page     <= '0;
+      ring_consumer  <= '0;
+      commit_block   <= '0;
+
+      cfg_network    <= '0;
+
+      for (int entry = 0; entry < BINDING_ENTRIES; entry++) begin
+        bindings[entry] <= '0;
+      end
+
+      cfg_reorder                          <= '0;
+      cfg_reorder.max_jump                 <= RESET_MAX_JUMP;
+      cfg_reorder.beam_timeout             <= RESET_BEAM_TIMEOUT;
+      cfg_reorder.resync_beams             <= RESET_RESYNC_BEAMS;
+
+      cfg_memory                           <= '0;
+      cfg_memory.input_ring_base           <= RESET_INPUT_RING_BASE;
+      cfg_memory.subband_ring_base         <= RESET_SUBBAND_RING_BASE;
+      cfg_memory.subband_ring_blocks       <= RESET_SUBBAND_RING_BLOCKS;
+      cfg_memory.max_delay_blocks          <= RESET_MAX_DELAY_BLOCKS;
+      cfg_memory.response_timeout          <= RESET_RESPONSE_TIMEOUT;
+
+      cfg_output                           <= '0;
+      cfg_output.veto_beams                <= RESET_VETO_BEAMS;
+      cfg_output.decide_deadline           <= RESET_DECIDE_DEADLINE;
+      cfg_output.trigger_holdoff           <= RESET_TRIGGER_HOLDOFF;
+      cfg_output.interrupt_coalesce_count  <= RESET_COALESCE_COUNT;
+      cfg_output.interrupt_coalesce_cycles <= RESET_COALESCE_CYCLES;
+
+      for (int bank = 0; bank < 2; bank++) begin
+        cfg_search[bank]                            <= '0;
+        cfg_search[bank].normalize.mean_shift       <= RESET_MEAN_SHIFT;
+        cfg_search[bank].normalize.variance_shift   <= RESET_VARIANCE_SHIFT;
+        cfg_search[bank].normalize.clip_level       <= RESET_CLIP_LEVEL;
+        cfg_search[bank].detect.candidate_threshold <= RESET_CANDIDATE_THRESHOLD;
+        cfg_search[bank].detect.trigger_threshold   <= RESET_TRIGGER_THRESHOLD;
+        cfg_search[bank].detect.min_valid_fraction  <= RESET_MIN_VALID_FRACTION;
+        cfg_search[bank].detect.baseline_shift      <= RESET_BASELINE_SHIFT;
+        cfg_search[bank].detect.cluster_trial_gap   <= RESET_CLUSTER_TRIAL_GAP;
+        cfg_search[bank].detect.cluster_time_gap    <= RESET_CLUSTER_TIME_GAP;
+        cfg_search[bank].detect.mean_reset          <= RESET_MEAN_RESET;
+        cfg_search[bank].detect.variance_reset      <= RESET_VARIANCE_RESET;
+        cfg_search[bank].normalize.initial_variance <= RESET_INITIAL_VARIANCE;
+      end
+    end else begin
+      if (write_ok) begin
+        case (access_address)
+          PMT_REG_SCRATCH:               scratch <= merged;
+          PMT_REG_SCRUB_INTERVAL:        scrub_interval <= merged;
+          PMT_REG_IRQ_ENABLE:            irq_enable <= merged[IRQ_BITS-1:0];
+          PMT_REG_COMMIT_BLOCK:          commit_block <= merged[BLOCK_W-1:0];
+          PMT_REG_MEASURE_CONTROL:       measure_run <= merged[0];
+          PMT_REG_NET_MAC_LOW:           cfg_network.station_mac[31:0] <= merged;
+          PMT_REG_NET_MAC_HIGH:          cfg_network.station_mac[47:32] <= merged[15:0];
+          PMT_REG_NET_IP:                cfg_network.station_ip <= merged;
+          PMT_REG_NET_UDP_PORT:          cfg_network.udp_port <= merged[15:0];
+          PMT_REG_NET_PORT_VID:          cfg_network.port_vid <= merged[11:0];
+          PMT_REG_ROB_MAX_JUMP:          cfg_reorder.max_jump <= merged[15:0];
+          PMT_REG_ROB_BEAM_TIMEOUT:      cfg_reorder.beam_timeout <= merged;
+          PMT_REG_ROB_RESYNC_BEAMS:      cfg_reorder.resync_beams <= merged[3:0];
+          PMT_REG_MEM_INPUT_BASE_LOW:    cfg_memory.input_ring_base[31:0] <= merged;
+          PMT_REG_MEM_INPUT_BASE_HIGH:   cfg_memory.input_ring_base[39:32] <= merged[7:0];
+          PMT_REG_MEM_SUBBAND_BASE_LOW:  cfg_memory.subband_ring_base[31:0] <= merged;
+          PMT_REG_MEM_SUBBAND_BASE_HIGH: cfg_memory.subband_ring_base[39:32] <= merged[7:0];
+          PMT_REG_MEM_RING_BLOCKS: begin
+            cfg_memory.subband_ring_blocks <= merged[7:0];
+            cfg_memory.max_delay_blocks    <= merged[15:8];
+          end
+          PMT_REG_MEM_RESPONSE_TIMEOUT:  cfg_memory.response_timeout <= merged[15:0];
+          PMT_REG_OUT_VETO_BEAMS:        cfg_output.veto_beams <= merged[7:0];
+          PMT_REG_OUT_DECIDE_DEADLINE:   cfg_output.decide_deadline <= merged;
+          PMT_REG_OUT_TRIGGER_HOLDOFF:   cfg_output.trigger_holdoff <= merged[15:0];
+          PMT_REG_RING_BASE_LOW:         cfg_output.ring_base[31:5] <= merged[31:5];
+          PMT_REG_RING_BASE_HIGH:        cfg_output.ring_base[63:32] <= merged;
+          PMT_REG_RING_ENTRIES:          cfg_output.ring_entries <= merged;
+          PMT_REG_RING_CONSUMER:         ring_consumer <= merged;
+          PMT_REG_RING_COALESCE_COUNT:   cfg_output.interrupt_coalesce_count <= merged[15:0];
+          PMT_REG_RING_COALESCE_CYCLES:  cfg_output.interrupt_coalesce_cycles <= merged;
+          PMT_REG_COUNTER_INDEX: begin
+            counter_beam  <= merged[7:0];
+            counter_local <= merged[12:8];
+            counter_unit  <= merged[19:16];
+            counter_auto  <= merged[31];
+          end
+          PMT_REG_PLAN_PAGE:             plan_page <= merged[3:0];
+          PMT_REG_DELAY_PAGE:            delay_page <= merged[3:0];
+          default: begin
+            if (is_search) begin
+              case (search_register)
+                3'd0: begin
+                  cfg_search[search_bank].normalize.mean_shift     <= merged[3:0];
+                  cfg_search[search_bank].normalize.variance_shift <= merged[7:4];
+                  cfg_search[search_bank].normalize.clip_level     <= merged[14:8];
+                  cfg_search[search_bank].normalize.zero_dm_enable <= merged[16];
+                end
+                3'd1: begin
+                  cfg_search[search_bank].detect.candidate_threshold <= signed'(merged[15:0]);
+                  cfg_search[search_bank].detect.trigger_threshold   <= signed'(merged[31:16]);
+                end
+                3'd2: begin
+                  cfg_search[search_bank].detect.min_valid_fraction <= merged[7:0];
+                  cfg_search[search_bank].detect.baseline_shift     <= merged[11:8];
+                end
+                3'd3: begin
+                  cfg_search[search_bank].detect.cluster_trial_gap <= merged[15:0];
+                  cfg_search[search_bank].detect.cluster_time_gap  <= merged[23:16];
+                end
+                3'd4: cfg_search[search_bank].normalize.initial_variance <= merged;
+                default: begin
+                  cfg_search[search_bank].detect.mean_reset     <= merged[15:0];
+                  cfg_search[search_bank].detect.variance_reset <= merged[31:16];
+                end
+              endcase
+            end else if (is_mask) begin
+              for (int word = 0; word < MASK_WORDS; word++) begin
+                if (mask_hit[word]) begin
+                  cfg_search[mask_bank].normalize.channel_mask[32*word+:32] <= merged;
+                end
+              end
+            end else if (is_binding) begin
+              case (binding_register)
+                2'd0: bindings[binding_entry].source_mac[31:0] <= merged;
+                2'd1: bindings[binding_entry].source_mac[47:32] <= merged[15:0];
+                2'd2: bindings[binding_entry].vid <= merged[11:0];
+                default: begin
+                  bindings[binding_entry].beam_first <= merged[7:0];
+                  bindings[binding_entry].beam_last  <= merged[15:8];
+                  bindings[binding_entry].valid      <= merged[31];
+                end
+              endcase
+            end
+          end
+        endcase
+      end
+
+      // Index advance after each counter read
+      if (counter_read_finished && access_done && counter_auto) begin
+        if (counter_beam >= LAST_BEAM) begin
+          counter_beam <= '0;
+          if (counter_local == 5'd31) begin
+            counter_local <= '0;
+            counter_unit  <= (counter_unit >= LAST_UNIT) ? 4'd1 : counter_unit + 1'b1;
+          end else begin
+            counter_local <= counter_local + 1'b1;
+          end
+        end else begin
+          counter_beam <= counter_beam + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Commit
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      commit_pending   <= 1'b0;
+      commit_new_epoch <= 1'b0;
+      current_bank     <= 1'b0;
+    end else begin
+      if (commit_applied) begin
+        commit_pending <= 1'b0;
+        current_bank   <= !current_bank;
+      end else if (commit_start && !commit_reject) begin
+        commit_pending   <= 1'b1;
+        commit_new_epoch <= command[1];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Table windows
+  // ---------------------------------------------------------------------------
+  logic [15:0] window_address_plan;
+  logic [15:0] window_address_delay;
+
+  assign window_address_plan  = {plan_page, access_address[13:2]};
+  assign window_address_delay = {delay_page, access_address[13:2]};
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      plan_write_valid  <= 1'b0;
+      delay_write_valid <= 1'b0;
+    end else begin
+      plan_write_valid  <= write_ok && is_plan_window;
+      delay_write_valid <= write_ok && is_delay_window;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (do_write && is_plan_window) begin
+      plan_write_address <= window_address_plan;
+      plan_write_data    <= access_data;
+    end
+    if (do_write && is_delay_window) begin
+      delay_write_address <= window_address_delay;
+      delay_write_data    <= access_data;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pulses towards the event logic and the log
+  // ---------------------------------------------------------------------------
+  assign measure_clear = write_ok && access_address == PMT_REG_MEASURE_CONTROL && command[1];
+  assign write_rejected = do_write && write_reject;
+  assign rejected_address = access_address;
+  assign commit_rejected = commit_reject;
+  assign irq_force = (write_ok && access_address == PMT_REG_IRQ_FORCE) ? command : '0;
+  assign irq_clear = (write_ok && access_address == PMT_REG_IRQ_STATUS) ? command : '0;
+  assign log_pop = write_ok && access_address == PMT_REG_LOG_POP;
+  assign log_overflow_clear = write_ok && access_address == PMT_REG_LOG_OVERFLOW;
+
+endmodule

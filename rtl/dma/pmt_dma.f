@@ -1,0 +1,1 @@
+rtl/dma/pmt_dma.sv

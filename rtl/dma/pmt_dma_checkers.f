@@ -1,0 +1,2 @@
+rtl/checkers/pmt_dma_checker.sv
+rtl/checkers/pmt_dma_bind.sv
