@@ -33,7 +33,7 @@ fi
 flist=()
 for list in $lists; do flist+=(-f "$list"); done
 if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    --x-assign unique --x-initial unique -j 2 \
+    --x-assign unique --x-initial unique -j 2 --unroll-count 4096 --unroll-stmts 100000 \
     $defines -Irtl/pkg --top-module "$top" "${flist[@]}" $files \
     --Mdir "$dir/obj" -o sim > "$dir/build.log" 2>&1; then
   verdict FAIL "build failed, see $dir/build.log"

@@ -6,3 +6,5 @@
 -f rtl/checkers/pmt_mem_checkers.f
 -f rtl/csr/pmt_csr_checkers.f
 -f rtl/dma/pmt_dma_checkers.f
+-f rtl/checkers/pmt_sb1_checkers.f
+-f rtl/checkers/pmt_sb2_checkers.f

@@ -29,12 +29,11 @@ BLOCK_SPECTRA = 32
 LANES = 16
 TRIALS_PER_GROUP = 8
 MAX_COARSE_TRIALS = 128
-MAX_TILE_HISTORY = 128
+MAX_TILE_HISTORY = 160
 MAX_ROWS = 15
 MAX_OFFSET = 127
 LEVEL_GAP = 8
 SUBBAND_GAP = 8
-SCRUB_GAP = 0
 
 PLAN_START = 0xFFF0
 PLAN_SEAL = 0xFFF1
@@ -253,6 +252,14 @@ def build_tables(f_low, f_high, channels, trials):
         levels, history = subband_plan(band, s, range(counts[s]))
         plans.append(levels)
         histories.append(history)
+    for s, levels in enumerate(plans):
+        for level in levels:
+            for entry in level:
+                if entry.rows > MAX_ROWS or entry.offset > MAX_OFFSET:
+                    raise ValueError(f"subband {s} has an entry beyond the entry word fields")
+    for t in range(subbands // TILE_SUBBANDS):
+        if max(histories[t * TILE_SUBBANDS:(t + 1) * TILE_SUBBANDS]) > MAX_TILE_HISTORY:
+            raise ValueError(f"tile {t} needs more than {MAX_TILE_HISTORY} samples of history")
     cost = sum(subband_cost(levels) for levels in plans)
     additions = sum(LANES * entry.rows for levels in plans for level in levels for entry in level)
     return dict(

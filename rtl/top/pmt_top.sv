@@ -289,6 +289,7 @@ module pmt_top
   pmt_sb2 u_sb2 (
       .clk        (clk),
       .reset      (reset),
+      .cfg_memory (cfg_memory),
       .token      (sb2_token),
       .window_read(window_read),
       .fine       (fine),

@@ -1,0 +1,497 @@
+// =============================================================================
+// tb_sb1.sv : pmt_sb1 against the stage-1 plan model
+// =============================================================================
+
+module tb_sb1;
+  import pmt_pkg::*;
+  import pmt_sb_pkg::*;
+
+  localparam int WATCHDOG = 2_000_000;
+  localparam int SPECTRUM_W = 8 * NUM_CHANNELS;
+
+  logic clk = 1'b0;
+  logic reset;
+
+  always #1 clk = ~clk;
+
+  pmt_token_if token_in ();
+  pmt_token_if done_out ();
+  pmt_tile_read_if tile_read ();
+  pmt_series_write_if series_write ();
+  pmt_table_if plan_table ();
+  pmt_count_if count ();
+  pmt_log_if log ();
+  pmt_scrub_if scrub ();
+
+  pmt_sb1 dut (
+      .clk         (clk),
+      .reset       (reset),
+      .token       (token_in),
+      .tile_read   (tile_read),
+      .series_write(series_write),
+      .done        (done_out),
+      .plan_table  (plan_table),
+      .count       (count),
+      .log         (log),
+      .scrub       (scrub)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Test inputs
+  // ---------------------------------------------------------------------------
+  string                  directory;
+  string                  scenario;
+  logic  [SPECTRUM_W-1:0] spectra         [string];
+  bit                     invalid_reads   [string];
+  int                     token_beam      [$];
+  logic  [          26:0] token_block     [$];
+  int                     token_bank      [$];
+  int                     token_epoch     [$];
+  logic  [          15:0] plan_address    [$];
+  logic  [          31:0] plan_data       [$];
+  int                     expected_beam   [$];
+  logic  [          26:0] expected_block  [$];
+  int                     expected_subband[$];
+  int                     expected_trial  [$];
+  int                     expected_beat   [$];
+  logic  [         255:0] expected_data   [$];
+  int                     plan_cost;
+  int                     corrupt_address;
+  int                     reset_after;
+  int                     reload_after;
+  int                     errors = 0;
+
+  function automatic string spectrum_key(input int beam, input logic [31:0] seq);
+    return $sformatf("%0d_%08x", beam, seq);
+  endfunction
+
+  task automatic fail(input string reason);
+    $display("TEST FAILED: %s", reason);
+    $fatal(1, reason);
+  endtask
+
+  task automatic read_inputs();
+    int                     file;
+    int                     beam;
+    int                     bank;
+    int                     epoch;
+    int                     subband;
+    int                     trial;
+    int                     beat;
+    int                     tile;
+    int                     beats;
+    int                     tokens;
+    logic  [          31:0] seq;
+    logic  [          26:0] block;
+    logic  [          15:0] address;
+    logic  [          31:0] data;
+    logic  [         255:0] wide;
+    logic  [SPECTRUM_W-1:0] spectrum;
+    string                  key;
+    string                  value;
+
+    file = $fopen({directory, "/plan.txt"}, "r");
+    if (file == 0) fail("plan.txt missing");
+    while ($fscanf(
+        file, "%h %h", address, data
+    ) == 2) begin
+      plan_address.push_back(address);
+      plan_data.push_back(data);
+    end
+    $fclose(file);
+
+    file = $fopen({directory, "/tokens.txt"}, "r");
+    while ($fscanf(
+        file, "%d %h %d %d", beam, block, bank, epoch
+    ) == 4) begin
+      token_beam.push_back(beam);
+      token_block.push_back(block);
+      token_bank.push_back(bank);
+      token_epoch.push_back(epoch);
+    end
+    $fclose(file);
+
+    file = $fopen({directory, "/data.txt"}, "r");
+    while ($fscanf(
+        file, "%d %h %h", beam, seq, spectrum
+    ) == 3) begin
+      spectra[spectrum_key(beam, seq)] = spectrum;
+    end
+    $fclose(file);
+
+    file = $fopen({directory, "/invalid.txt"}, "r");
+    while ($fscanf(
+        file, "%d %h %d", beam, seq, tile
+    ) == 3) begin
+      invalid_reads[$sformatf("%s_%0d", spectrum_key(beam, seq), tile)] = 1'b1;
+    end
+    $fclose(file);
+
+    file = $fopen({directory, "/expected.txt"}, "r");
+    while ($fscanf(
+        file, "%d %h %d %d %d %h", beam, block, subband, trial, beat, wide
+    ) == 6) begin
+      expected_beam.push_back(beam);
+      expected_block.push_back(block);
+      expected_subband.push_back(subband);
+      expected_trial.push_back(trial);
+      expected_beat.push_back(beat);
+      expected_data.push_back(wide);
+    end
+    $fclose(file);
+
+    corrupt_address = -1;
+    reset_after     = 0;
+    reload_after    = 0;
+    file            = $fopen({directory, "/meta.txt"}, "r");
+    void'($fscanf(file, "%d %d %d", plan_cost, beats, tokens));
+    while ($fscanf(
+        file, "%s %s", key, value
+    ) == 2) begin
+      if (key == "corrupt") corrupt_address = value.atohex();
+      if (key == "reset_after") reset_after = value.atoi();
+      if (key == "reload_after") reload_after = value.atoi();
+    end
+    $fclose(file);
+    $display("inputs: %0d plan words, %0d tokens, %0d beats", plan_address.size(), token_beam.size(),
+             expected_data.size());
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Table loading
+  // ---------------------------------------------------------------------------
+  task automatic table_write(input logic bank, input logic [15:0] address, input logic [31:0] data);
+    @(negedge clk);
+    plan_table.write_valid   = 1'b1;
+    plan_table.write_bank    = bank;
+    plan_table.write_address = address;
+    plan_table.write_data    = data;
+    @(negedge clk);
+    plan_table.write_valid = 1'b0;
+  endtask
+
+  // Writes the plan with optional changes: rows forced, one subband header left out
+  task automatic load_plan(input logic bank, input int force_rows, input int skip_subband,
+                           input int tile_history);
+    for (int i = 0; i < plan_address.size(); i++) begin
+      logic [31:0] data;
+      data = plan_data[i];
+      if (skip_subband >= 0 && plan_address[i] == 16'h40 + 16'(skip_subband)) continue;
+      if (force_rows > 0 && plan_address[i] >= 16'h80 && plan_address[i] < 16'hFFF0) begin
+        data[26:23] = 4'(force_rows);
+      end
+      if (tile_history >= 0 && plan_address[i] == 16'h0) data[7:0] = 8'(tile_history);
+      table_write(bank, plan_address[i], data);
+    end
+  endtask
+
+  task automatic expect_load(input logic error, input int cost, input string what);
+    @(negedge clk);
+    if (plan_table.load_error !== error) fail($sformatf("%s: load_error %0b", what, plan_table.load_error));
+    if (cost >= 0 && plan_table.plan_cost != 32'(cost)) begin
+      fail($sformatf("%s: plan_cost %0d, expected %0d", what, plan_table.plan_cost, cost));
+    end
+    $display("%s: load_error %0b cost %0d", what, plan_table.load_error, plan_table.plan_cost);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tile memory stub: in-order responses after a random latency
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int          beam;
+    logic [31:0] seq;
+    int          tile;
+    longint      due;
+  } request_t;
+
+  request_t pending            [$];
+  longint   cycle = 0;
+  int       beat_index = 0;
+  int       stall_percent = 30;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  always @(negedge clk) begin
+    tile_read.req_ready = !reset && ($urandom_range(99) >= stall_percent);
+  end
+
+  always @(posedge clk) begin
+    if (!reset && tile_read.req_valid && tile_read.req_ready) begin
+      request_t request;
+      request.beam = int'(tile_read.req_beam);
+      request.seq  = tile_read.req_seq;
+      request.tile = int'(tile_read.req_tile);
+      request.due  = cycle + longint'($urandom_range(40, 8));
+      pending.push_back(request);
+    end
+  end
+
+  always @(negedge clk) begin
+    tile_read.rsp_valid   = 1'b0;
+    tile_read.rsp_last    = 1'b0;
+    tile_read.rsp_invalid = 1'b0;
+    tile_read.rsp_data    = '0;
+    if (!reset && pending.size() != 0 && pending[0].due <= cycle && $urandom_range(9) != 0) begin
+      string                  key;
+      logic  [SPECTRUM_W-1:0] spectrum;
+      key = spectrum_key(pending[0].beam, pending[0].seq);
+      spectrum = spectra.exists(key) ? spectra[key] : {NUM_CHANNELS{8'h80}};
+      tile_read.rsp_valid   = 1'b1;
+      tile_read.rsp_last    = beat_index == 3;
+      tile_read.rsp_invalid = invalid_reads.exists($sformatf("%s_%0d", key, pending[0].tile));
+      tile_read.rsp_data    = spectrum[1024*pending[0].tile+256*beat_index+:256];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!reset && tile_read.rsp_valid) begin
+      if (beat_index == 3) begin
+        beat_index <= 0;
+        void'(pending.pop_front());
+      end else begin
+        beat_index <= beat_index + 1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Series and done checks
+  // ---------------------------------------------------------------------------
+  int received = 0;
+  int done_received = 0;
+  int invalid_units = 0;
+  int double_errors = 0;
+  int rejects = 0;
+  int overruns = 0;
+  int log_events[int];
+  bit checking = 1'b1;
+  bit scrub_enable = 1'b1;
+  int raw_beats = 0;
+  int done_base = 0;
+
+  always @(negedge clk) begin
+    series_write.ready = !reset && ($urandom_range(99) >= (scenario == "overrun" ? 97 : 20));
+    done_out.ready     = !reset && ($urandom_range(99) >= 30);
+    log.ready          = !reset && ($urandom_range(99) >= 50);
+    scrub.tick         = !reset && scrub_enable && ($urandom_range(99) < 2);
+  end
+
+  always @(posedge clk) begin
+    if (reset && (token_in.ready || series_write.valid || done_out.valid || tile_read.req_valid)) begin
+      fail("port active during reset");
+    end
+    if (!reset && series_write.valid && series_write.ready) raw_beats++;
+    if (!reset && series_write.valid && series_write.ready && checking) begin
+      if (received >= expected_data.size()) begin
+        fail("more series beats than expected");
+      end
+      if (int'(series_write.beam) != expected_beam[received]
+          || series_write.block != expected_block[received]
+          || int'(series_write.subband) != expected_subband[received]
+          || int'(series_write.trial) != expected_trial[received]
+          || series_write.last != (expected_beat[received] == 1)
+          || series_write.data != expected_data[received]) begin
+        $display("beat %0d: seen beam %0d block %x subband %0d trial %0d last %0b", received,
+                 series_write.beam, series_write.block, series_write.subband, series_write.trial,
+                 series_write.last);
+        $display("  data %x", series_write.data);
+        $display("  expected beam %0d block %x subband %0d trial %0d beat %0d", expected_beam[received],
+                 expected_block[received], expected_subband[received], expected_trial[received],
+                 expected_beat[received]);
+        $display("  data %x", expected_data[received]);
+        errors++;
+        if (errors > 4) fail("series mismatch");
+      end
+      received <= received + 1;
+    end
+    if (!reset && done_out.valid && done_out.ready && checking) begin
+      if (int'(done_out.token.beam) != token_beam[done_base+done_received]
+          || done_out.token.block != token_block[done_base+done_received]
+          || int'(done_out.token.bank) != token_bank[done_base+done_received]) begin
+        fail($sformatf("done token %0d out of order", done_received));
+      end
+      done_received <= done_received + 1;
+    end
+    if (!reset && count.valid) begin
+      if (count.counter == COUNTER_ID_W'(COUNT_INVALID_UNITS)) invalid_units++;
+      if (count.counter == COUNTER_ID_W'(COUNT_ECC_UNCORRECTABLE)) double_errors++;
+      if (count.counter == COUNTER_ID_W'(COUNT_TABLE_REJECTS)) rejects++;
+      if (count.counter == COUNTER_ID_W'(COUNT_OVERRUNS)) overruns++;
+    end
+    if (!reset && log.valid && log.ready) begin
+      log_events[int'(log.event_entry.code)]++;
+    end
+    if (!reset && dut.block_last_row) begin
+      $display("block %x of beam %0d: %0d compute cycles for a plan cost of %0d", dut.tile_token.block,
+               dut.tile_token.beam, dut.block_cycles, plan_cost);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Token driver
+  // ---------------------------------------------------------------------------
+  int tokens_sent = 0;
+
+  task automatic send_tokens(input int first, input int last);
+    for (int i = first; i < last; i++) begin
+      @(negedge clk);
+      token_in.valid             = 1'b1;
+      token_in.token.beam        = beam_t'(token_beam[i]);
+      token_in.token.block       = token_block[i];
+      token_in.token.bank        = 1'(token_bank[i]);
+      token_in.token.epoch_start = 1'(token_epoch[i]);
+      @(posedge clk);
+      while (!token_in.ready) @(posedge clk);
+      tokens_sent++;
+      @(negedge clk);
+      token_in.valid = 1'b0;
+      repeat ($urandom_range(200)) @(negedge clk);
+    end
+  endtask
+
+  task automatic wait_outputs(input int beats, input int tokens);
+    int timeout = 0;
+    while ((received < beats || done_received < tokens) && timeout < WATCHDOG) begin
+      @(posedge clk);
+      timeout++;
+    end
+    if (timeout >= WATCHDOG) begin
+      fail($sformatf(
+           "watchdog: %0d of %0d beats, %0d of %0d done",
+           received,
+           expected_data.size(),
+           done_received,
+           tokens_sent
+           ));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------------
+  initial begin
+    tile_read.rsp_valid = 1'b0;
+    tile_read.req_ready = 1'b0;
+    reset = 1'b1;
+    if (!$value$plusargs("dir=%s", directory)) directory = ".";
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "basic";
+    read_inputs();
+
+    token_in.valid           = 1'b0;
+    token_in.token           = '0;
+    plan_table.write_valid   = 1'b0;
+    plan_table.write_bank    = 1'b0;
+    plan_table.write_address = '0;
+    plan_table.write_data    = '0;
+    plan_table.active_bank   = 1'b1;
+    reset                    = 1'b1;
+    repeat (10) @(negedge clk);
+    reset = 1'b0;
+    while (!token_in.ready) @(negedge clk);
+
+    if (scenario == "tables") begin
+      // Writes into the active bank are refused
+      plan_table.active_bank = 1'b0;
+      table_write(1'b0, TABLE_START, '0);
+      expect_load(1'b1, 0, "start into the active bank");
+      plan_table.active_bank = 1'b1;
+      table_write(1'b0, 16'h0080, 32'h0100_0000);
+      expect_load(1'b1, 0, "word without a start");
+      load_plan(1'b0, 0, -1, 200);
+      expect_load(1'b1, plan_cost, "tile history of 200");
+      load_plan(1'b0, 10, -1, -1);
+      expect_load(1'b1, -1, "rows forced to 10, over budget");
+      if (plan_table.plan_cost <= 32'(PLAN_BUDGET)) fail("forced plan within budget");
+      load_plan(1'b0, 0, 3, -1);
+      expect_load(1'b1, -1, "subband header 3 left out");
+    end
+
+    load_plan(1'b0, 0, -1, -1);
+    expect_load(1'b0, plan_cost, "plan load");
+    plan_table.active_bank = 1'b0;
+
+    if (corrupt_address >= 0) begin
+      dut.u_table.u_entries.u_ram.storage[corrupt_address][3] ^= 1'b1;
+      dut.u_table.u_entries.u_ram.storage[corrupt_address][9] ^= 1'b1;
+      $display("double-bit error placed in plan word %x", corrupt_address);
+    end
+
+    if (scenario == "reset") begin
+      // Reset in mid-traffic, with a token offered in the first cycle after it
+      checking = 1'b0;
+      send_tokens(0, reset_after);
+      while (raw_beats < 300) @(negedge clk);
+      reset = 1'b1;
+      pending.delete();
+      beat_index = 0;
+      repeat (5) @(negedge clk);
+      token_in.valid             = 1'b1;
+      token_in.token.beam        = beam_t'(token_beam[reset_after]);
+      token_in.token.block       = token_block[reset_after];
+      token_in.token.bank        = 1'(token_bank[reset_after]);
+      token_in.token.epoch_start = 1'(token_epoch[reset_after]);
+      reset                      = 1'b0;
+      received                   = 0;
+      done_received              = 0;
+      done_base                  = reset_after;
+      tokens_sent                = reset_after;
+      checking                   = 1'b1;
+      @(posedge clk);
+      if (token_in.ready) fail("token accepted in the first cycle after reset");
+      while (!token_in.ready) @(posedge clk);
+      tokens_sent++;
+      @(negedge clk);
+      token_in.valid = 1'b0;
+      wait_outputs(2 * 128 * NUM_SUBBANDS, 1);
+      plan_table.active_bank = 1'b1;
+      load_plan(1'b0, 0, -1, -1);
+      expect_load(1'b0, plan_cost, "plan load after reset");
+      plan_table.active_bank = 1'b0;
+      send_tokens(reload_after, token_beam.size());
+    end else if (scenario == "tables") begin
+      fork
+        send_tokens(0, token_beam.size());
+        begin
+          // Bank 0 serves tokens; once it is no longer active it stays locked
+          while (tokens_sent < 2) @(negedge clk);
+          plan_table.active_bank = 1'b1;
+          @(negedge clk);
+          if (!plan_table.bank_busy) fail("bank 0 in use but not busy");
+          table_write(1'b0, TABLE_START, '0);
+          expect_load(1'b1, -1, "start into a bank in use");
+        end
+      join
+    end else begin
+      send_tokens(0, token_beam.size());
+    end
+    wait_outputs(expected_data.size(), tokens_sent - done_base);
+    repeat (200) @(negedge clk);
+
+    if (scenario == "tables") begin
+      if (plan_table.bank_busy) fail("bank still busy after the last done token");
+      if (rejects != 2) fail($sformatf("%0d rejects counted, expected 2", rejects));
+      if (!log_events.exists(2)) fail("no reject logged");
+      if (!log_events.exists(5)) fail("no missing-table event logged");
+    end
+    if (scenario == "invalid" && invalid_units == 0) fail("no invalid tile counted");
+    if ((scenario == "overrun") != (overruns != 0) || (scenario == "overrun" && !log_events.exists(1))) begin
+      fail($sformatf("%0d overruns counted", overruns));
+    end
+    if (scenario == "ecc" && (double_errors == 0 || !log_events.exists(4))) begin
+      fail("double-bit error not reported");
+    end
+    if (scenario != "ecc" && double_errors != 0) fail("double-bit error reported without a fault");
+    if (errors != 0) fail($sformatf("%0d mismatches", errors));
+    if (received != expected_data.size()) fail("beat count");
+    $display("%0d beats and %0d done tokens checked, %0d invalid tiles, %0d double-bit reports", received,
+             done_received, invalid_units, double_errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    #(2 * WATCHDOG * 4);
+    fail("global watchdog");
+  end
+
+endmodule

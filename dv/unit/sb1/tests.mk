@@ -1,0 +1,47 @@
+# =============================================================================
+# tests.mk : unit tests of stage-1 dedispersion
+# =============================================================================
+
+SB1_RTL   := rtl/pmt_common.f rtl/pmt_common_checkers.f rtl/sb1/pmt_sb1.f rtl/checkers/pmt_sb1_checkers.f
+SB1_FILES := dv/unit/sb1/tb_sb1.sv
+
+UNIT_TESTS += sb1_basic sb1_invalid sb1_tables sb1_ecc sb1_reset
+
+sb1_basic_TOP     := tb_sb1
+sb1_basic_FILES   := $(SB1_FILES)
+sb1_basic_RTL     := $(SB1_RTL)
+sb1_basic_PRE     := python3 dv/unit/sb1/sb1_cases.py basic $(BUILD)/test/sb1_basic
+sb1_basic_ARGS    := +dir=build/test/sb1_basic +scenario=basic
+
+sb1_invalid_TOP   := tb_sb1
+sb1_invalid_FILES := $(SB1_FILES)
+sb1_invalid_RTL   := $(SB1_RTL)
+sb1_invalid_PRE   := python3 dv/unit/sb1/sb1_cases.py invalid $(BUILD)/test/sb1_invalid
+sb1_invalid_ARGS  := +dir=build/test/sb1_invalid +scenario=invalid
+
+sb1_tables_TOP    := tb_sb1
+sb1_tables_FILES  := $(SB1_FILES)
+sb1_tables_RTL    := $(SB1_RTL)
+sb1_tables_PRE    := python3 dv/unit/sb1/sb1_cases.py tables $(BUILD)/test/sb1_tables
+sb1_tables_ARGS   := +dir=build/test/sb1_tables +scenario=tables
+
+sb1_ecc_TOP       := tb_sb1
+sb1_ecc_FILES     := $(SB1_FILES)
+sb1_ecc_RTL       := $(SB1_RTL)
+sb1_ecc_PRE       := python3 dv/unit/sb1/sb1_cases.py ecc $(BUILD)/test/sb1_ecc
+sb1_ecc_ARGS      := +dir=build/test/sb1_ecc +scenario=ecc
+
+sb1_reset_TOP     := tb_sb1
+sb1_reset_FILES   := $(SB1_FILES)
+sb1_reset_RTL     := $(SB1_RTL)
+sb1_reset_PRE     := python3 dv/unit/sb1/sb1_cases.py reset $(BUILD)/test/sb1_reset
+sb1_reset_ARGS    := +dir=build/test/sb1_reset +scenario=reset
+
+# Series writes held back until the block overruns its compute time
+UNIT_TESTS += sb1_overrun
+
+sb1_overrun_TOP   := tb_sb1
+sb1_overrun_FILES := $(SB1_FILES)
+sb1_overrun_RTL   := $(SB1_RTL)
+sb1_overrun_PRE   := python3 dv/unit/sb1/sb1_cases.py overrun $(BUILD)/test/sb1_overrun
+sb1_overrun_ARGS  := +dir=build/test/sb1_overrun +scenario=overrun

@@ -1,0 +1,553 @@
+// =============================================================================
+// tb_sb2.sv : pmt_sb2 against the stage-2 delay-table model
+// =============================================================================
+
+module tb_sb2;
+  import pmt_pkg::*;
+  import pmt_sb_pkg::*;
+
+  localparam int WATCHDOG = 1_000_000;
+
+  logic clk = 1'b0;
+  logic reset;
+  logic busy;
+  cfg_memory_t cfg_memory;
+
+  always #1 clk = ~clk;
+
+  pmt_token_if token_in ();
+  pmt_token_if done_out ();
+  pmt_window_read_if window_read ();
+  pmt_fine_if fine ();
+  pmt_table_if delay_table ();
+  pmt_count_if count ();
+  pmt_log_if log ();
+  pmt_scrub_if scrub ();
+
+  pmt_sb2 dut (
+      .clk        (clk),
+      .reset      (reset),
+      .cfg_memory (cfg_memory),
+      .token      (token_in),
+      .window_read(window_read),
+      .fine       (fine),
+      .done       (done_out),
+      .delay_table(delay_table),
+      .count      (count),
+      .log        (log),
+      .scrub      (scrub),
+      .busy       (busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Test inputs
+  // ---------------------------------------------------------------------------
+  string        directory;
+  string        scenario;
+  int           token_beam        [$];
+  logic  [26:0] token_block       [$];
+  int           token_bank        [$];
+  int           token_epoch       [$];
+  logic  [31:0] epoch_seq         [int];
+  logic  [15:0] table_address     [$];
+  logic  [31:0] table_data        [$];
+  bit           poison            [string];
+  bit           bad_beats         [string];
+  int           expected_beam     [$];
+  logic  [26:0] expected_block    [$];
+  int           expected_trial    [$];
+  int           expected_sample   [$];
+  logic  [26:0] expected_value    [$];
+  int           deepest;
+  int           max_delay;
+  int           expected_invalid;
+  bit           ecc_enable = 1'b0;
+  int           reset_after = 0;
+  int           reload_after = 0;
+  int           ecc_beam;
+  logic  [26:0] ecc_block;
+  int           ecc_group;
+  int           ecc_subband;
+  int           errors = 0;
+
+  function automatic string ring_key(input int beam, input int subband, input int trial,
+                                     input logic [31:0] seq);
+    return $sformatf("%0d_%0d_%0d_%08x", beam, subband, trial, seq);
+  endfunction
+
+  task automatic fail(input string reason);
+    $display("TEST FAILED: %s", reason);
+    $fatal(1, reason);
+  endtask
+
+  task automatic read_inputs();
+    int           file;
+    int           beam;
+    int           bank;
+    int           epoch;
+    int           kind;
+    int           subband;
+    int           trial;
+    int           sample;
+    logic  [31:0] seq;
+    logic  [26:0] block;
+    logic  [26:0] value;
+    logic  [15:0] address;
+    logic  [31:0] data;
+    string        key;
+
+    file = $fopen({directory, "/delay.txt"}, "r");
+    if (file == 0) fail("delay.txt missing");
+    while ($fscanf(
+        file, "%h %h", address, data
+    ) == 2) begin
+      table_address.push_back(address);
+      table_data.push_back(data);
+    end
+    $fclose(file);
+
+    file = $fopen({directory, "/tokens.txt"}, "r");
+    while ($fscanf(
+        file, "%d %h %d %d", beam, block, bank, epoch
+    ) == 4) begin
+      token_beam.push_back(beam);
+      token_block.push_back(block);
+      token_bank.push_back(bank);
+      token_epoch.push_back(epoch);
+      if (epoch != 0) epoch_seq[beam] = {block, 5'd0};
+    end
+    $fclose(file);
+
+    file = $fopen({directory, "/poison.txt"}, "r");
+    while ($fscanf(
+        file, "%d %d %d %d %h", kind, beam, subband, trial, seq
+    ) == 5) begin
+      if (kind == 0) poison[ring_key(beam, subband, trial, seq)] = 1'b1;
+      else bad_beats[ring_key(beam, subband, trial, seq)] = 1'b1;
+    end
+    $fclose(file);
+
+    file = $fopen({directory, "/expected.txt"}, "r");
+    while ($fscanf(
+        file, "%d %h %d %d %h", beam, block, trial, sample, value
+    ) == 5) begin
+      expected_beam.push_back(beam);
+      expected_block.push_back(block);
+      expected_trial.push_back(trial);
+      expected_sample.push_back(sample);
+      expected_value.push_back(value);
+    end
+    $fclose(file);
+
+    file = $fopen({directory, "/meta.txt"}, "r");
+    void'($fscanf(file, "%d %d %d", deepest, max_delay, expected_invalid));
+    while ($fscanf(
+        file, "%s", key
+    ) == 1) begin
+      if (key == "ecc") begin
+        void'($fscanf(file, "%d %h %d %d", ecc_beam, ecc_block, ecc_group, ecc_subband));
+        ecc_enable = 1'b1;
+      end else if (key == "reset_after") begin
+        void'($fscanf(file, "%d", reset_after));
+      end else if (key == "reload_after") begin
+        void'($fscanf(file, "%d", reload_after));
+      end
+    end
+    $fclose(file);
+    $display("inputs: %0d table words, %0d tokens, %0d fine samples", table_address.size(),
+             token_beam.size(), expected_value.size());
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Subband ring stub contents
+  // ---------------------------------------------------------------------------
+  function automatic logic [31:0] ring_hash(input int beam, input int subband, input int trial,
+                                            input logic [31:0] seq);
+    logic [31:0] h;
+    h = (32'(beam) * 32'h9E3779B1) ^ (32'(subband) * 32'h85EBCA77) ^ (32'(trial) * 32'hC2B2AE3D)
+        ^ (seq * 32'h27D4EB2F);
+    h = h ^ (h >> 15);
+    h = h * 32'h2C1B3C6D;
+    h = h ^ (h >> 12);
+    h = h * 32'h297A2D39;
+    h = h ^ (h >> 15);
+    return h;
+  endfunction
+
+  function automatic logic [15:0] ring_sample(input int beam, input int subband, input int trial,
+                                              input logic [31:0] seq);
+    logic [31:0] h;
+    logic [31:0] difference;
+    int          total;
+    int          samples;
+    difference = seq - epoch_seq[beam];
+    if (difference[31]) return 16'h0000;
+    if (poison.exists(ring_key(beam, subband, trial, seq))) return 16'h003F;
+    h       = ring_hash(beam, subband, trial, seq);
+    samples = int'(h % 33);
+    total   = int'((h >> 8) % 1017) - 508;
+    return {10'(total), 6'(samples)};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Table loading
+  // ---------------------------------------------------------------------------
+  task automatic table_write(input logic bank, input logic [15:0] address, input logic [31:0] data);
+    @(negedge clk);
+    delay_table.write_valid   = 1'b1;
+    delay_table.write_bank    = bank;
+    delay_table.write_address = address;
+    delay_table.write_data    = data;
+    @(negedge clk);
+    delay_table.write_valid = 1'b0;
+  endtask
+
+  task automatic load_table(input logic bank, input int deep_base, input bit stray);
+    for (int i = 0; i < table_address.size(); i++) begin
+      logic [31:0] data;
+      data = table_data[i];
+      if (deep_base >= 0 && table_address[i] == 16'd6) data[26:16] = 11'(deep_base);
+      if (stray && table_address[i] == TABLE_SEAL) table_write(bank, 16'(DELAY_DEPTH), '0);
+      table_write(bank, table_address[i], data);
+    end
+  endtask
+
+  task automatic expect_load(input logic error, input int cost, input string what);
+    @(negedge clk);
+    if (delay_table.load_error !== error) fail($sformatf("%s: load_error %0b", what, delay_table.load_error));
+    if (cost >= 0 && delay_table.plan_cost != 32'(cost)) begin
+      fail($sformatf("%s: plan_cost %0d, expected %0d", what, delay_table.plan_cost, cost));
+    end
+    $display("%s: load_error %0b deepest %0d", what, delay_table.load_error, delay_table.plan_cost);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Window memory stub: in-order responses after a random latency
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int          beam;
+    int          subband;
+    int          trial;
+    logic [31:0] first;
+    int          beats;
+    logic [7:0]  tag;
+    longint      due;
+  } request_t;
+
+  request_t pending           [$];
+  longint   cycle = 0;
+  int       beat_index = 0;
+  int       requests_seen = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // The throughput scenario models the DRAM path: 200 ns latency, few stalls
+  bit throughput = 1'b0;
+
+  always @(negedge clk) begin
+    window_read.req_ready = !reset && ($urandom_range(99) >= (throughput ? 10 : 25));
+  end
+
+  always @(posedge clk) begin
+    if (!reset && window_read.req_valid && window_read.req_ready) begin
+      request_t request;
+      request.beam = int'(window_read.req_beam);
+      request.subband = int'(window_read.req_subband);
+      request.trial = int'(window_read.req_trial);
+      request.first = window_read.req_first_seq;
+      request.beats = int'(window_read.req_beats);
+      request.tag = window_read.req_tag;
+      request.due = cycle +
+          (throughput ? longint'(80 + $urandom_range(20)) : longint'($urandom_range(80, 20)));
+      if (request.first[3:0] != 4'd0) fail("window start not aligned to a beat");
+      if (request.beats < 1 || request.beats > 4) fail("window beat count");
+      pending.push_back(request);
+      requests_seen++;
+    end
+  end
+
+  always @(negedge clk) begin
+    window_read.rsp_valid   = 1'b0;
+    window_read.rsp_last    = 1'b0;
+    window_read.rsp_invalid = 1'b0;
+    window_read.rsp_tag     = '0;
+    window_read.rsp_data    = '0;
+    if (!reset && pending.size() != 0 && pending[0].due <= cycle && (throughput || $urandom_range(
+            7
+        ) != 0)) begin
+      logic [31:0] seq;
+      seq = pending[0].first + 32'(16 * beat_index);
+      window_read.rsp_valid = 1'b1;
+      window_read.rsp_last = beat_index == pending[0].beats - 1;
+      window_read.rsp_tag = pending[0].tag;
+      window_read.rsp_invalid =
+          bad_beats.exists(ring_key(pending[0].beam, pending[0].subband, pending[0].trial, seq));
+      for (int j = 0; j < 16; j++) begin
+        window_read.rsp_data[16*j+:16] =
+            ring_sample(pending[0].beam, pending[0].subband, pending[0].trial, seq + 32'(j));
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!reset && window_read.rsp_valid) begin
+      if (window_read.rsp_last) begin
+        beat_index <= 0;
+        void'(pending.pop_front());
+      end else begin
+        beat_index <= beat_index + 1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Double-bit error placed in the window cache after the window arrives
+  // ---------------------------------------------------------------------------
+  bit ecc_placed = 1'b0;
+
+  always @(negedge clk) begin
+    if (ecc_enable && !ecc_placed && !reset) begin
+      for (int q = 0; q < 3; q++) begin
+        if (dut.u_issue.slot_started[q] && int'(dut.u_issue.slot_token[q].beam) == ecc_beam
+            && dut.u_issue.slot_token[q].block == ecc_block
+            && int'(dut.u_issue.slot_group[q]) == ecc_group
+            && dut.u_issue.slot_arrived[q][ecc_subband]) begin
+          // Bank 31 at half 0 holds window position 31, which every trial reads
+          dut.u_sum.g_cache[31].u_cache.u_ram.storage[{2'(q), SUBBAND_W'(ecc_subband), 1'b0}][2] ^= 1'b1;
+          dut.u_sum.g_cache[31].u_cache.u_ram.storage[{2'(q), SUBBAND_W'(ecc_subband), 1'b0}][7] ^= 1'b1;
+          ecc_placed = 1'b1;
+          $display("double-bit error placed in cache slot %0d subband %0d", q, ecc_subband);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Fine sample and done checks
+  // ---------------------------------------------------------------------------
+  int     received = 0;
+  int     done_received = 0;
+  int     invalid_groups = 0;
+  int     double_errors = 0;
+  int     rejects = 0;
+  int     log_events         [int];
+  longint busy_cycles = 0;
+  longint block_end_cycle    [$];
+  bit     checking = 1'b1;
+  int     raw_samples = 0;
+  int     done_base = 0;
+
+  always @(negedge clk) begin
+    fine.ready     = !reset && (throughput || $urandom_range(99) >= 10);
+    done_out.ready = !reset && ($urandom_range(99) >= 30);
+    log.ready      = !reset && ($urandom_range(99) >= 50);
+    scrub.tick     = !reset && ($urandom_range(99) < 2);
+  end
+
+  always @(posedge clk) begin
+    if (busy) busy_cycles++;
+    if (reset && (token_in.ready || fine.valid || done_out.valid || window_read.req_valid)) begin
+      fail("port active during reset");
+    end
+    if (!reset && fine.valid && fine.ready) raw_samples++;
+    if (!reset && fine.valid && fine.ready && fine.last) block_end_cycle.push_back(cycle);
+    if (!reset && fine.valid && fine.ready && checking) begin
+      logic [26:0] value;
+      value = fine.value;
+      if (received >= expected_value.size()) fail("more fine samples than expected");
+      if (int'(fine.beam) != expected_beam[received] || fine.block != expected_block[received]
+          || int'(fine.trial) != expected_trial[received]
+          || int'(fine.sample) != expected_sample[received] || value != expected_value[received]
+          || fine.first != (expected_trial[received] == 0 && expected_sample[received] == 0)
+          || fine.last != (expected_trial[received] == NUM_FINE_TRIALS - 1
+                           && expected_sample[received] == 31)) begin
+        $display("fine %0d: seen beam %0d block %x trial %0d sample %0d value %x first %0b last %0b",
+                 received, fine.beam, fine.block, fine.trial, fine.sample, value, fine.first, fine.last);
+        $display("  expected beam %0d block %x trial %0d sample %0d value %x", expected_beam[received],
+                 expected_block[received], expected_trial[received], expected_sample[received],
+                 expected_value[received]);
+        errors++;
+        if (errors > 4) fail("fine sample mismatch");
+      end
+      received <= received + 1;
+    end
+    if (!reset && done_out.valid && done_out.ready && checking) begin
+      if (int'(done_out.token.beam) != token_beam[done_base+done_received]
+          || done_out.token.block != token_block[done_base+done_received]) begin
+        fail($sformatf("done token %0d out of order", done_received));
+      end
+      done_received <= done_received + 1;
+    end
+    if (!reset && count.valid) begin
+      if (count.counter == COUNTER_ID_W'(COUNT_INVALID_UNITS)) invalid_groups++;
+      if (count.counter == COUNTER_ID_W'(COUNT_ECC_UNCORRECTABLE)) double_errors++;
+      if (count.counter == COUNTER_ID_W'(COUNT_TABLE_REJECTS)) rejects++;
+    end
+    if (!reset && log.valid && log.ready) begin
+      log_events[int'(log.event_entry.code)]++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Token driver
+  // ---------------------------------------------------------------------------
+  int tokens_sent = 0;
+
+  task automatic send_tokens(input int first, input int last);
+    for (int i = first; i < last; i++) begin
+      @(negedge clk);
+      token_in.valid             = 1'b1;
+      token_in.token.beam        = beam_t'(token_beam[i]);
+      token_in.token.block       = token_block[i];
+      token_in.token.bank        = 1'(token_bank[i]);
+      token_in.token.epoch_start = 1'(token_epoch[i]);
+      @(posedge clk);
+      while (!token_in.ready) @(posedge clk);
+      tokens_sent++;
+      @(negedge clk);
+      token_in.valid = 1'b0;
+      if (!throughput) repeat ($urandom_range(100)) @(negedge clk);
+    end
+  endtask
+
+  task automatic wait_outputs(input int samples, input int tokens);
+    int timeout = 0;
+    while ((received < samples || done_received < tokens) && timeout < WATCHDOG) begin
+      @(posedge clk);
+      timeout++;
+    end
+    if (timeout >= WATCHDOG) begin
+      fail($sformatf(
+           "watchdog: %0d of %0d fine samples, %0d of %0d done",
+           received,
+           expected_value.size(),
+           done_received,
+           tokens_sent
+           ));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------------
+  longint start_cycle;
+
+  initial begin
+    window_read.rsp_valid = 1'b0;
+    window_read.req_ready = 1'b0;
+    reset = 1'b1;
+    if (!$value$plusargs("dir=%s", directory)) directory = ".";
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "basic";
+    throughput = scenario == "throughput";
+    read_inputs();
+
+    cfg_memory                  = '0;
+    cfg_memory.max_delay_blocks = 8'(max_delay);
+    token_in.valid              = 1'b0;
+    token_in.token              = '0;
+    delay_table.write_valid     = 1'b0;
+    delay_table.write_bank      = 1'b0;
+    delay_table.write_address   = '0;
+    delay_table.write_data      = '0;
+    delay_table.active_bank     = 1'b1;
+    reset                       = 1'b1;
+    repeat (10) @(negedge clk);
+    reset = 1'b0;
+    while (!token_in.ready) @(negedge clk);
+
+    if (scenario == "tables") begin
+      delay_table.active_bank = 1'b0;
+      table_write(1'b0, TABLE_START, '0);
+      expect_load(1'b1, 0, "start into the active bank");
+      delay_table.active_bank = 1'b1;
+      load_table(1'b0, 32 * max_delay - 14, 1'b0);
+      expect_load(1'b1, 32 * max_delay + 1, "window one sample beyond the maximum delay");
+      load_table(1'b0, -1, 1'b1);
+      expect_load(1'b1, deepest, "word outside the map");
+    end
+
+    load_table(1'b0, -1, 1'b0);
+    expect_load(1'b0, deepest, "table load");
+    delay_table.active_bank = 1'b0;
+    start_cycle = cycle;
+
+    if (scenario == "reset") begin
+      // Reset in mid-traffic, with a token offered in the first cycle after it
+      checking = 1'b0;
+      send_tokens(0, reset_after);
+      while (raw_samples < 3000) @(negedge clk);
+      reset = 1'b1;
+      pending.delete();
+      beat_index = 0;
+      repeat (5) @(negedge clk);
+      token_in.valid             = 1'b1;
+      token_in.token.beam        = beam_t'(token_beam[reset_after]);
+      token_in.token.block       = token_block[reset_after];
+      token_in.token.bank        = 1'(token_bank[reset_after]);
+      token_in.token.epoch_start = 1'(token_epoch[reset_after]);
+      reset                      = 1'b0;
+      received                   = 0;
+      done_received              = 0;
+      done_base                  = reset_after;
+      tokens_sent                = reset_after;
+      checking                   = 1'b1;
+      @(posedge clk);
+      if (token_in.ready) fail("token accepted in the first cycle after reset");
+      while (!token_in.ready) @(posedge clk);
+      tokens_sent++;
+      @(negedge clk);
+      token_in.valid = 1'b0;
+      wait_outputs(32 * NUM_FINE_TRIALS, 1);
+      delay_table.active_bank = 1'b1;
+      load_table(1'b0, -1, 1'b0);
+      expect_load(1'b0, deepest, "table load after reset");
+      delay_table.active_bank = 1'b0;
+      send_tokens(reload_after, token_beam.size());
+    end else if (scenario == "tables") begin
+      fork
+        send_tokens(0, token_beam.size());
+        begin
+          while (tokens_sent < 2) @(negedge clk);
+          delay_table.active_bank = 1'b1;
+          @(negedge clk);
+          if (!delay_table.bank_busy) fail("bank 0 in use but not busy");
+          table_write(1'b0, TABLE_START, '0);
+          expect_load(1'b1, -1, "start into a bank in use");
+        end
+      join
+    end else begin
+      send_tokens(0, token_beam.size());
+    end
+    wait_outputs(expected_value.size(), tokens_sent - done_base);
+    repeat (200) @(negedge clk);
+
+    if (scenario == "tables") begin
+      if (delay_table.bank_busy) fail("bank still busy after the last fine sample");
+      if (rejects != 2) fail($sformatf("%0d rejects counted, expected 2", rejects));
+      if (!log_events.exists(5)) fail("no missing-table event logged");
+    end
+    if (scenario != "reset" && invalid_groups != expected_invalid) begin
+      fail($sformatf("%0d invalid groups counted, expected %0d", invalid_groups, expected_invalid));
+    end
+    if (scenario == "ecc" && (!ecc_placed || double_errors == 0 || !log_events.exists(4))) begin
+      fail("double-bit error not placed or not reported");
+    end
+    if (scenario != "ecc" && double_errors != 0) fail("double-bit error reported without a fault");
+    if (errors != 0) fail($sformatf("%0d mismatches", errors));
+    $display("%0d fine samples and %0d done tokens checked, %0d requests, %0d invalid groups", received,
+             done_received, requests_seen, invalid_groups);
+    $display("lanes busy %0d of %0d cycles", busy_cycles, cycle - start_cycle);
+    for (int i = 1; i < block_end_cycle.size(); i++) begin
+      $display("block %0d finished %0d cycles after the previous one (%0d busy cycles per block)", i,
+               block_end_cycle[i] - block_end_cycle[i-1], NUM_SUBBANDS * NUM_FINE_TRIALS);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    #(4 * WATCHDOG * 4);
+    fail("global watchdog");
+  end
+
+endmodule

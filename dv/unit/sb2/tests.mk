@@ -1,0 +1,49 @@
+# =============================================================================
+# tests.mk : unit tests of stage-2 dedispersion
+# =============================================================================
+
+SB2_RTL   := rtl/pmt_common.f rtl/pmt_common_checkers.f rtl/sb1/pmt_sb1.f rtl/sb2/pmt_sb2.f \
+             rtl/checkers/pmt_sb2_checkers.f
+SB2_FILES := dv/unit/sb2/tb_sb2.sv
+
+UNIT_TESTS += sb2_basic sb2_invalid sb2_tables sb2_ecc sb2_reset
+
+sb2_basic_TOP     := tb_sb2
+sb2_basic_FILES   := $(SB2_FILES)
+sb2_basic_RTL     := $(SB2_RTL)
+sb2_basic_PRE     := python3 dv/unit/sb2/sb2_cases.py basic $(BUILD)/test/sb2_basic
+sb2_basic_ARGS    := +dir=build/test/sb2_basic +scenario=basic
+
+sb2_invalid_TOP   := tb_sb2
+sb2_invalid_FILES := $(SB2_FILES)
+sb2_invalid_RTL   := $(SB2_RTL)
+sb2_invalid_PRE   := python3 dv/unit/sb2/sb2_cases.py invalid $(BUILD)/test/sb2_invalid
+sb2_invalid_ARGS  := +dir=build/test/sb2_invalid +scenario=invalid
+
+sb2_tables_TOP    := tb_sb2
+sb2_tables_FILES  := $(SB2_FILES)
+sb2_tables_RTL    := $(SB2_RTL)
+sb2_tables_PRE    := python3 dv/unit/sb2/sb2_cases.py tables $(BUILD)/test/sb2_tables
+sb2_tables_ARGS   := +dir=build/test/sb2_tables +scenario=tables
+
+sb2_ecc_TOP       := tb_sb2
+sb2_ecc_FILES     := $(SB2_FILES)
+sb2_ecc_RTL       := $(SB2_RTL)
+sb2_ecc_PRE       := python3 dv/unit/sb2/sb2_cases.py ecc $(BUILD)/test/sb2_ecc
+sb2_ecc_ARGS      := +dir=build/test/sb2_ecc +scenario=ecc
+
+sb2_reset_TOP     := tb_sb2
+sb2_reset_FILES   := $(SB2_FILES)
+sb2_reset_RTL     := $(SB2_RTL)
+sb2_reset_PRE     := python3 dv/unit/sb2/sb2_cases.py reset $(BUILD)/test/sb2_reset
+sb2_reset_ARGS    := +dir=build/test/sb2_reset +scenario=reset
+
+# Full per-beam size, 200 ns window latency, blocks back to back
+UNIT_TESTS += sb2_throughput
+
+sb2_throughput_TOP   := tb_sb2
+sb2_throughput_FILES := $(SB2_FILES)
+sb2_throughput_RTL   := $(SB2_RTL)
+sb2_throughput_SIZE  := throughput
+sb2_throughput_PRE   := PMT_SIZE=full python3 dv/unit/sb2/sb2_cases.py throughput $(BUILD)/test/sb2_throughput
+sb2_throughput_ARGS  := +dir=build/test/sb2_throughput +scenario=throughput

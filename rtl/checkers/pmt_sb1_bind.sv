@@ -1,0 +1,31 @@
+// =============================================================================
+// pmt_sb1_bind.sv : binds the stage-1 checker
+// =============================================================================
+
+bind pmt_sb1 pmt_sb1_checker u_checker (
+    .clk             (clk),
+    .reset           (reset),
+    .tile_req_valid  (tile_read.req_valid),
+    .tile_req_ready  (tile_read.req_ready),
+    .tile_req_seq    (tile_read.req_seq),
+    .tile_rsp_valid  (tile_read.rsp_valid),
+    .response_pending(u_fetch.response_pending),
+    .series_valid    (series_write.valid),
+    .series_ready    (series_write.ready),
+    .series_data     (series_write.data),
+    .series_last     (series_write.last),
+    .done_valid      (done.valid),
+    .done_ready      (done.ready),
+    .done_token      (done.token),
+    .log_valid       (log.valid),
+    .log_ready       (log.ready),
+    .log_entry       (log.event_entry),
+    .writer_push     (push_valid),
+    .writer_count    (writer_count),
+    .use_count_0     (use_count[0]),
+    .use_count_1     (use_count[1]),
+    .done_taken      (done_taken),
+    .done_bank       (done.token.bank),
+    .slot_release    (slot_release),
+    .release_loaded  (slot_loaded[release_slot])
+);

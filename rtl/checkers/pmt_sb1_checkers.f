@@ -1,0 +1,2 @@
+rtl/checkers/pmt_sb1_checker.sv
+rtl/checkers/pmt_sb1_bind.sv

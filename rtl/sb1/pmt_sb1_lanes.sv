@@ -1,0 +1,363 @@
+// =============================================================================
+// pmt_sb1_lanes.sv : stage-1 tile buffer, work buffers and adder lanes
+// =============================================================================
+
+module pmt_sb1_lanes (
+    input logic clk,
+    input logic reset,
+
+    // Tile buffer writes
+    input logic                            tile_write,
+    input logic [                     3:0] tile_write_bank,
+    input logic [                     6:0] tile_write_address,
+    input logic [pmt_pkg::DRAM_DATA_W-1:0] tile_write_data,
+
+    // Rows from the engine
+    input pmt_sb_pkg::row_command_t row,
+
+    // Reset sweep
+    input logic       init_write,
+    input logic [9:0] init_address,
+
+    // Results towards the writer
+    output logic                      push_valid,
+    output pmt_sb_pkg::writer_entry_t push_entry,
+
+    // Status
+    output logic lanes_bad,
+    output logic tile_error_pulse,
+    output logic work_error_pulse,
+    output logic read_corrected,
+
+    input  logic scrub_tick,
+    output logic scrub_corrected,
+    output logic scrub_uncorrectable
+);
+  import pmt_pkg::*;
+  import pmt_sb_pkg::*;
+
+  localparam int LANES = LANES1;
+  localparam int WORK_DEPTH = 2 * LEVEL_ROWS;
+
+  // ---------------------------------------------------------------------------
+  // Stage I0: addresses and lane masks
+  // ---------------------------------------------------------------------------
+  logic [2:0] offset_rows;
+  logic [3:0] offset_lanes;
+  logic [LANES-1:0] mask_a;
+  logic [LANES-1:0] mask_b;
+  logic [LANES-1:0] read_a;
+  logic [LANES-1:0] read_b;
+  logic [6:0] tile_address_a;
+  logic [6:0] tile_address_b[LANES];
+  logic [9:0] work_address_a;
+  logic [9:0] work_address_b[LANES];
+
+  assign offset_rows  = row.offset[6:4];
+  assign offset_lanes = row.offset[3:0];
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic signed [10:0] time_a;
+      logic signed [10:0] time_b;
+      logic        [ 4:0] row_of_b;
+      time_a   = 11'sd16 - 11'($signed({1'b0, row.row, 4'd0})) + 11'(lane);
+      time_b   = time_a - 11'($signed({1'b0, row.offset}));
+      row_of_b = 5'(row.row) + 5'(offset_rows) + ((lane < int'(offset_lanes)) ? 5'd1 : 5'd0);
+      if (row.leaf) begin
+        mask_a[lane] = row.a_ok && time_a >= -11'($signed({1'b0, row.history}));
+        mask_b[lane] = row.b_ok && time_b >= -11'($signed({1'b0, row.history}));
+      end else begin
+        mask_a[lane] = row.a_ok && row.row < row.rows_a;
+        mask_b[lane] = row.b_ok && row_of_b < 5'(row.rows_b);
+      end
+    end
+  end
+
+  // Bank m holds lane m of A, and lane (m + dr) mod 16 of B
+  always_comb begin
+    for (int bank = 0; bank < LANES; bank++) begin
+      logic [4:0] row_of_bank;
+      logic [3:0] lane_of_bank;
+      lane_of_bank = 4'(bank) + offset_lanes;
+      row_of_bank = 5'(row.row) + 5'(offset_rows) + ((5'(bank) + 5'(offset_lanes) >= 5'd16) ? 5'd1 : 5'd0);
+      read_a[bank] = row.valid && row.read && mask_a[bank];
+      read_b[bank] = row.valid && row.read && mask_b[lane_of_bank];
+      tile_address_b[bank] = {row.slot, row_of_bank[3:0], row.local_subband};
+      work_address_b[bank] = {row.region_in, row.base_b + 9'(row_of_bank)};
+    end
+  end
+
+  assign tile_address_a = {row.slot, row.row, row.local_subband};
+  assign work_address_a = {row.region_in, row.base_a + 9'(row.row)};
+
+  // ---------------------------------------------------------------------------
+  // Buffers, one bank per lane, one copy per source
+  // ---------------------------------------------------------------------------
+  logic  [DRAM_DATA_W-1:0] tile_data_a        [LANES];
+  logic  [DRAM_DATA_W-1:0] tile_data_b        [LANES];
+  part_t                   work_data_a        [LANES];
+  part_t                   work_data_b        [LANES];
+  logic  [      LANES-1:0] tile_error_a;
+  logic  [      LANES-1:0] tile_error_b;
+  logic  [      LANES-1:0] work_error_a;
+  logic  [      LANES-1:0] work_error_b;
+  logic  [      LANES-1:0] corrected_tile_a;
+  logic  [      LANES-1:0] corrected_tile_b;
+  logic  [      LANES-1:0] corrected_work_a;
+  logic  [      LANES-1:0] corrected_work_b;
+  logic  [    4*LANES-1:0] scrub_fixed;
+  logic  [    4*LANES-1:0] scrub_double;
+
+  logic                    work_write;
+  logic  [            9:0] work_write_address;
+  part_t                   work_write_data    [LANES];
+
+  for (genvar bank = 0; bank < LANES; bank++) begin : g_bank
+    logic                   tile_bank_write;
+    logic [DRAM_DATA_W-1:0] tile_bank_data;
+
+    // Banks not written see zero, so their encoders stay quiet
+    assign tile_bank_write = (tile_write && tile_write_bank == 4'(bank)) || init_write;
+    assign tile_bank_data  = tile_write_data & {DRAM_DATA_W{tile_bank_write && !init_write}};
+
+    pmt_ecc_ram #(
+        .DATA_W(DRAM_DATA_W),
+        .DEPTH (128)
+    ) u_tile_a (
+        .clk                (clk),
+        .reset              (reset),
+        .write_enable       (tile_bank_write),
+        .write_address      (init_write ? init_address[6:0] : tile_write_address),
+        .write_data         (tile_bank_data),
+        .read_enable        (read_a[bank] && row.leaf),
+        .read_address       (tile_address_a),
+        .read_data          (tile_data_a[bank]),
+        .read_corrected     (corrected_tile_a[bank]),
+        .read_uncorrectable (tile_error_a[bank]),
+        .scrub_tick         (scrub_tick),
+        .scrub_corrected    (scrub_fixed[4*bank]),
+        .scrub_uncorrectable(scrub_double[4*bank])
+    );
+
+    pmt_ecc_ram #(
+        .DATA_W(DRAM_DATA_W),
+        .DEPTH (128)
+    ) u_tile_b (
+        .clk                (clk),
+        .reset              (reset),
+        .write_enable       (tile_bank_write),
+        .write_address      (init_write ? init_address[6:0] : tile_write_address),
+        .write_data         (tile_bank_data),
+        .read_enable        (read_b[bank] && row.leaf),
+        .read_address       (tile_address_b[bank]),
+        .read_data          (tile_data_b[bank]),
+        .read_corrected     (corrected_tile_b[bank]),
+        .read_uncorrectable (tile_error_b[bank]),
+        .scrub_tick         (scrub_tick),
+        .scrub_corrected    (scrub_fixed[4*bank+1]),
+        .scrub_uncorrectable(scrub_double[4*bank+1])
+    );
+
+    pmt_ecc_ram #(
+        .DATA_W(PART_W),
+        .DEPTH (WORK_DEPTH)
+    ) u_work_a (
+        .clk                (clk),
+        .reset              (reset),
+        .write_enable       (work_write || init_write),
+        .write_address      (init_write ? init_address : work_write_address),
+        .write_data         (init_write ? '0 : work_write_data[bank]),
+        .read_enable        (read_a[bank] && !row.leaf),
+        .read_address       (work_address_a),
+        .read_data          (work_data_a[bank]),
+        .read_corrected     (corrected_work_a[bank]),
+        .read_uncorrectable (work_error_a[bank]),
+        .scrub_tick         (scrub_tick),
+        .scrub_corrected    (scrub_fixed[4*bank+2]),
+        .scrub_uncorrectable(scrub_double[4*bank+2])
+    );
+
+    pmt_ecc_ram #(
+        .DATA_W(PART_W),
+        .DEPTH (WORK_DEPTH)
+    ) u_work_b (
+        .clk                (clk),
+        .reset              (reset),
+        .write_enable       (work_write || init_write),
+        .write_address      (init_write ? init_address : work_write_address),
+        .write_data         (init_write ? '0 : work_write_data[bank]),
+        .read_enable        (read_b[bank] && !row.leaf),
+        .read_address       (work_address_b[bank]),
+        .read_data          (work_data_b[bank]),
+        .read_corrected     (corrected_work_b[bank]),
+        .read_uncorrectable (work_error_b[bank]),
+        .scrub_tick         (scrub_tick),
+        .scrub_corrected    (scrub_fixed[4*bank+3]),
+        .scrub_uncorrectable(scrub_double[4*bank+3])
+    );
+  end
+
+  assign scrub_corrected     = |scrub_fixed;
+  assign scrub_uncorrectable = |scrub_double;
+
+  // ---------------------------------------------------------------------------
+  // Stage I1: read data and error flags
+  // ---------------------------------------------------------------------------
+  row_command_t             row1;
+  logic         [LANES-1:0] mask_a1;
+  logic         [LANES-1:0] mask_b1;
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      row1    <= '0;
+      mask_a1 <= '0;
+      mask_b1 <= '0;
+    end else begin
+      row1    <= row;
+      mask_a1 <= mask_a;
+      mask_b1 <= mask_b;
+    end
+  end
+
+  assign tile_error_pulse = (|tile_error_a) || (|tile_error_b);
+  assign work_error_pulse = (|work_error_a) || (|work_error_b);
+  assign read_corrected   = (|corrected_tile_a) || (|corrected_tile_b)
+                            || (|corrected_work_a) || (|corrected_work_b);
+
+  // Leaf bytes become pairs; the flag code counts as no sample
+  function automatic part_t leaf_part(input logic [DRAM_DATA_W-1:0] word, input logic [4:0] channel);
+    logic  [7:0] value;
+    part_t       part;
+    value = word[8*channel+:8];
+    if (value == 8'h80) begin
+      part = '0;
+    end else begin
+      part.total = PART_SUM_W'($signed(value));
+      part.count = PART_COUNT_W'(1);
+    end
+    return part;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stage I2: per-bank values
+  // ---------------------------------------------------------------------------
+  row_command_t             row2;
+  logic         [LANES-1:0] mask_a2;
+  logic         [LANES-1:0] mask_b2;
+  part_t                    bank_a2 [LANES];
+  part_t                    bank_b2 [LANES];
+  logic                     bad;
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      row2    <= '0;
+      mask_a2 <= '0;
+      mask_b2 <= '0;
+      for (int bank = 0; bank < LANES; bank++) begin
+        bank_a2[bank] <= '0;
+        bank_b2[bank] <= '0;
+      end
+    end else begin
+      row2    <= row1;
+      mask_a2 <= mask_a1;
+      mask_b2 <= mask_b1;
+      for (int bank = 0; bank < LANES; bank++) begin
+        if (row1.leaf) begin
+          bank_a2[bank] <= leaf_part(tile_data_a[bank], row1.a[4:0]);
+          bank_b2[bank] <= leaf_part(tile_data_b[bank], row1.b[4:0]);
+        end else begin
+          bank_a2[bank] <= work_data_a[bank];
+          bank_b2[bank] <= work_data_b[bank];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage I3: rotate the second source into lane order and mask
+  // ---------------------------------------------------------------------------
+  row_command_t row3;
+  part_t        lane_a3[LANES];
+  part_t        lane_b3[LANES];
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      row3 <= '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        lane_a3[lane] <= '0;
+        lane_b3[lane] <= '0;
+      end
+    end else begin
+      row3 <= row2;
+      for (int lane = 0; lane < LANES; lane++) begin
+        lane_a3[lane] <= mask_a2[lane] ? bank_a2[lane] : '0;
+        lane_b3[lane] <= mask_b2[lane] ? bank_b2[4'(lane)-row2.offset[3:0]] : '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage I4: add, write back or round for the writer
+  // ---------------------------------------------------------------------------
+  // The last stage uses only the write and output fields of the row
+  /* verilator lint_off UNUSEDSIGNAL */
+  row_command_t row4;
+  /* verilator lint_on UNUSEDSIGNAL */
+  part_t        lane_sum[LANES];
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      row4 <= '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        lane_sum[lane] <= '0;
+      end
+    end else begin
+      row4 <= row3;
+      for (int lane = 0; lane < LANES; lane++) begin
+        lane_sum[lane].total <= lane_a3[lane].total + lane_b3[lane].total;
+        lane_sum[lane].count <= lane_a3[lane].count + lane_b3[lane].count;
+      end
+    end
+  end
+
+  assign work_write         = row4.valid && row4.write_work;
+  assign work_write_address = {row4.region_out, row4.base_out};
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      work_write_data[lane] = lane_sum[lane];
+    end
+  end
+
+  // Errors stay with the tile from the row that finds them
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      bad <= 1'b0;
+    end else if (row.valid && row.tile_start) begin
+      bad <= row.force_invalid;
+    end else if ((row.valid && row.force_invalid) || tile_error_pulse || work_error_pulse) begin
+      bad <= 1'b1;
+    end
+  end
+
+  assign lanes_bad = bad;
+
+  always_comb begin
+    push_valid           = row4.valid && (row4.output_row || row4.block_end);
+    push_entry           = '0;
+    push_entry.beat      = row4.output_row;
+    push_entry.block_end = row4.block_end;
+    push_entry.token     = row4.token;
+    push_entry.subband   = row4.subband;
+    push_entry.trial     = row4.trial;
+    push_entry.last      = row4.last;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (bad || row4.force_invalid) begin
+        push_entry.data[16*lane+:16] = {10'd0, COARSE_INVALID_COUNT};
+      end else begin
+        push_entry.data[16*lane+:16] = coarse_of(lane_sum[lane]);
+      end
+    end
+  end
+
+endmodule

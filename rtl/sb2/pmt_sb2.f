@@ -1,0 +1,4 @@
+rtl/sb2/pmt_sb2_table.sv
+rtl/sb2/pmt_sb2_issue.sv
+rtl/sb2/pmt_sb2_sum.sv
+rtl/sb2/pmt_sb2.sv
