@@ -41,12 +41,13 @@ lint-verilator-%:
 	  -f $(DESIGN_F) -f $(CHECKERS_F) --top-module $(TOP) $(PARAMS_$*)
 
 lint-slang-%:
-	slang --quiet -Weverything -f $(DESIGN_F) -f $(CHECKERS_F) --top $(TOP) \
-	  $(subst -G,-G ,$(PARAMS_$*)) $(SLANG_WAIVERS)
+	slang --quiet -Wextra -Werror $(SLANG_WAIVERS) -f $(DESIGN_F) -f $(CHECKERS_F) --top $(TOP) \
+	  $(subst -G,-G ,$(PARAMS_$*))
 
 # slang waivers, each with its reason
-# unused-def: wrappers kept for units that instantiate them only in some builds
-SLANG_WAIVERS := -Wno-unused-def
+# useless-cast: width casts keep expressions right at every build size, so at
+# one size some of them cast a value to its own type
+SLANG_WAIVERS := -Wno-useless-cast
 
 # -----------------------------------------------------------------------------
 # Tests
@@ -70,11 +71,12 @@ elab: $(addprefix elab-,$(BUILDS))
 # Checker modules are simulation-only, so the list is flattened without them
 elab-%:
 	@mkdir -p $(BUILD)/elab
-	syn/flatten_filelist.sh rtl/pmt_full.f > $(BUILD)/elab/design.f
-	yosys -q -l $(BUILD)/elab/$*.log -p 'read_slang -f $(BUILD)/elab/design.f --top $(TOP) $(subst -G,-G ,$(PARAMS_$*)); \
-	  hierarchy -check -top $(TOP); proc; flatten; opt_clean; \
-	  select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr; \
-	  check -assert'
+	syn/flatten_filelist.sh rtl/pmt_full.f > $(BUILD)/elab/$*.f
+	yosys -q -l $(BUILD)/elab/$*.log -p $(ELAB_SCRIPT)
+
+ELAB_SCRIPT = 'read_slang -f $(BUILD)/elab/$*.f --top $(TOP) $(subst -G,-G ,$(PARAMS_$*)); $(ELAB_CHECKS)'
+ELAB_CHECKS = hierarchy -check -top $(TOP); proc; flatten; opt_clean; \
+  select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr; check -assert
 
 # -----------------------------------------------------------------------------
 # Models
@@ -84,3 +86,22 @@ model:
 
 clean:
 	rm -rf $(BUILD)
+
+# -----------------------------------------------------------------------------
+# Synthesis and layout (outside CI)
+# -----------------------------------------------------------------------------
+# synth: pmt_top at full and reduced size with the RAM wrappers as black boxes.
+# pnr: the OpenROAD flow on the reduced size, RAM wrappers tiled onto macros.
+SYNTH_SIZES := full reduced
+
+.PHONY: synth pnr
+synth:
+	@$(MAKE) --no-print-directory -j2 $(addprefix synth-,$(SYNTH_SIZES))
+	cat $(foreach size,$(SYNTH_SIZES),$(BUILD)/synth/$(size)/report.txt) > $(BUILD)/synth/report.txt
+
+synth-%:
+	syn/synth.sh $* $(BUILD)/synth/$*
+
+pnr:
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/pnr
+	syn/pnr_check.sh $(BUILD)/pnr

@@ -8,3 +8,4 @@
 -f rtl/dma/pmt_dma_checkers.f
 -f rtl/checkers/pmt_sb1_checkers.f
 -f rtl/checkers/pmt_sb2_checkers.f
+-f rtl/checkers/pmt_rob_checkers.f

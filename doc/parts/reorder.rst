@@ -1,0 +1,426 @@
+.. =============================================================================
+.. reorder.rst : reorder window pmt_rob
+.. =============================================================================
+
+Reorder Window (pmt_rob)
+========================
+
+1. Design
+---------
+
+pmt_rob turns the admitted packets of pmt_ing into spectrum slots that leave
+towards pmt_nrm exactly once each, in sequence order per beam. Each beam has a
+window of ROB_WINDOW (16) slots starting at its head. Slot state is kept apart
+from storage. A slot holds one buffer of a shared pool of POOL_BUFFERS
+buffers, taken when the first packet of its spectrum arrives and returned by
+pmt_nrm after it has read the buffer. A spectrum of which no packet arrived
+leaves as a flagged slot without a buffer.
+
+A slot leaves the window in three steps. The window head passes it, which is a
+decision about sequence numbers only. The walk then moves its buffer, if it
+has one, into the data queue, a FIFO of POOL_BUFFERS entries shared by all
+beams. The emitter finally sends one slot token per sequence number on
+pmt_slot_if, taking flagged slots from a per-beam counter and data slots from
+the queue. Because each queue entry holds a buffer, the queue can never
+overflow, and because empty slots need no storage, a slide of any length
+frees the window at once.
+
+The time base is a sequence number common to all beams. A beam whose head
+falls ROB_WINDOW or more behind it releases slots until it is back inside, so
+a silent or slow beam keeps pace with the others and every beam keeps leaving
+slots.
+
+All sequence numbers are compared in serial arithmetic on 32 bits: a is after
+b when (a - b) mod 2^32 lies in 1 to 2^31 - 1. Sequence wrap is therefore
+ordinary.
+
+2. Ports
+--------
+
+The ports are listed in the table below.
+
+===================  =========  ==========================================================
+Port                 Direction  Meaning
+===================  =========  ==========================================================
+clk                  in         core clock
+reset                in         synchronous reset, active high
+cfg_reorder          in         configuration (section 3)
+commit_pending       in         a configuration commit is waiting for commit_block
+commit_block         in         first block (sequence / 32) of the committed bank
+commit_new_epoch     in         the commit starts a new epoch at commit_block
+current_bank         in         bank in use before the commit
+commit_passed        out        one-cycle pulse, every beam has passed commit_block
+pkt                  sink       pmt_pkt_if, admitted packets
+slot                 source     pmt_slot_if, slot tokens, pool reads and buffer returns
+count                source     pmt_count_if, counter increments
+log                  source     pmt_log_if, error-log events
+scrub                responder  pmt_scrub_if, scrub pacing of the three ECC RAMs
+===================  =========  ==========================================================
+
+3. Configuration
+----------------
+
+The fields of cfg_reorder are given in the next table. They are read at every
+use and may change at any time, but a change takes effect cleanly only while
+no packets arrive.
+
+=============  =====  ===================================================================
+Field          Bits   Meaning
+=============  =====  ===================================================================
+max_jump       16     largest step of the time base, in spectra; 32 to 32,767
+beam_timeout   32     core cycles without an accepted packet before a beam is lost; 0 = never
+resync_beams   4      quorum Q; 0 counts as 1, values above NUM_BEAMS count as NUM_BEAMS
+=============  =====  ===================================================================
+
+The quorum is 2 by default at the reduced size. max_jump must cover the
+longest loss burst to be bridged without a new epoch (64 spectra).
+
+4. Packet interface
+-------------------
+
+pmt_rob relies on the packet order of pmt_ing. ``start`` comes alone, the
+payload words follow from the next cycle on, and ``done`` comes alone after
+the last word. The next ``start`` comes after ``done``. A packet is good when
+``good`` is set at ``done`` and exactly PACKET_WORDS (32) words arrived. Other
+packets are aborted.
+
+The header is looked up in the cycle after ``start``. The payload is written
+into the pool as it arrives and the packet is decided at ``done``, so every
+state change caused by a packet happens at its ``done``. A bad frame changes
+nothing but the ABORTED counter.
+
+5. Time base
+------------
+
+Before the first resynchronization (section 9) there is no time base, and
+every packet is an outside packet. Afterwards the time base T is the newest
+sequence reached by at least Q beams. Each beam b keeps reach(b), the newest
+sequence of a good packet of b that was not an outside packet. When a good
+packet of sequence q on beam b is not outside, reach(b) becomes q if q is
+after it, and then T becomes q if q is after T and at least Q beams (b
+included) have a reach at or after q. T therefore moves only to the sequence
+of an arriving packet, so a beam that jumps over the others is counted once
+the Q-th beam's next packet arrives. The step is at most max_jump, because a
+larger one is an outside packet.
+
+A beam whose head has been pushed by the time base has reach raised to
+head - 1, so that a silent beam's reach never ages past half the sequence
+space. The raise never changes T, because head - 1 is then at most T - 16.
+
+Whenever T moves, the outside records of all beams (section 9) are cleared.
+
+6. Packet cases
+---------------
+
+A good packet of sequence q on beam b is decided by the first case that
+applies in the table below, with T taken after the update of section 5 and
+head(b) at ``done``.
+
+====  ==============================================================  ===========  ========================================
+Rank  Condition                                                       Counter      Action
+====  ==============================================================  ===========  ========================================
+1     no time base yet, or q - T beyond +max_jump or -max_jump        OUTSIDE      outside record, resync check (section 9)
+2     q - T > ROB_WINDOW                                              AHEAD        dropped, beam reported (log once)
+3     q before head(b)                                                LATE         dropped
+4     beam lost, q not at a block boundary                            REJOIN_DROP  rejoin starts (section 8), dropped
+5     beam rejoining, q before its rejoin sequence R                  REJOIN_DROP  dropped
+6     slot q already holds this channel block                         DUPLICATE    dropped
+7     slot q holds a buffer, or a buffer could be taken at the header WRITTEN      block written, present set
+8     otherwise                                                       OVERRUN      dropped, the slot leaves flagged
+====  ==============================================================  ===========  ========================================
+
+In cases 4 to 8, when q lies past the window (q - head(b) >= ROB_WINDOW), the
+window slides first, so that it ends at q: head(b) becomes q - 15. A lost beam
+whose packet lies exactly at a block boundary rejoins and is decided from
+case 6 on. A packet of a beam in cases 2 to 8 is an accepted packet for the
+beam timeout only in cases 4 to 8.
+
+The buffer is taken at the header lookup. If the slot already has a buffer, the
+packet writes into it at its channel block. Otherwise a buffer is taken from
+the pool (section 10), and it is placed in the slot at ``done`` in case 7. In
+every other case it is kept as the spare buffer for the next packet, so a
+dropped packet never returns a buffer to the free list. When no buffer is
+free at the header, the packet can only end in cases 1 to 6 or 8.
+
+7. Slot release
+---------------
+
+7.1 Window head
+~~~~~~~~~~~~~~~
+
+head(b) moves forward only, by three rules:
+
+- the slot at the head has every channel block present (the head passes
+  every consecutive complete slot in the cycle after the packet that
+  completed them, or within NUM_BEAMS cycles after another rule moved the
+  head onto them),
+- a slide (section 6),
+- the time base: while T - head(b) >= ROB_WINDOW, head(b) becomes T - 15.
+
+A slot leaves the window when the head passes it, whatever it holds. It
+leaves flagged when any channel block is missing. Packets for a slot behind
+the head are late.
+
+7.2 Order
+~~~~~~~~~
+
+Tokens of one beam leave in sequence order, one per sequence number, from the
+epoch start on, without gaps or repeats. The interleaving of beams is free.
+The emitter sends a data token when the oldest queue entry is the next slot
+of its beam. Otherwise it sends a flagged token for a beam whose next slot has
+left the window and has no buffer, choosing among such beams round robin. A
+beam with buffers waiting in the queue behind another beam's entry sends no
+flagged tokens until its entry reaches the front.
+
+7.3 Token fields
+~~~~~~~~~~~~~~~~
+
+The fields of slot_token_t are given in the next table.
+
+============  ===================================================================
+Field         Value
+============  ===================================================================
+beam          beam of the slot
+seq           sequence number of the slot
+epoch_start   first slot of an epoch (section 7.4)
+bank          !current_bank if commit_pending and seq / 32 is at or after commit_block, else current_bank
+has_buffer    set when at least one channel block is present
+buffer        buffer number when has_buffer is set
+present       bit k set when channel block k was written by a good packet
+============  ===================================================================
+
+A slot has a buffer exactly when a block is present. pmt_nrm must return
+every buffer of a token with has_buffer set.
+
+7.4 Epoch starts
+~~~~~~~~~~~~~~~~
+
+epoch_start is set on the first slot of each beam after a resynchronization
+(section 9), on the rejoin slot R of a lost beam (section 8), and, while
+commit_pending and commit_new_epoch are set, on the slot whose sequence is
+commit_block x 32. A rejoin does not mark R while an earlier epoch start of
+the beam has not been sent yet. That earlier start then covers the rejoin, because
+every slot between them leaves flagged.
+
+7.5 Commit
+~~~~~~~~~~
+
+commit_passed pulses for one cycle, once per rising commit_pending, when every
+beam has sent its slot commit_block x 32, so that its next slot to leave lies
+after it. Tokens of commit_block and later carry the new bank both before and
+after the register block switches current_bank. Before
+the first resynchronization it pulses in the cycle after commit_pending
+rises.
+
+8. Lost beam and rejoin
+-----------------------
+
+A beam with no accepted packet for beam_timeout core cycles is lost. The
+timeout is checked for one beam per cycle in turn, so the declaration comes
+up to NUM_BEAMS cycles after the limit. It is counted (BEAM_LOST) and logged.
+A lost beam keeps leaving flagged slots at the pace of the time base through
+the rule of section 7.1.
+
+The first packet of a lost beam that reaches case 4 of section 6 starts the
+rejoin. R is the first block boundary (sequence with the five low bits zero)
+at or after q. The beam drops its packets before R (REJOIN_DROP) and is live
+again with its first packet at or after R, or when its head passes R. The
+rejoin is logged with R, and slot R carries epoch_start. The other beams are
+not affected.
+
+9. Resynchronization
+--------------------
+
+A good packet of sequence q is outside when there is no time base or when
+q - T is beyond max_jump in either direction. Its beam records q as its
+outside sequence. The beams whose outside record lies within max_jump of q
+(b included) are consistent with it. When at least Q beams are consistent
+and no beam is still finishing an earlier epoch, the stream is
+resynchronized at N, the first block boundary at or after the newest
+consistent outside sequence. The outside packet itself is dropped.
+
+At a resynchronization every beam ends its epoch after the last slot of its
+window (head + 15), every slot of the window leaves as it is, and the beam
+continues at N with epoch_start. T becomes N - 1, every reach N - 1, every
+outside record and every lost or rejoin state is cleared, and every beam's
+timeout restarts. The first resynchronization after reset creates the time
+base and ends no epoch. A beam that stays silent after a resynchronization is
+declared lost by its timeout, so one dead beam never prevents it. The event
+is counted (STREAM_RESYNC, on the beam of the packet that completed the
+quorum) and logged with N.
+
+10. Buffer pool
+---------------
+
+The pool has POOL_BUFFERS buffers of NUM_CHANNELS/8 words of 64 bits in one
+ECC RAM. Word w of channel block k of buffer f lies at address
+f x (NUM_CHANNELS/8) + 32k + w. Buffers are taken first from the spare buffer,
+then from the free list, a FIFO of buffer numbers, and then from the buffers
+never used since reset, in ascending order. The free list therefore needs no
+initialization.
+
+A buffer is held by pmt_rob from the header lookup until its token is taken
+on pmt_slot_if, and by pmt_nrm from then until free_valid names it. A return
+of a buffer that pmt_nrm does not hold is ignored, counted (FREE_ERROR) and
+logged. A buffer enters the free list only by a return, so a buffer is never
+reused before pmt_nrm has returned it.
+
+Pool reads are answered two cycles after read_valid, with read_error set on a
+double-bit error. Reads are accepted in every cycle.
+
+11. Counters and log
+--------------------
+
+The counter ids are given in the next table. All are counted per beam.
+
+===  =============  ==============================================================
+Id   Name           Event
+===  =============  ==============================================================
+0    WRITTEN        good packet written (case 7)
+1    DUPLICATE      case 6
+2    LATE           case 3
+3    AHEAD          case 2
+4    OUTSIDE        case 1
+5    OVERRUN        case 8
+6    REJOIN_DROP    cases 4 and 5
+7    ABORTED        bad frame or wrong word count
+8    SLOT_FLAGGED   token left with a channel block missing, with or without buffer
+9    BEAM_LOST      beam declared lost
+10   STREAM_RESYNC  resynchronization
+11   FREE_ERROR     return of a buffer not held by pmt_nrm (beam 0)
+12   LOG_DROPPED    log event dropped because the log FIFO was full (beam of the event)
+===  =============  ==============================================================
+
+The log codes are given in the next table, with the meaning of the 32-bit
+info field.
+
+====  =============  ==========================================
+Code  Name           Info
+====  =============  ==========================================
+1     BEAM_LOST      head of the beam when declared lost
+2     BEAM_AHEAD     sequence of the packet
+3     STREAM_RESYNC  N, the first sequence of the new epoch
+4     FREE_ERROR     buffer number (beam field 0)
+5     BEAM_REJOIN    rejoin sequence R
+====  =============  ==========================================
+
+BEAM_AHEAD is logged at the first AHEAD packet of a beam and again only after
+the beam has had a WRITTEN packet. Log events pass a four-entry FIFO.
+
+12. Requests that meet
+----------------------
+
+The outcomes where two requests meet on one slot or buffer are listed below.
+
+- Two packets for one slot: packets never overlap on pmt_pkt_if. The second
+  packet of a spectrum looks up the slot one cycle after its ``start``. If the
+  first packet's buffer is still waiting to be placed in the slot, the lookup
+  finds it there and writes into the same buffer.
+- A release while a packet writes into its slot: the walk that moves the
+  slot's buffer into the data queue stops the packet's writes in the same
+  cycle. The block is not present, so pmt_nrm never reads the words already
+  written, and the packet ends as LATE at ``done``.
+- A window slide past slots whose buffers are still in the table: the slide
+  is decided at ``done``. The walk then moves the passed buffers into the
+  queue, one per cycle, the packet's own buffer is placed once its table
+  entry is free, and the walk of that beam has priority until then. This takes
+  at most 17 cycles, well inside the next packet.
+- A buffer returned by pmt_nrm while held by pmt_rob: ignored and logged
+  (section 10).
+- A pool read and a payload write of one buffer cannot meet, because pmt_nrm
+  reads only buffers it holds and pmt_rob writes only buffers it holds.
+
+13. Reset
+---------
+
+Reset empties the window, the queue and the free list, forgets the time base
+and every epoch, and makes every buffer free. Tokens, reads and returns in
+flight are abandoned, because pmt_nrm shares the reset. During reset no token
+is offered and the packet interface is ignored. A packet whose ``start`` comes
+in the first cycle after reset is handled normally.
+
+14. Model checking
+------------------
+
+Two Murphi models are run by ``make model`` with rumur.
+
+The protocol model (pmt_rob_protocol.m) has three beams, a window of two
+slots, blocks of two spectra, max_jump of 3, quorum 2, a sequence modulus of
+16 and a pool of two buffers. Packets are committed in one step. It checks
+exactly-once order per beam with epoch starts, buffer ownership and data
+(the consumer checks that a buffer holds the slot it is sent for), and that a
+window with no step left to take has released everything behind it. Beams
+are a symmetric set, and every state is shifted so that the time base lies in
+block zero. The search is bounded at a depth of 14 rules (about a million
+states), because the full space of three beams runs far past five minutes. The models leave out channel blocks,
+bad frames, counters, the log, the commit bank and packets more than three
+spectra from the time base except one far packet (half the sequence space
+away), and they assume that the consumer never lags the window by more than
+one slot.
+
+The pipeline model (pmt_rob_pipeline.m) has one beam, a window of two slots,
+two channel blocks, two payload words per packet and a pool of two buffers.
+One rule is one clock cycle, with the header lookup, payload writes, the
+decision at ``done``, the pending placement, the walk, the emitter, pool
+returns and time base steps of other beams between packets. It checks that a
+present block was fully written by its own packet, that payload never goes
+into a buffer pmt_rob does not hold, that the walk never passes the head and
+the emitter never passes the walk, that a pending placement resolves before
+the next ``done``, and slot order. It leaves out other beams, resynchronization
+and rejoin.
+
+The counterexamples found while the models were written are listed below.
+Each changed this specification and has a directed scenario in the unit
+testbench (section 15).
+
+====  ==================================================================  ================================
+No.   Counterexample                                                      Rule now
+====  ==================================================================  ================================
+M1    A resynchronization right after the first one replaced the          The epoch start after a jump is
+      unsent epoch start of the first, so slot N left unmarked and the    kept apart from the rejoin mark
+      consumer saw a first slot without epoch_start                       (section 7.4)
+M2    A silent beam's reach aged past half the sequence space and         reach raised to head - 1
+      counted for the quorum of a later sequence                          (section 5)
+M3    A bad frame left partial words in an absent block of a shared       The region is rewritten from
+      buffer, and the next packet for that block was taken as a           word 0 by the next packet and
+      continuation                                                        absent blocks are never read
+====  ==================================================================  ================================
+
+Two decisions were taken while the pipeline model was written, and the model
+confirms them. A slide decided at ``done`` can need the table entry of a slot
+the walk has not yet moved out, so the packet buffer waits as a pending
+placement, the lookup of the next packet sees it, and the walk of its beam has
+priority. A lookup that shares a buffer meets the walk of the same entry only
+when the packet is late, so no bypass is needed there.
+
+15. Verification
+----------------
+
+The unit testbench drives pmt_pkt_if, acts as pmt_nrm with random or stalled
+ready, reads every present block and checks its words, returns each buffer,
+and compares every token and every counter with a model written from this
+specification. The scenarios are listed in the next table. Each runs at the
+reduced size, and those marked T also at the throughput size, which has four
+channel blocks per spectrum.
+
+=========  ===================================================================================
+Scenario   Content
+=========  ===================================================================================
+basic      sync, swaps inside the window, duplicates (T)
+dr1        one lost packet of spectrum 100, then spectra 116 and 132 intact, slow consumer (T)
+burst      bursts of 17, 64 and 65 spectra on one beam and on every beam, across a block boundary (T)
+silent     a beam silent past its timeout, lost, rejoining at a block boundary
+jump       every beam jumps by 90 (slide) and by 500 (resynchronization)
+wrap       sequence wrap inside a 30-spectrum burst and a 70-spectrum jump
+overrun    pool exhausted by a stalled consumer, overruns, recovery (T)
+hijack     one beam 64 ahead of the others (review case 1)
+outage     outage with a dead beam, then a restart at sequence 0 (review case 2)
+model      M1 and M3, and a slide past slots that still hold buffers (T)
+commit     bank switch at a block with a new epoch, one commit_passed pulse
+reset      reset in the middle of a packet, a packet in the first cycle after it
+=========  ===================================================================================
+
+M2 needs 2^31 spectra and is covered by the protocol model only. The bound
+checker asserts exactly-once order per beam on every token, the token
+handshake, the packet order from pmt_ing, and that the data queue, the free
+list and the log FIFO never overflow.

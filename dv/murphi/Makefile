@@ -1,0 +1,5 @@
+# =============================================================================
+# Makefile : model checking of the reorder window
+# =============================================================================
+
+include model.mk

@@ -1,0 +1,594 @@
+-- =============================================================================
+-- pmt_rob_protocol.m : reorder window protocol across beams
+-- =============================================================================
+-- Three beams, a window of two slots, blocks of two spectra, a sequence
+-- modulus of 16 and a pool of two buffers. Every packet commits in one step.
+-- The header-to-end-of-frame pipeline is in pmt_rob_pipeline.m.
+
+const
+  NUM_BEAMS : 3;
+  SEQ_MOD   : 16;
+  WINDOW    : 2;
+  BLOCK     : 2;
+  MAX_JUMP  : 3;
+  QUORUM    : 2;
+  BUFFERS   : 2;
+  MAX_LAG   : 1;
+  OFFSET_MIN : -1;
+  OFFSET_MAX : 3;
+
+type
+  int_t    : -64..64;
+  beam_t   : scalarset(NUM_BEAMS);
+  seq_t    : 0..SEQ_MOD-1;
+  slot_t   : 0..WINDOW-1;
+  buffer_t : 0..BUFFERS-1;
+  queue_t  : 0..BUFFERS-1;
+  count_t  : 0..BUFFERS;
+  mode_t   : enum {LIVE, LOST, REJOIN};
+  owner_t  : enum {FREE, ROB, NRM};
+
+  entry_t : record
+    has_buffer : boolean;
+    buffer     : buffer_t;
+  end;
+
+  token_t : record
+    beam   : beam_t;
+    seq    : seq_t;
+    buffer : buffer_t;
+  end;
+
+  beam_state_t : record
+    head          : seq_t;
+    emit          : seq_t;
+    reach         : seq_t;
+    outside_valid : boolean;
+    outside_seq   : seq_t;
+    mode          : mode_t;
+    rejoin_seq    : seq_t;
+    epoch_pending : boolean;
+    epoch_seq     : seq_t;
+    jump_pending  : boolean;
+    jump_from     : seq_t;
+    jump_to       : seq_t;
+    jump_epoch    : boolean;
+    queued        : count_t;
+    table         : array [slot_t] of entry_t;
+  end;
+
+  consumer_t : record
+    started : boolean;
+    jumped  : boolean;
+    next    : seq_t;
+  end;
+
+var
+  synced    : boolean;
+  time_base : seq_t;
+  beams     : array [beam_t] of beam_state_t;
+  queue     : array [queue_t] of token_t;
+  queue_len : count_t;
+  owner     : array [buffer_t] of owner_t;
+  content   : array [buffer_t] of token_t;
+  consumer  : array [beam_t] of consumer_t;
+
+-- -----------------------------------------------------------------------------
+-- Serial arithmetic
+-- -----------------------------------------------------------------------------
+function wrap(value : int_t) : seq_t;
+begin
+  return (value % SEQ_MOD + SEQ_MOD) % SEQ_MOD;
+end;
+
+function sdiff(a : seq_t; b : seq_t) : int_t;
+begin
+  return ((a - b + SEQ_MOD + SEQ_MOD / 2) % SEQ_MOD) - SEQ_MOD / 2;
+end;
+
+function block_ceiling(value : seq_t) : seq_t;
+begin
+  return wrap(value + (BLOCK - value % BLOCK) % BLOCK);
+end;
+
+-- -----------------------------------------------------------------------------
+-- Slot vacating and the data queue
+-- -----------------------------------------------------------------------------
+procedure vacate_head(b : beam_t);
+var slot : slot_t;
+begin
+  slot := beams[b].head % WINDOW;
+  if beams[b].table[slot].has_buffer then
+    if queue_len = BUFFERS then
+      error "data queue overflow";
+    end;
+    queue[queue_len].beam   := b;
+    queue[queue_len].seq    := beams[b].head;
+    queue[queue_len].buffer := beams[b].table[slot].buffer;
+    queue_len := queue_len + 1;
+    beams[b].queued := beams[b].queued + 1;
+    beams[b].table[slot].has_buffer := false;
+    undefine beams[b].table[slot].buffer;
+  end;
+  beams[b].head := wrap(beams[b].head + 1);
+  if sdiff(wrap(beams[b].head - 1), beams[b].reach) > 0 then
+    beams[b].reach := wrap(beams[b].head - 1);
+  end;
+  if beams[b].mode = REJOIN then
+    if sdiff(beams[b].head, beams[b].rejoin_seq) > 0 then
+      beams[b].mode := LIVE;
+      undefine beams[b].rejoin_seq;
+    end;
+  end;
+end;
+
+procedure pop_queue();
+begin
+  for i : queue_t do
+    if i + 1 < queue_len then
+      queue[i] := queue[i + 1];
+    end;
+  end;
+  queue_len := queue_len - 1;
+  undefine queue[queue_len];
+end;
+
+procedure advance_head(b : beam_t; target : seq_t);
+begin
+  while sdiff(target, beams[b].head) > 0 do
+    vacate_head(b);
+  end;
+end;
+
+function complete_head(b : beam_t) : boolean;
+begin
+  return beams[b].table[beams[b].head % WINDOW].has_buffer;
+end;
+
+function take_epoch(b : beam_t; s : seq_t) : boolean;
+begin
+  return beams[b].jump_epoch | (beams[b].epoch_pending & beams[b].epoch_seq = s);
+end;
+
+procedure clear_epoch(b : beam_t);
+begin
+  beams[b].epoch_pending := false;
+  undefine beams[b].epoch_seq;
+end;
+
+procedure use_epoch(b : beam_t; s : seq_t);
+begin
+  beams[b].jump_epoch := false;
+  if beams[b].epoch_pending then
+    if beams[b].epoch_seq = s then
+      clear_epoch(b);
+    end;
+  end;
+end;
+
+-- -----------------------------------------------------------------------------
+-- Stream resynchronization
+-- -----------------------------------------------------------------------------
+procedure resync(start : seq_t);
+begin
+  for c : beam_t do
+    if synced then
+      beams[c].jump_pending := true;
+      beams[c].jump_from    := wrap(beams[c].head + WINDOW);
+      beams[c].jump_to      := start;
+      advance_head(c, wrap(beams[c].head + WINDOW));
+      if beams[c].epoch_pending then
+        if sdiff(beams[c].epoch_seq, beams[c].jump_from) >= 0 then
+          clear_epoch(c);
+        end;
+      end;
+    else
+      beams[c].emit := start;
+      beams[c].epoch_pending := true;
+      beams[c].epoch_seq     := start;
+    end;
+    beams[c].head          := start;
+    beams[c].reach         := wrap(start - 1);
+    beams[c].outside_valid := false;
+    undefine beams[c].outside_seq;
+    beams[c].mode          := LIVE;
+    undefine beams[c].rejoin_seq;
+  end;
+  synced    := true;
+  time_base := wrap(start - 1);
+end;
+
+function jump_in_progress() : boolean;
+begin
+  for c : beam_t do
+    if beams[c].jump_pending then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
+procedure record_outside(b : beam_t; q : seq_t);
+var consistent : 0..NUM_BEAMS; newest : int_t; offset : int_t;
+begin
+  beams[b].outside_valid := true;
+  beams[b].outside_seq   := q;
+  consistent := 0;
+  newest     := 0;
+  for c : beam_t do
+    if beams[c].outside_valid then
+      offset := sdiff(beams[c].outside_seq, q);
+      if offset <= MAX_JUMP & offset >= -MAX_JUMP then
+        consistent := consistent + 1;
+        if offset > newest then
+          newest := offset;
+        end;
+      end;
+    end;
+  end;
+  if consistent >= QUORUM & !jump_in_progress() then
+    resync(block_ceiling(wrap(q + newest)));
+  end;
+end;
+
+-- -----------------------------------------------------------------------------
+-- Packet classification, in order of precedence
+-- -----------------------------------------------------------------------------
+procedure accept_packet(b : beam_t; q : seq_t);
+var d : int_t; count : 0..NUM_BEAMS; slot : slot_t; found : boolean;
+begin
+  if !synced then
+    record_outside(b, q);
+    return;
+  end;
+  d := sdiff(q, time_base);
+  if d > MAX_JUMP | d < -MAX_JUMP then
+    record_outside(b, q);
+    return;
+  end;
+
+  -- Time base by quorum
+  if sdiff(q, beams[b].reach) > 0 then
+    beams[b].reach := q;
+  end;
+  if d > 0 then
+    count := 0;
+    for c : beam_t do
+      if sdiff(beams[c].reach, q) >= 0 then
+        count := count + 1;
+      end;
+    end;
+    if count >= QUORUM then
+      time_base := q;
+      for c : beam_t do
+        beams[c].outside_valid := false;
+        undefine beams[c].outside_seq;
+      end;
+    end;
+  end;
+
+  if sdiff(q, time_base) > WINDOW then
+    return;
+  end;
+  if sdiff(q, beams[b].head) < 0 then
+    return;
+  end;
+
+  -- Lost beam rejoins at a block boundary
+  if beams[b].mode = LOST then
+    beams[b].mode          := REJOIN;
+    beams[b].rejoin_seq    := block_ceiling(q);
+    if !beams[b].epoch_pending & !beams[b].jump_pending & !beams[b].jump_epoch then
+      beams[b].epoch_pending := true;
+      beams[b].epoch_seq     := block_ceiling(q);
+    end;
+  end;
+  if beams[b].mode = REJOIN then
+    if sdiff(q, beams[b].rejoin_seq) < 0 then
+      return;
+    end;
+    beams[b].mode := LIVE;
+    undefine beams[b].rejoin_seq;
+  end;
+
+  -- Slide, then duplicate, write or overrun
+  if sdiff(q, beams[b].head) >= WINDOW then
+    advance_head(b, wrap(q - WINDOW + 1));
+  end;
+  slot := q % WINDOW;
+  if beams[b].table[slot].has_buffer then
+    return;
+  end;
+  found := false;
+  for f : buffer_t do
+    if !found & owner[f] = FREE then
+      found := true;
+      owner[f] := ROB;
+      content[f].beam   := b;
+      content[f].seq    := q;
+      content[f].buffer := f;
+      beams[b].table[slot].has_buffer := true;
+      beams[b].table[slot].buffer     := f;
+    end;
+  end;
+end;
+
+-- -----------------------------------------------------------------------------
+-- Rule guards
+-- -----------------------------------------------------------------------------
+function behind(b : beam_t) : boolean;
+begin
+  return synced & sdiff(time_base, beams[b].head) >= WINDOW;
+end;
+
+function flagged_ready(b : beam_t) : boolean;
+begin
+  if beams[b].emit = beams[b].head & !beams[b].jump_pending then
+    return false;
+  end;
+  if beams[b].jump_pending & beams[b].emit = beams[b].jump_from then
+    return false;
+  end;
+  if beams[b].queued = 0 then
+    return true;
+  end;
+  return queue[0].beam = b & queue[0].seq != beams[b].emit;
+end;
+
+function data_ready() : boolean;
+begin
+  return queue_len > 0 & beams[queue[0].beam].emit = queue[0].seq;
+end;
+
+function rob_busy() : boolean;
+begin
+  if data_ready() then
+    return true;
+  end;
+  for c : beam_t do
+    if behind(c) | complete_head(c) | flagged_ready(c) then
+      return true;
+    end;
+    if beams[c].jump_pending & beams[c].emit = beams[c].jump_from then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
+function max_lag() : int_t;
+var lag : int_t;
+begin
+  lag := 0;
+  for c : beam_t do
+    if beams[c].jump_pending then
+      if sdiff(beams[c].jump_from, beams[c].emit) + sdiff(beams[c].head, beams[c].jump_to) > lag then
+        lag := sdiff(beams[c].jump_from, beams[c].emit) + sdiff(beams[c].head, beams[c].jump_to);
+      end;
+    elsif sdiff(beams[c].head, beams[c].emit) > lag then
+      lag := sdiff(beams[c].head, beams[c].emit);
+    end;
+  end;
+  return lag;
+end;
+
+-- -----------------------------------------------------------------------------
+-- Consumer side
+-- -----------------------------------------------------------------------------
+procedure deliver(b : beam_t; s : seq_t; epoch : boolean);
+begin
+  if consumer[b].jumped | !consumer[b].started then
+    if !epoch then
+      error "first slot of an epoch is not marked";
+    end;
+  elsif consumer[b].next != s then
+    error "slot out of order, repeated or skipped";
+  end;
+  consumer[b].started := true;
+  consumer[b].jumped  := false;
+  consumer[b].next    := wrap(s + 1);
+end;
+
+-- -----------------------------------------------------------------------------
+-- Translation by whole blocks changes no decision, so every state is shifted
+-- to put the time base in block zero.
+-- -----------------------------------------------------------------------------
+procedure shift_seq(var value : seq_t; amount : seq_t);
+begin
+  if !isundefined(value) then
+    value := wrap(value - amount);
+  end;
+end;
+
+procedure normalize();
+var amount : seq_t;
+begin
+  if synced then
+    amount := time_base - time_base % BLOCK;
+    shift_seq(time_base, amount);
+    for c : beam_t do
+      shift_seq(beams[c].head, amount);
+      shift_seq(beams[c].emit, amount);
+      shift_seq(beams[c].reach, amount);
+      shift_seq(beams[c].outside_seq, amount);
+      shift_seq(beams[c].rejoin_seq, amount);
+      shift_seq(beams[c].epoch_seq, amount);
+      shift_seq(beams[c].jump_from, amount);
+      shift_seq(beams[c].jump_to, amount);
+      shift_seq(consumer[c].next, amount);
+    end;
+    for i : queue_t do
+      shift_seq(queue[i].seq, amount);
+    end;
+    for f : buffer_t do
+      shift_seq(content[f].seq, amount);
+    end;
+  end;
+end;
+
+-- -----------------------------------------------------------------------------
+-- Rules
+-- -----------------------------------------------------------------------------
+-- Packets land near the time base, or far from it (restart or outage)
+ruleset b : beam_t; offset : OFFSET_MIN..OFFSET_MAX do
+  rule "packet"
+    offset != 2 & max_lag() <= MAX_LAG & !exists c : beam_t do behind(c) end
+  ==>
+  begin
+    if synced then
+      accept_packet(b, wrap(time_base + offset));
+    else
+      accept_packet(b, wrap(offset));
+    end;
+    normalize();
+  end;
+
+  rule "far packet"
+    offset = OFFSET_MIN & max_lag() <= MAX_LAG & !exists c : beam_t do behind(c) end
+  ==>
+  begin
+    if synced then
+      accept_packet(b, wrap(time_base + SEQ_MOD / 2));
+    else
+      accept_packet(b, SEQ_MOD / 2);
+    end;
+    normalize();
+  end;
+end;
+
+ruleset b : beam_t do
+  rule "beam times out"
+    synced & beams[b].mode = LIVE
+  ==>
+  begin
+    beams[b].mode := LOST;
+  end;
+
+  rule "behind the time base"
+    behind(b)
+  ==>
+  begin
+    vacate_head(b);
+  end;
+
+  rule "complete head leaves"
+    complete_head(b) & !behind(b)
+  ==>
+  begin
+    vacate_head(b);
+  end;
+
+  rule "flagged slot leaves"
+    flagged_ready(b)
+  ==>
+  var epoch : boolean;
+  begin
+    epoch := take_epoch(b, beams[b].emit);
+    deliver(b, beams[b].emit, epoch);
+    use_epoch(b, beams[b].emit);
+    beams[b].emit := wrap(beams[b].emit + 1);
+  end;
+
+  rule "old epoch ends"
+    beams[b].jump_pending & beams[b].emit = beams[b].jump_from
+  ==>
+  begin
+    beams[b].emit := beams[b].jump_to;
+    beams[b].jump_pending := false;
+    undefine beams[b].jump_from;
+    undefine beams[b].jump_to;
+    beams[b].jump_epoch := true;
+    consumer[b].jumped := true;
+  end;
+end;
+
+rule "data slot leaves"
+  data_ready()
+==>
+var b : beam_t; t : token_t; epoch : boolean;
+begin
+  t := queue[0];
+  b := t.beam;
+  if owner[t.buffer] != ROB then
+    error "released buffer not held by the window";
+  end;
+  if content[t.buffer].beam != b | content[t.buffer].seq != t.seq then
+    error "buffer holds another slot's data";
+  end;
+  epoch := take_epoch(b, t.seq);
+  deliver(b, t.seq, epoch);
+  use_epoch(b, t.seq);
+  owner[t.buffer] := NRM;
+  pop_queue();
+  beams[b].queued := beams[b].queued - 1;
+  beams[b].emit := wrap(beams[b].emit + 1);
+end;
+
+ruleset f : buffer_t do
+  rule "consumer returns a buffer"
+    owner[f] = NRM
+  ==>
+  begin
+    owner[f] := FREE;
+    undefine content[f];
+  end;
+end;
+
+-- -----------------------------------------------------------------------------
+-- Start state and properties
+-- -----------------------------------------------------------------------------
+startstate
+begin
+  synced := false;
+  undefine time_base;
+  queue_len := 0;
+  undefine queue;
+  for c : beam_t do
+    beams[c].head          := 0;
+    beams[c].emit          := 0;
+    beams[c].reach         := 0;
+    beams[c].outside_valid := false;
+    undefine beams[c].outside_seq;
+    beams[c].mode          := LIVE;
+    undefine beams[c].rejoin_seq;
+    beams[c].epoch_pending := false;
+    undefine beams[c].epoch_seq;
+    beams[c].jump_pending  := false;
+    undefine beams[c].jump_from;
+    undefine beams[c].jump_to;
+    beams[c].jump_epoch    := false;
+    beams[c].queued        := 0;
+    for s : slot_t do
+      beams[c].table[s].has_buffer := false;
+      undefine beams[c].table[s].buffer;
+    end;
+    consumer[c].started := false;
+    consumer[c].jumped  := false;
+    undefine consumer[c].next;
+  end;
+  for f : buffer_t do
+    owner[f] := FREE;
+    undefine content[f];
+  end;
+end;
+
+invariant "buffer owned exactly once"
+  forall f : buffer_t do
+    (owner[f] = FREE) =
+    (!exists c : beam_t do exists s : slot_t do
+        beams[c].table[s].has_buffer & beams[c].table[s].buffer = f end end
+     & !exists i : queue_t do i < queue_len & queue[i].buffer = f end
+     & owner[f] != NRM)
+  end;
+
+invariant "window never behind its emitter"
+  forall c : beam_t do
+    beams[c].jump_pending | sdiff(beams[c].head, beams[c].emit) >= 0
+  end;
+
+invariant "quiescent window has released everything behind it"
+  rob_busy() |
+  forall c : beam_t do
+    (beams[c].emit = beams[c].head & !beams[c].jump_pending & beams[c].queued = 0
+     & (!synced | sdiff(time_base, beams[c].head) < WINDOW))
+  end;

@@ -1,0 +1,273 @@
+// =============================================================================
+// rob_model.sv : reference model of the reorder window
+// =============================================================================
+
+package rob_model_pkg;
+  import pmt_pkg::*;
+
+  localparam int NUM_COUNTERS = 13;
+  localparam int WINDOW = ROB_WINDOW;
+
+  typedef enum int {
+    WRITTEN,
+    DUPLICATE,
+    LATE,
+    AHEAD,
+    OUTSIDE,
+    OVERRUN,
+    REJOIN_DROP,
+    ABORTED,
+    SLOT_FLAGGED,
+    BEAM_LOST,
+    STREAM_RESYNC,
+    FREE_ERROR,
+    LOG_DROPPED
+  } counter_e;
+
+  typedef enum int {
+    LIVE,
+    LOST,
+    REJOIN
+  } mode_e;
+
+  typedef struct {
+    seq_t                      seq;
+    logic                      epoch;
+    logic [CHANNEL_BLOCKS-1:0] present;
+  } expect_t;
+
+  function automatic int sdiff(seq_t a, seq_t b);
+    return int'(signed'(a - b));
+  endfunction
+
+  function automatic seq_t block_ceiling(seq_t value);
+    return (value + 31) & ~seq_t'(31);
+  endfunction
+
+  class rob_model;
+    // Configuration
+    int unsigned                      max_jump;
+    int unsigned                      timeout;
+    int                               quorum;
+
+    // Time base
+    bit                               synced;
+    seq_t                             time_base;
+
+    // Beams
+    seq_t                             head               [   NUM_BEAMS];
+    seq_t                             reach              [   NUM_BEAMS];
+    bit                               outside_valid      [   NUM_BEAMS];
+    seq_t                             outside_seq        [   NUM_BEAMS];
+    mode_e                            mode               [   NUM_BEAMS];
+    seq_t                             rejoin_at          [   NUM_BEAMS];
+    longint                           last_accept        [   NUM_BEAMS];
+    bit                               marker_valid       [   NUM_BEAMS];
+    seq_t                             marker_seq         [   NUM_BEAMS];
+    logic        [CHANNEL_BLOCKS-1:0] slots              [   NUM_BEAMS] [    seq_t];
+
+    // Expected tokens per beam, in order
+    expect_t                          expected           [   NUM_BEAMS] [        $];
+
+    // Buffers held outside the free pool: window data slots and released ones not yet returned
+    int                               released_held;
+    bit                               header_buffer;
+
+    int                               counts             [NUM_COUNTERS] [NUM_BEAMS];
+    bit                               commit_epoch_valid;
+    seq_t                             commit_epoch_seq;
+
+    function new(int unsigned max_jump, int unsigned timeout, int quorum);
+      this.max_jump      = max_jump;
+      this.timeout       = timeout;
+      this.quorum        = (quorum == 0) ? 1 : (quorum > NUM_BEAMS) ? NUM_BEAMS : quorum;
+      synced             = 0;
+      time_base          = 0;
+      released_held      = 0;
+      commit_epoch_valid = 0;
+      for (int b = 0; b < NUM_BEAMS; b++) begin
+        head[b]          = 0;
+        reach[b]         = 0;
+        outside_valid[b] = 0;
+        mode[b]          = LIVE;
+        last_accept[b]   = 0;
+        marker_valid[b]  = 0;
+        for (int c = 0; c < NUM_COUNTERS; c++) counts[c][b] = 0;
+      end
+    endfunction
+
+    function int window_held();
+      int held = 0;
+      for (int b = 0; b < NUM_BEAMS; b++) begin
+        foreach (slots[b][s]) if (slots[b][s] != 0) held++;
+      end
+      return held;
+    endfunction
+
+    // Slot s of beam b leaves the window
+    function void pass_slot(int b, bit new_epoch = 0);
+      expect_t e;
+      e.seq = head[b];
+      e.present = slots[b].exists(head[b]) ? slots[b][head[b]] : '0;
+      e.epoch   = new_epoch || (marker_valid[b] && marker_seq[b] == head[b])
+          || (commit_epoch_valid && commit_epoch_seq == head[b]);
+      if (marker_valid[b] && marker_seq[b] == head[b]) marker_valid[b] = 0;
+      if (slots[b].exists(head[b])) slots[b].delete(head[b]);
+      if (e.present != 0) released_held++;
+      if (e.present != '1) counts[SLOT_FLAGGED][b]++;
+      expected[b].push_back(e);
+      head[b] = head[b] + 1;
+      if (mode[b] == REJOIN && sdiff(head[b], rejoin_at[b]) > 0) mode[b] = LIVE;
+    endfunction
+
+    function void advance_to(int b, seq_t target);
+      while (sdiff(target, head[b]) > 0) pass_slot(b);
+    endfunction
+
+    function void pass_complete(int b);
+      while (slots[b].exists(head[b]) && slots[b][head[b]] == '1) pass_slot(b);
+    endfunction
+
+    function void apply_time_base();
+      for (int b = 0; b < NUM_BEAMS; b++) begin
+        if (synced && sdiff(time_base, head[b]) >= WINDOW) begin
+          advance_to(b, time_base - (WINDOW - 1));
+          if (sdiff(reach[b], time_base - WINDOW) < 0) reach[b] = time_base - WINDOW;
+        end
+        pass_complete(b);
+      end
+    endfunction
+
+    function void check_timeouts(longint now);
+      if (!synced || timeout == 0) return;
+      for (int b = 0; b < NUM_BEAMS; b++) begin
+        if (mode[b] != LOST && now - last_accept[b] >= longint'(timeout) + 2 * NUM_BEAMS) begin
+          mode[b] = LOST;
+          counts[BEAM_LOST][b]++;
+        end
+      end
+    endfunction
+
+    // Header lookup: a buffer is taken when the slot has none and the pool has one
+    function void header(int b, int block, seq_t q);
+      header_buffer = 0;
+      if (synced && sdiff(q, head[b]) < 0) return;
+      if (slots[b].exists(q) && slots[b][q] != 0) return;
+      header_buffer = (window_held() + released_held) < POOL_BUFFERS;
+    endfunction
+
+    function void resync(seq_t start);
+      if (synced) begin
+        for (int b = 0; b < NUM_BEAMS; b++) begin
+          repeat (WINDOW) pass_slot(b);
+          if (marker_valid[b] && sdiff(marker_seq[b], head[b]) >= 0) marker_valid[b] = 0;
+        end
+      end
+      for (int b = 0; b < NUM_BEAMS; b++) begin
+        head[b]          = start;
+        reach[b]         = start - 1;
+        outside_valid[b] = 0;
+        mode[b]          = LIVE;
+        if (!synced) begin
+          marker_valid[b] = 1;
+          marker_seq[b]   = start;
+        end else begin
+          marker_valid[b] = 1;
+          marker_seq[b]   = start;
+        end
+      end
+      synced    = 1;
+      time_base = start - 1;
+    endfunction
+
+    // End of frame of a packet
+    function void packet(int b, int block, seq_t q, bit good, longint now);
+      int d;
+      check_timeouts(now);
+      if (!good) begin
+        counts[ABORTED][b]++;
+        return;
+      end
+      d = synced ? sdiff(q, time_base) : 0;
+      if (!synced || d > int'(max_jump) || d < -int'(max_jump)) begin
+        int agreeing = 0;
+        int newest = 0;
+        outside_valid[b] = 1;
+        outside_seq[b]   = q;
+        for (int c = 0; c < NUM_BEAMS; c++) begin
+          if (outside_valid[c] && sdiff(
+                  outside_seq[c], q
+              ) <= int'(max_jump) && sdiff(
+                  outside_seq[c], q
+              ) >= -int'(max_jump)) begin
+            agreeing++;
+            if (sdiff(outside_seq[c], q) > newest) newest = sdiff(outside_seq[c], q);
+          end
+        end
+        counts[OUTSIDE][b]++;
+        if (agreeing >= quorum) begin
+          counts[STREAM_RESYNC][b]++;
+          resync(block_ceiling(q + newest));
+          for (int c = 0; c < NUM_BEAMS; c++) last_accept[c] = now;
+        end
+        return;
+      end
+
+      // Time base by quorum
+      if (sdiff(q, reach[b]) > 0) reach[b] = q;
+      if (d > 0) begin
+        int hits = 0;
+        for (int c = 0; c < NUM_BEAMS; c++) if (sdiff(reach[c], q) >= 0) hits++;
+        if (hits >= quorum) begin
+          time_base = q;
+          for (int c = 0; c < NUM_BEAMS; c++) outside_valid[c] = 0;
+        end
+      end
+
+      if (sdiff(q, time_base) > WINDOW) begin
+        counts[AHEAD][b]++;
+        apply_time_base();
+        return;
+      end
+      if (sdiff(q, head[b]) < 0) begin
+        counts[LATE][b]++;
+        apply_time_base();
+        return;
+      end
+
+      last_accept[b] = now;
+      if (sdiff(q, head[b]) >= WINDOW) advance_to(b, q - (WINDOW - 1));
+      if (mode[b] == LOST) begin
+        mode[b]      = (q == block_ceiling(q)) ? LIVE : REJOIN;
+        rejoin_at[b] = block_ceiling(q);
+        if (!marker_valid[b]) begin
+          marker_valid[b] = 1;
+          marker_seq[b]   = block_ceiling(q);
+        end
+      end
+      if (mode[b] == REJOIN) begin
+        if (sdiff(q, rejoin_at[b]) < 0) begin
+          counts[REJOIN_DROP][b]++;
+          apply_time_base();
+          return;
+        end
+        mode[b] = LIVE;
+      end
+      if (slots[b].exists(q) && slots[b][q][block]) begin
+        counts[DUPLICATE][b]++;
+      end else if ((slots[b].exists(q) && slots[b][q] != 0) || header_buffer) begin
+        counts[WRITTEN][b]++;
+        if (!slots[b].exists(q)) slots[b][q] = '0;
+        slots[b][q][block] = 1'b1;
+      end else begin
+        counts[OVERRUN][b]++;
+      end
+      apply_time_base();
+    endfunction
+
+    function void returned();
+      released_held--;
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,227 @@
+// =============================================================================
+// rob_scenarios.svh : directed scenarios of the reorder testbench
+// =============================================================================
+
+// Sync the stream at a block boundary: two beams complete the quorum
+task automatic start_stream(seq_t first);
+  send_all(first);
+endtask
+
+// In-order traffic with swaps inside the window and duplicates
+task automatic scenario_basic(seq_t first, int spectra);
+  start_stream(first);
+  for (int i = 1; i < spectra; i += 2) begin
+    for (int b = 0; b < NUM_BEAMS; b++) begin
+      if ($urandom_range(3) == 0) begin
+        send_spectrum(b, first + i + 1);
+        send_spectrum(b, first + i);
+      end else begin
+        send_spectrum(b, first + i);
+        send_spectrum(b, first + i + 1);
+      end
+      if ($urandom_range(7) == 0) send(b, 0, first + i);
+    end
+  end
+endtask
+
+// One lost packet, then the spectra 16 and 32 later arrive intact
+task automatic scenario_dr1(seq_t first);
+  ready_percent = 30;
+  start_stream(first);
+  stream(first + 1, 99);
+  for (int b = 0; b < NUM_BEAMS; b++) begin
+    for (int k = 0; k < CHANNEL_BLOCKS; k++) if (!(b == 0 && k == 0)) send(b, k, first + 100);
+  end
+  stream(first + 101, 40);
+  ready_percent = 100;
+endtask
+
+// Loss bursts on one beam and on every beam
+task automatic scenario_burst(seq_t first);
+  seq_t s;
+  s = first;
+  start_stream(s);
+  stream(s + 1, 30);
+  s += 31;
+  for (int i = 0; i < 3; i++) begin
+    int length;
+    length = (i == 0) ? 17 : (i == 1) ? 64 : 65;
+    // One beam misses the burst
+    stream(s, length, 1);
+    s += length;
+    stream(s, 20);
+    s += 20;
+    // Every beam misses it; it starts 10 spectra before a block boundary
+    s = ((s + 31) & ~seq_t'(31)) - 10;
+    s += length;
+    stream(s, 40);
+    s += 40;
+  end
+endtask
+
+// A beam falls silent past its timeout and returns
+task automatic scenario_silent(seq_t first);
+  seq_t s;
+  int   silent;
+  s = first;
+  start_stream(s);
+  stream(s + 1, 20);
+  s += 21;
+  silent = 2 * int'(cfg.beam_timeout) / ((NUM_BEAMS - 1) * CHANNEL_BLOCKS * (PACKET_WORDS + 2 + GAP)) + 8;
+  stream(s, silent, 3);
+  s += silent;
+  stream(s, 60);
+endtask
+
+// Every beam jumps within and beyond max_jump
+task automatic scenario_jump(seq_t first);
+  seq_t s;
+  s = first;
+  start_stream(s);
+  stream(s + 1, 20);
+  s += 21 + 90;
+  stream(s, 30);
+  s += 30 + 500;
+  stream(s, 50);
+endtask
+
+// Sequence wrap inside a burst
+task automatic scenario_wrap();
+  seq_t s;
+  s = 32'hFFFF_FFC0;
+  start_stream(s);
+  stream(s + 1, 40);
+  s += 41;
+  stream(s, 30, 0);
+  s += 30;
+  stream(s, 10);
+  s += 10 + 70;
+  stream(s, 40);
+endtask
+
+// Pool exhausted by a stalled consumer
+task automatic scenario_overrun(seq_t first);
+  start_stream(first);
+  stream(first + 1, 20);
+  consumer_stall = 1;
+  stream(first + 21, POOL_BUFFERS / NUM_BEAMS + 24);
+  consumer_stall = 0;
+  idle(20000);
+  stream(first + 45 + POOL_BUFFERS / NUM_BEAMS, 40);
+endtask
+
+// One beam runs ahead of the others by 64
+task automatic scenario_hijack(seq_t first);
+  start_stream(first);
+  stream(first + 1, 20);
+  for (int i = 21; i < 180; i++) begin
+    for (int b = 0; b < NUM_BEAMS; b++) send_spectrum(b, first + i + ((b == 2) ? 64 : 0));
+  end
+endtask
+
+// Link outage with a dead beam, then a beamformer restart at sequence 0
+task automatic scenario_outage(seq_t first);
+  start_stream(first);
+  stream(first + 1, 30);
+  idle(3 * int'(cfg.beam_timeout));
+  stream(first + 5000, 40, 3);
+  stream(first + 5040, 20);
+  stream(0, 60);
+endtask
+
+// Model counterexamples
+task automatic scenario_model(seq_t first);
+  // A resynchronization before any slot of the first epoch has left
+  send_all(first);
+  send(0, 0, first + 4000);
+  send(1, 0, first + 4000);
+  stream(first + 4001, 30);
+
+  // A bad frame leaves partial words in a shared buffer, then the block is written
+  send(0, 0, first + 4031);
+  send(0, CHANNEL_BLOCKS - 1, first + 4031, 1, 10, 1);
+  send(0, CHANNEL_BLOCKS - 1, first + 4031, 0, PACKET_WORDS, 1);
+  send(0, CHANNEL_BLOCKS - 1, first + 4031);
+  for (int k = 1; k < CHANNEL_BLOCKS - 1; k++) send(0, k, first + 4031);
+  for (int b = 1; b < NUM_BEAMS; b++) send_spectrum(b, first + 4031);
+
+  // A slide past slots that still hold buffers, then the next block of the same spectrum
+  send(0, 0, first + 4033);
+  send(0, 0, first + 4035);
+  for (int b = 1; b < NUM_BEAMS; b++) send_spectrum(b, first + 4032);
+  send(1, 0, first + 4070);
+  send(0, 0, first + 4070);
+  for (int k = 1; k < CHANNEL_BLOCKS; k++) send(0, k, first + 4070);
+  stream(first + 4071, 30);
+endtask
+
+// Commit of a bank at a block
+task automatic scenario_commit(seq_t first);
+  int pulses = 0;
+  start_stream(first);
+  stream(first + 1, 10);
+  commit_block             = block_t'((first + 64) >> 5);
+  commit_new_epoch         = 1;
+  commit_pending           = 1;
+  model.commit_epoch_valid = 1;
+  model.commit_epoch_seq   = {commit_block, 5'd0};
+  fork
+    begin
+      stream(first + 11, 100);
+    end
+    begin
+      while (pulses == 0) begin
+        @(posedge clk);
+        if (commit_passed) pulses++;
+      end
+      @(negedge clk);
+      current_bank   = 1;
+      commit_pending = 0;
+    end
+  join
+  if (pulses != 1) fail("commit_passed pulses");
+endtask
+
+// Reset in the middle of a packet, then a packet in the first cycle after it
+task automatic scenario_reset(seq_t first);
+  start_stream(first);
+  stream(first + 1, 20);
+  fork
+    send(0, 0, first + 21);
+    begin
+      repeat (15) @(negedge clk);
+      reset = 1;
+    end
+  join_any
+  disable fork;
+  pkt.start      = 0;
+  pkt.word_valid = 0;
+  pkt.done       = 0;
+  pkt.good       = 0;
+  repeat (3) @(negedge clk);
+  model = new(cfg.max_jump, cfg.beam_timeout, cfg.resync_beams);
+  reading.delete();
+  pending_reads.delete();
+  foreach (actual_counts[i, j]) actual_counts[i][j] = 0;
+  reset = 0;
+  start_stream(first + 1000);
+  stream(first + 1001, 30);
+endtask
+
+task automatic run_scenario(string name);
+  case (name)
+    "basic":   scenario_basic(32'd1024, 200);
+    "dr1":     scenario_dr1(32'd2048);
+    "burst":   scenario_burst(32'd4096);
+    "silent":  scenario_silent(32'd640);
+    "jump":    scenario_jump(32'd960);
+    "wrap":    scenario_wrap();
+    "overrun": scenario_overrun(32'd512);
+    "hijack":  scenario_hijack(32'd320);
+    "outage":  scenario_outage(32'd100_000_000);
+    "model":   scenario_model(32'd256);
+    "commit":  scenario_commit(32'd96);
+    "reset":   scenario_reset(32'd192);
+    default:   fail({"unknown test ", name});
+  endcase
+endtask

@@ -1,0 +1,359 @@
+// =============================================================================
+// tb_rob.sv : self-checking testbench of the reorder window
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_rob;
+  import pmt_pkg::*;
+  import rob_model_pkg::*;
+
+  localparam int WORDS = NUM_CHANNELS / 8;
+  localparam int GAP = 8;
+  localparam int WATCHDOG = 20_000_000;
+
+  logic         clk = 1'b0;
+  logic         reset = 1'b1;
+  cfg_reorder_t cfg;
+  logic         commit_pending = 1'b0;
+  block_t       commit_block = '0;
+  logic         commit_new_epoch = 1'b0;
+  logic         current_bank = 1'b0;
+  logic         commit_passed;
+
+  pmt_pkt_if pkt ();
+  pmt_slot_if slot ();
+  pmt_count_if count ();
+  pmt_log_if log ();
+  pmt_scrub_if scrub ();
+
+  pmt_rob dut (
+      .clk             (clk),
+      .reset           (reset),
+      .cfg_reorder     (cfg),
+      .commit_pending  (commit_pending),
+      .commit_block    (commit_block),
+      .commit_new_epoch(commit_new_epoch),
+      .current_bank    (current_bank),
+      .commit_passed   (commit_passed),
+      .pkt             (pkt.sink),
+      .slot            (slot.source),
+      .count           (count.source),
+      .log             (log.source),
+      .scrub           (scrub.responder)
+  );
+
+  always #1.25 clk = !clk;
+
+  rob_model model;
+  string    test_name;
+  longint   cycle = 0;
+  int       errors = 0;
+  int       actual_counts       [NUM_COUNTERS] [NUM_BEAMS];
+  int       tokens_seen = 0;
+  int       data_tokens = 0;
+  int       logs_seen           [           8];
+  bit       consumer_stall = 0;
+  int       ready_percent = 100;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void fail(string message);
+    $display("TEST FAILED: %s (cycle %0d)", message, cycle);
+    errors++;
+    $fatal(1, "%s", message);
+  endfunction
+
+  initial begin
+    #(WATCHDOG * 2.5);
+    fail("watchdog");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Packet driver
+  // ---------------------------------------------------------------------------
+  function automatic logic [63:0] pattern(int beam, int block, int word, seq_t seq);
+    return {8'(beam), 8'(block), 8'(word), 8'hC3, seq};
+  endfunction
+
+  initial begin
+    pkt.start         = 0;
+    pkt.beam          = '0;
+    pkt.channel_block = '0;
+    pkt.seq           = '0;
+    pkt.word_valid    = 0;
+    pkt.word          = '0;
+    pkt.done          = 0;
+    pkt.good          = 0;
+  end
+
+  task automatic send(int beam, int block, seq_t seq, bit good = 1, int words = PACKET_WORDS,
+                      bit corrupt = 0);
+    @(negedge clk);
+    pkt.start         = 1;
+    pkt.beam          = beam_t'(beam);
+    pkt.channel_block = channel_block_t'(block);
+    pkt.seq           = seq;
+    model.header(beam, block, seq);
+    @(negedge clk);
+    pkt.start = 0;
+    for (int w = 0; w < words; w++) begin
+      pkt.word_valid = 1;
+      pkt.word       = corrupt ? 64'hDEAD_BEEF_0BAD_F00D : pattern(beam, block, w, seq);
+      @(negedge clk);
+    end
+    pkt.word_valid = 0;
+    pkt.done       = 1;
+    pkt.good       = good;
+    model.packet(beam, block, seq, good && words == PACKET_WORDS, cycle);
+    @(negedge clk);
+    pkt.done = 0;
+    pkt.good = 0;
+    repeat (GAP) @(negedge clk);
+  endtask
+
+  task automatic send_spectrum(int beam, seq_t seq);
+    for (int k = 0; k < CHANNEL_BLOCKS; k++) send(beam, k, seq);
+  endtask
+
+  task automatic send_all(seq_t seq, int skip_beam = -1);
+    for (int b = 0; b < NUM_BEAMS; b++) if (b != skip_beam) send_spectrum(b, seq);
+  endtask
+
+  task automatic stream(seq_t first, int spectra, int skip_beam = -1);
+    for (int i = 0; i < spectra; i++) send_all(first + i, skip_beam);
+  endtask
+
+  task automatic idle(int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Consumer: takes tokens, reads present blocks, returns buffers
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    slot_token_t token;
+    int          next_word;
+    int          responses;
+    int          total;
+  } reading_t;
+
+  reading_t reading      [$];
+  int       pending_reads[$];
+
+  initial begin
+    slot.ready       = 0;
+    slot.read_valid  = 0;
+    slot.read_buffer = '0;
+    slot.read_word   = '0;
+    slot.free_valid  = 0;
+    slot.free_buffer = '0;
+  end
+
+  function automatic int present_count(logic [CHANNEL_BLOCKS-1:0] present);
+    int n = 0;
+    for (int k = 0; k < CHANNEL_BLOCKS; k++) n += present[k];
+    return n;
+  endfunction
+
+  function automatic void check_token(slot_token_t t);
+    expect_t e;
+    int b = int'(t.beam);
+    if (model.expected[b].size() == 0) begin
+      fail($sformatf("unexpected token beam %0d seq %0d", b, t.seq));
+      return;
+    end
+    e = model.expected[b].pop_front();
+    if (t.seq !== e.seq || t.epoch_start !== e.epoch || t.present !== e.present
+        || t.has_buffer !== (e.present != 0)) begin
+      fail($sformatf(
+           "token beam %0d: got seq %0d epoch %0d present %b buffer %0d, expected seq %0d epoch %0d present %b",
+           b,
+           t.seq,
+           t.epoch_start,
+           t.present,
+           t.has_buffer,
+           e.seq,
+           e.epoch,
+           e.present
+           ));
+    end
+    if (t.bank !== ((commit_pending && signed'(t.seq[31:5] - commit_block) >= 0) ? !current_bank : current_bank))
+      fail("token bank");
+  endfunction
+
+  always @(posedge clk) begin
+    if (!reset) begin
+      // Token handshake
+      if (slot.valid && slot.ready) begin
+        tokens_seen++;
+        check_token(slot.token);
+        if (slot.token.has_buffer) begin
+          reading_t r;
+          r.token     = slot.token;
+          r.next_word = 0;
+          r.responses = 0;
+          r.total     = present_count(slot.token.present) * PACKET_WORDS;
+          reading.push_back(r);
+          data_tokens++;
+        end
+      end
+
+      // Read responses, two cycles after the request
+      if (slot.read_data_valid) begin
+        int index;
+        index = pending_reads.pop_front();
+        begin
+          int k, w, blk;
+          slot_token_t t;
+          t = reading[0].token;
+          k = 0;
+          for (blk = 0; blk < CHANNEL_BLOCKS; blk++) begin
+            if (t.present[blk]) begin
+              if (k == index / PACKET_WORDS) break;
+              k++;
+            end
+          end
+          w = index % PACKET_WORDS;
+          if (slot.read_data !== pattern(t.beam, blk, w, t.seq) || slot.read_error)
+            fail($sformatf(
+                 "pool data beam %0d seq %0d block %0d word %0d: %h",
+                 t.beam,
+                 t.seq,
+                 blk,
+                 w,
+                 slot.read_data
+                 ));
+          reading[0].responses++;
+        end
+      end
+    end
+  end
+
+  // Drive reads and returns on the falling edge
+  always @(negedge clk) begin
+    slot.free_valid = 0;
+    slot.read_valid = 0;
+    if (!reset) begin
+      slot.ready = !consumer_stall && ($urandom_range(99) < ready_percent);
+      if (reading.size() > 0) begin
+        if (reading[0].responses == reading[0].total && reading[0].next_word == reading[0].total) begin
+          slot.free_valid  = 1;
+          slot.free_buffer = reading[0].token.buffer;
+          reading.pop_front();
+          model.returned();
+        end else if (reading[0].next_word < reading[0].total && !consumer_stall) begin
+          int k, blk, idx;
+          idx = reading[0].next_word;
+          k   = 0;
+          for (blk = 0; blk < CHANNEL_BLOCKS; blk++) begin
+            if (reading[0].token.present[blk]) begin
+              if (k == idx / PACKET_WORDS) break;
+              k++;
+            end
+          end
+          slot.read_valid  = 1;
+          slot.read_buffer = reading[0].token.buffer;
+          slot.read_word   = $bits(slot.read_word)'(blk * PACKET_WORDS + idx % PACKET_WORDS);
+          pending_reads.push_back(idx);
+          reading[0].next_word++;
+        end
+      end
+    end else begin
+      slot.ready = 0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Counters and log
+  // ---------------------------------------------------------------------------
+  initial begin
+    log.ready  = 1;
+    scrub.tick = 0;
+    foreach (actual_counts[i, j]) actual_counts[i][j] = 0;
+    foreach (logs_seen[i]) logs_seen[i] = 0;
+  end
+
+  always @(posedge clk) begin
+    if (!reset) begin
+      if (count.valid) begin
+        if (int'(count.counter) >= NUM_COUNTERS) fail("counter id out of range");
+        else actual_counts[count.counter][count.beam]++;
+      end
+      if (log.valid && log.ready) begin
+        if (log.event_entry.unit != UNIT_ROB || log.event_entry.code > 8'd7) fail("log event");
+        else logs_seen[log.event_entry.code]++;
+      end
+    end
+  end
+
+  always @(negedge clk) scrub.tick = ($urandom_range(15) == 0);
+
+  task automatic drain();
+    int quiet = 0;
+    while (quiet < 400) begin
+      @(negedge clk);
+      if (slot.valid || reading.size() > 0) quiet = 0;
+      else quiet++;
+    end
+  endtask
+
+  task automatic check_all(string phase);
+    drain();
+    for (int b = 0; b < NUM_BEAMS; b++) begin
+      if (model.expected[b].size() != 0)
+        fail($sformatf(
+             "%s: beam %0d still expects %0d tokens, next seq %0d",
+             phase,
+             b,
+             model.expected[b].size(),
+             model.expected[b][0].seq
+             ));
+    end
+    for (int c = 0; c < NUM_COUNTERS; c++) begin
+      counter_e id;
+      id = counter_e'(c);
+      for (int b = 0; b < NUM_BEAMS; b++) begin
+        if (actual_counts[c][b] != model.counts[c][b])
+          fail($sformatf(
+               "%s: counter %s beam %0d is %0d, expected %0d",
+               phase,
+               id.name(),
+               b,
+               actual_counts[c][b],
+               model.counts[c][b]
+               ));
+      end
+    end
+    $display("%s: %0d tokens, %0d with data, checked", phase, tokens_seen, data_tokens);
+    for (int c = 0; c < NUM_COUNTERS; c++) begin
+      counter_e id;
+      string    line;
+      id   = counter_e'(c);
+      line = "";
+      for (int b = 0; b < NUM_BEAMS; b++) line = {line, $sformatf(" %0d", actual_counts[c][b])};
+      $display("  %-14s%s", id.name(), line);
+    end
+    $display("  log codes %p", logs_seen);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------------
+  `include "rob_scenarios.svh"
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
+    cfg.max_jump     = 16'd100;
+    cfg.beam_timeout = 32'd20000;
+    cfg.resync_beams = 4'd2;
+    model            = new(cfg.max_jump, cfg.beam_timeout, cfg.resync_beams);
+    repeat (5) @(negedge clk);
+    reset = 0;
+    run_scenario(test_name);
+    check_all(test_name);
+    if (errors == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,22 @@
+// =============================================================================
+// pmt_rob_bind.sv : binds the reorder window checker
+// =============================================================================
+
+bind pmt_rob pmt_rob_checker u_rob_checker (
+    .clk               (clk),
+    .reset             (reset),
+    .pkt_start         (pkt.start),
+    .pkt_word_valid    (pkt.word_valid),
+    .pkt_done          (pkt.done),
+    .slot_valid        (slot.valid),
+    .slot_ready        (slot.ready),
+    .slot_token        (slot.token),
+    .queue_push        (queue_push),
+    .queue_full        (queue_count == COUNT_W'(unsigned'(POOL_BUFFERS))),
+    .free_list_overfull(free_count > COUNT_W'(unsigned'(POOL_BUFFERS))),
+    .log_overfull      (log_fill > 3'd4),
+    .place_valid       (u_window.place_valid),
+    .finish            (u_window.finish),
+    .decide_place      (u_window.decided == u_window.DECIDE_PLACE),
+    .place_now         (u_window.place_now)
+);

@@ -1,0 +1,2 @@
+rtl/checkers/pmt_rob_checker.sv
+rtl/checkers/pmt_rob_bind.sv

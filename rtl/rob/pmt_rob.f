@@ -1,0 +1,5 @@
+rtl/rob/pmt_rob_fifo.sv
+rtl/rob/pmt_rob_pool.sv
+rtl/rob/pmt_rob_window.sv
+rtl/rob/pmt_rob_emit.sv
+rtl/rob/pmt_rob.sv

@@ -1,0 +1,257 @@
+// =============================================================================
+// pmt_rob_emit.sv : slot tokens in sequence order per beam
+// =============================================================================
+
+module pmt_rob_emit
+  import pmt_pkg::*;
+(
+    input  logic                             clk,
+    input  logic                             reset,
+    // Window
+    input  logic                             synced,
+    input  seq_t                             walk_seq        [NUM_BEAMS],
+    input  logic                             walk_jump       [NUM_BEAMS],
+    input  seq_t                             head_seq        [NUM_BEAMS],
+    input  logic                             resync_fire,
+    input  logic                             resync_first,
+    input  seq_t                             resync_start,
+    input  logic                             rejoin_fire,
+    input  beam_t                            rejoin_beam,
+    input  seq_t                             rejoin_seq,
+    output logic                             emit_jumping,
+    // Data queue
+    input  logic                             queue_push,
+    input  beam_t                            queue_push_beam,
+    input  logic                             queue_valid,
+    input  beam_t                            queue_beam,
+    input  seq_t                             queue_seq,
+    input  buffer_t                          queue_buffer,
+    input  logic        [CHANNEL_BLOCKS-1:0] queue_present,
+    output logic                             queue_pop,
+    // Commit
+    input  logic                             commit_pending,
+    input  block_t                           commit_block,
+    input  logic                             commit_new_epoch,
+    input  logic                             current_bank,
+    output logic                             commit_passed,
+    // Tokens
+    output logic                             token_valid,
+    output slot_token_t                      token,
+    input  logic                             token_ready,
+    // Flagged slot count
+    output logic                             flagged_valid,
+    output beam_t                            flagged_beam,
+    input  logic                             flagged_taken
+);
+
+  localparam int WINDOW = ROB_WINDOW;
+
+  function automatic logic signed [SEQ_W-1:0] sdiff(input seq_t a, input seq_t b);
+    return signed'(a - b);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // State per beam
+  // ---------------------------------------------------------------------------
+  seq_t                  emit          [NUM_BEAMS];
+  logic                  jump          [NUM_BEAMS];
+  seq_t                  jump_end      [NUM_BEAMS];
+  logic                  jump_epoch    [NUM_BEAMS];
+  logic                  marker_valid  [NUM_BEAMS];
+  seq_t                  marker_seq    [NUM_BEAMS];
+  logic  [   BUFFER_W:0] queued        [NUM_BEAMS];
+  seq_t                  next_start;
+  logic                  passed_sent;
+
+  // ---------------------------------------------------------------------------
+  // Choice of the next token
+  // ---------------------------------------------------------------------------
+  logic                  load;
+  logic                  data_ready;
+  logic  [NUM_BEAMS-1:0] eligible;
+  logic  [NUM_BEAMS-1:0] grant;
+  logic                  flag_go;
+  beam_t                 flag_beam;
+  logic                  data_go;
+  logic                  data_complete;
+
+  assign load = !token_valid || token_ready;
+  assign data_complete = &queue_present;
+
+  always_comb begin
+    for (int c = 0; c < NUM_BEAMS; c++) begin
+      logic at_end;
+      logic left_window;
+      logic clear_of_queue;
+      at_end = jump[c] && emit[c] == jump_end[c];
+      left_window = (jump[c] && !walk_jump[c]) || emit[c] != walk_seq[c];
+      clear_of_queue = (queued[c] == '0)
+          || (queue_valid && queue_beam == beam_t'(c) && queue_seq != emit[c]);
+      eligible[c] = synced && !at_end && left_window && clear_of_queue;
+    end
+  end
+
+  assign data_ready = queue_valid && emit[queue_beam] == queue_seq
+      && !(jump[queue_beam] && emit[queue_beam] == jump_end[queue_beam]);
+  assign data_go = load && data_ready && (data_complete || !flagged_valid);
+  assign flag_go = load && !data_ready && |eligible && !flagged_valid;
+  assign queue_pop = data_go;
+
+  pmt_rr_arb #(
+      .N(NUM_BEAMS)
+  ) u_flag_arbiter (
+      .clk    (clk),
+      .reset  (reset),
+      .request(eligible),
+      .accept (flag_go),
+      .grant  (grant)
+  );
+
+  always_comb begin
+    flag_beam = '0;
+    for (int c = 0; c < NUM_BEAMS; c++) begin
+      if (grant[c]) begin
+        flag_beam = beam_t'(c);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Token fields
+  // ---------------------------------------------------------------------------
+  beam_t pick_beam;
+  seq_t  pick_seq;
+  logic  pick_epoch;
+  logic  pick_bank;
+
+  assign pick_beam = data_go ? queue_beam : flag_beam;
+  assign pick_seq  = emit[pick_beam];
+
+  always_comb begin
+    block_t block;
+    block = pick_seq[SEQ_W-1:SAMPLE_INDEX_W];
+    pick_epoch = jump_epoch[pick_beam] || (marker_valid[pick_beam] && marker_seq[pick_beam] == pick_seq)
+        || (commit_pending && commit_new_epoch && pick_seq == {commit_block, SAMPLE_INDEX_W'(0)});
+    if (commit_pending && signed'(block - commit_block) >= 0) begin
+      pick_bank = !current_bank;
+    end else begin
+      pick_bank = current_bank;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Commit passage
+  // ---------------------------------------------------------------------------
+  logic all_passed;
+
+  always_comb begin
+    all_passed = 1'b1;
+    for (int c = 0; c < NUM_BEAMS; c++) begin
+      if (synced && sdiff(emit[c], {commit_block, SAMPLE_INDEX_W'(0)}) <= 0) begin
+        all_passed = 1'b0;
+      end
+    end
+  end
+
+  assign commit_passed = commit_pending && !passed_sent && all_passed;
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      token_valid   <= 1'b0;
+      token         <= '0;
+      flagged_valid <= 1'b0;
+      flagged_beam  <= '0;
+      next_start    <= '0;
+      passed_sent   <= 1'b0;
+      for (int c = 0; c < NUM_BEAMS; c++) begin
+        emit[c]         <= '0;
+        jump[c]         <= 1'b0;
+        jump_end[c]     <= '0;
+        jump_epoch[c]   <= 1'b0;
+        marker_valid[c] <= 1'b0;
+        marker_seq[c]   <= '0;
+        queued[c]       <= '0;
+      end
+    end else begin
+      passed_sent <= commit_pending && (passed_sent || all_passed);
+
+      if (flagged_taken) begin
+        flagged_valid <= 1'b0;
+      end
+
+      // Token output
+      if (token_valid && token_ready) begin
+        token_valid <= 1'b0;
+      end
+      if (data_go || flag_go) begin
+        token_valid           <= 1'b1;
+        token.beam            <= pick_beam;
+        token.seq             <= pick_seq;
+        token.epoch_start     <= pick_epoch;
+        token.bank            <= pick_bank;
+        token.has_buffer      <= data_go;
+        token.buffer          <= data_go ? queue_buffer : '0;
+        token.present         <= data_go ? queue_present : '0;
+        emit[pick_beam]       <= pick_seq + 1'b1;
+        jump_epoch[pick_beam] <= 1'b0;
+        if (marker_valid[pick_beam] && marker_seq[pick_beam] == pick_seq) begin
+          marker_valid[pick_beam] <= 1'b0;
+        end
+        if (flag_go || !data_complete) begin
+          flagged_valid <= 1'b1;
+          flagged_beam  <= pick_beam;
+        end
+      end
+
+      // Queue occupancy per beam
+      for (int c = 0; c < NUM_BEAMS; c++) begin
+        queued[c] <= queued[c] + (BUFFER_W + 1)'(queue_push && queue_push_beam == beam_t'(c))
+            - (BUFFER_W + 1)'(data_go && queue_beam == beam_t'(c));
+      end
+
+      // End of an old epoch
+      for (int c = 0; c < NUM_BEAMS; c++) begin
+        if (jump[c] && emit[c] == jump_end[c]) begin
+          jump[c]       <= 1'b0;
+          emit[c]       <= next_start;
+          jump_epoch[c] <= 1'b1;
+        end
+      end
+
+      // Rejoin mark, kept back by an earlier epoch start
+      if (rejoin_fire && !marker_valid[rejoin_beam] && !jump[rejoin_beam] && !jump_epoch[rejoin_beam]) begin
+        marker_valid[rejoin_beam] <= 1'b1;
+        marker_seq[rejoin_beam]   <= rejoin_seq;
+      end
+
+      // Resynchronization
+      if (resync_fire) begin
+        next_start <= resync_start;
+        for (int c = 0; c < NUM_BEAMS; c++) begin
+          if (resync_first) begin
+            emit[c]         <= resync_start;
+            marker_valid[c] <= 1'b1;
+            marker_seq[c]   <= resync_start;
+          end else begin
+            jump[c]     <= 1'b1;
+            jump_end[c] <= head_seq[c] + seq_t'(WINDOW);
+            if (marker_valid[c] && sdiff(marker_seq[c], head_seq[c] + seq_t'(WINDOW)) >= 0) begin
+              marker_valid[c] <= 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    emit_jumping = 1'b0;
+    for (int c = 0; c < NUM_BEAMS; c++) begin
+      emit_jumping |= jump[c];
+    end
+  end
+
+endmodule

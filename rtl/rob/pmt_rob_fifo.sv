@@ -1,0 +1,104 @@
+// =============================================================================
+// pmt_rob_fifo.sv : show-ahead FIFO in an ECC RAM
+// =============================================================================
+
+module pmt_rob_fifo #(
+    parameter  int WIDTH   = 16,
+    parameter  int DEPTH   = 64,
+    localparam int COUNT_W = $clog2(DEPTH + 1)
+) (
+    input  logic               clk,
+    input  logic               reset,
+    input  logic               push,
+    input  logic [  WIDTH-1:0] push_data,
+    input  logic               pop,
+    output logic               head_valid,
+    output logic [  WIDTH-1:0] head_data,
+    output logic [COUNT_W-1:0] count,
+    output logic               corrected,
+    output logic               error,
+    input  logic               scrub_tick,
+    output logic               scrub_corrected,
+    output logic               scrub_uncorrectable
+);
+
+  localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+
+  logic [ ADDR_W-1:0] write_pointer;
+  logic [ ADDR_W-1:0] read_pointer;
+  logic [COUNT_W-1:0] stored;
+  logic               read_pending;
+  logic               bypass;
+  logic               fetch;
+  logic               ram_write;
+  logic [  WIDTH-1:0] ram_data;
+  logic               ram_corrected;
+  logic               ram_uncorrectable;
+
+  function automatic logic [ADDR_W-1:0] advance(input logic [ADDR_W-1:0] pointer);
+    return (pointer == ADDR_W'(unsigned'(DEPTH - 1))) ? '0 : pointer + 1'b1;
+  endfunction
+
+  // Output stage
+  // A push goes straight to the head register only when nothing older waits.
+  assign bypass    = push && (stored == '0) && !read_pending && (!head_valid || pop);
+  assign ram_write = push && !bypass;
+  assign fetch     = (stored != '0) && !read_pending && (!head_valid || pop);
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      write_pointer <= '0;
+      read_pointer  <= '0;
+      stored        <= '0;
+      read_pending  <= 1'b0;
+      head_valid    <= 1'b0;
+      head_data     <= '0;
+      count         <= '0;
+    end else begin
+      if (ram_write) begin
+        write_pointer <= advance(write_pointer);
+      end
+      if (fetch) begin
+        read_pointer <= advance(read_pointer);
+      end
+      stored       <= stored + COUNT_W'(ram_write) - COUNT_W'(fetch);
+      read_pending <= fetch;
+
+      if (read_pending) begin
+        head_valid <= 1'b1;
+        head_data  <= ram_data;
+      end else if (bypass) begin
+        head_valid <= 1'b1;
+        head_data  <= push_data;
+      end else if (pop) begin
+        head_valid <= 1'b0;
+      end
+
+      count <= count + COUNT_W'(push) - COUNT_W'(pop && head_valid);
+    end
+  end
+
+  assign corrected = read_pending && ram_corrected;
+  assign error     = read_pending && ram_uncorrectable;
+
+  pmt_ecc_ram #(
+      .DATA_W(WIDTH),
+      .DEPTH (DEPTH)
+  ) u_ram (
+      .clk                (clk),
+      .reset              (reset),
+      .write_enable       (ram_write),
+      .write_address      (write_pointer),
+      .write_data         (push_data),
+      .read_enable        (fetch),
+      .read_address       (read_pointer),
+      .read_data          (ram_data),
+      .read_corrected     (ram_corrected),
+      .read_uncorrectable (ram_uncorrectable),
+      .scrub_tick         (scrub_tick),
+      .scrub_corrected    (scrub_corrected),
+      .scrub_uncorrectable(scrub_uncorrectable)
+  );
+
+
+endmodule

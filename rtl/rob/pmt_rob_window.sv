@@ -1,0 +1,784 @@
+// =============================================================================
+// pmt_rob_window.sv : time base, windows and packet decisions
+// =============================================================================
+
+module pmt_rob_window
+  import pmt_pkg::*;
+#(
+    localparam int WORD_W = $clog2(NUM_CHANNELS / 8),
+    localparam int POOL_ADDR_W = $clog2(POOL_BUFFERS * (NUM_CHANNELS / 8)),
+    localparam int NUM_COUNT_W = $clog2(NUM_BEAMS + 1)
+) (
+    input  logic                                clk,
+    input  logic                                reset,
+    input  cfg_reorder_t                        cfg_reorder,
+    // Packets
+    input  logic                                pkt_start,
+    input  beam_t                               pkt_beam,
+    input  channel_block_t                      pkt_block,
+    input  seq_t                                pkt_seq,
+    input  logic                                pkt_word_valid,
+    input  logic           [    MAC_DATA_W-1:0] pkt_word,
+    input  logic                                pkt_done,
+    input  logic                                pkt_good,
+    // Buffers
+    input  logic                                free_list_valid,
+    input  buffer_t                             free_list_buffer,
+    output logic                                free_list_pop,
+    output logic                                pool_write_enable,
+    output logic           [   POOL_ADDR_W-1:0] pool_write_address,
+    output logic           [              63:0] pool_write_data,
+    // Data queue
+    output logic                                queue_push,
+    output beam_t                               queue_beam,
+    output seq_t                                queue_seq,
+    output buffer_t                             queue_buffer,
+    output logic           [CHANNEL_BLOCKS-1:0] queue_present,
+    // Emitter
+    output logic                                synced,
+    output seq_t                                walk_seq          [NUM_BEAMS],
+    output logic                                walk_jump         [NUM_BEAMS],
+    output seq_t                                head_seq          [NUM_BEAMS],
+    input  logic                                emit_jumping,
+    output logic                                resync_fire,
+    output logic                                resync_first,
+    output seq_t                                resync_start,
+    output logic                                rejoin_fire,
+    output beam_t                               rejoin_beam,
+    output seq_t                                rejoin_seq,
+    // Events
+    output logic                                decide_valid,
+    output logic           [  COUNTER_ID_W-1:0] decide_counter,
+    output beam_t                               decide_beam,
+    output logic                                decide_log_valid,
+    output logic           [               7:0] decide_log_code,
+    output logic           [              31:0] decide_log_info,
+    output logic                                lost_valid,
+    output beam_t                               lost_beam,
+    output seq_t                                lost_head,
+    input  logic                                lost_ready
+);
+
+  localparam int WINDOW = ROB_WINDOW;
+  localparam int SLOT_W = $clog2(ROB_WINDOW);
+
+  typedef logic [CHANNEL_BLOCKS-1:0] present_t;
+  typedef enum logic [1:0] {
+    MODE_LIVE,
+    MODE_LOST,
+    MODE_REJOIN
+  } mode_t;
+  typedef enum logic [1:0] {
+    TARGET_NONE,
+    TARGET_SHARED,
+    TARGET_PENDING
+  } target_t;
+
+  // Counter ids and log codes
+  localparam logic [COUNTER_ID_W-1:0] COUNT_WRITTEN = 8'd0;
+  localparam logic [COUNTER_ID_W-1:0] COUNT_DUPLICATE = 8'd1;
+  localparam logic [COUNTER_ID_W-1:0] COUNT_LATE = 8'd2;
+  localparam logic [COUNTER_ID_W-1:0] COUNT_AHEAD = 8'd3;
+  localparam logic [COUNTER_ID_W-1:0] COUNT_OUTSIDE = 8'd4;
+  localparam logic [COUNTER_ID_W-1:0] COUNT_OVERRUN = 8'd5;
+  localparam logic [COUNTER_ID_W-1:0] COUNT_REJOIN_DROP = 8'd6;
+  localparam logic [COUNTER_ID_W-1:0] COUNT_ABORTED = 8'd7;
+  localparam logic [7:0] LOG_BEAM_AHEAD = 8'd2;
+  localparam logic [7:0] LOG_STREAM_RESYNC = 8'd3;
+  localparam logic [7:0] LOG_BEAM_REJOIN = 8'd5;
+
+  function automatic logic signed [SEQ_W-1:0] sdiff(input seq_t a, input seq_t b);
+    return signed'(a - b);
+  endfunction
+
+  function automatic seq_t block_ceiling(input seq_t value);
+    return (value + seq_t'(BLOCK_SPECTRA - 1)) & ~seq_t'(BLOCK_SPECTRA - 1);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+  seq_t                             head              [NUM_BEAMS];
+  seq_t                             walk              [NUM_BEAMS];
+  logic                             jump              [NUM_BEAMS];
+  seq_t                             reach             [NUM_BEAMS];
+  logic                             outside_valid     [NUM_BEAMS];
+  seq_t                             outside_seq       [NUM_BEAMS];
+  mode_t                            mode              [NUM_BEAMS];
+  seq_t                             rejoin_at         [NUM_BEAMS];
+  logic           [      SEQ_W-1:0] last_accept       [NUM_BEAMS];
+  logic                             ahead_logged      [NUM_BEAMS];
+  logic                             has_buffer        [NUM_BEAMS] [WINDOW];
+  buffer_t                          buffer            [NUM_BEAMS] [WINDOW];
+  present_t                         present           [NUM_BEAMS] [WINDOW];
+  seq_t                             time_base;
+  logic           [      SEQ_W-1:0] now;
+
+  // Packet in flight
+  logic                             lookup;
+  logic                             in_packet;
+  beam_t                            packet_beam;
+  channel_block_t                   packet_block;
+  seq_t                             packet_seq;
+  logic           [            5:0] packet_words;
+  target_t                          target;
+  buffer_t                          target_buffer;
+  logic                             target_enable;
+  logic                             word_valid_q;
+  logic           [     WORD_W-1:0] word_index_q;
+  logic           [           63:0] word_q;
+
+  // Pending placement of a packet buffer
+  logic                             place_valid;
+  beam_t                            place_beam;
+  seq_t                             place_seq;
+  buffer_t                          place_buffer;
+  present_t                         place_present;
+
+  // Buffer sources
+  logic                             spare_valid;
+  buffer_t                          spare_buffer;
+  logic           [     BUFFER_W:0] fresh;
+
+  // Complete-head scan, asked for by a write or a placement, else in turn
+  logic                             scan_request;
+  beam_t                            scan_request_beam;
+  logic                             scan_valid;
+  beam_t                            scan_beam;
+  beam_t                            scan_turn;
+
+  // Timeout scan
+  beam_t                            timeout_beam;
+
+  // Start of the new epoch for the walk
+  seq_t                             resync_hold;
+
+  // ---------------------------------------------------------------------------
+  // Quorum and time base, precomputed during the payload
+  // ---------------------------------------------------------------------------
+  logic           [  NUM_BEAMS-1:0] reach_hit;
+  logic           [  NUM_BEAMS-1:0] consistent;
+  logic signed    [           16:0] offset            [NUM_BEAMS];
+  logic signed    [      SEQ_W-1:0] base_distance;
+  logic           [NUM_COUNT_W-1:0] reach_count;
+  logic           [NUM_COUNT_W-1:0] consistent_count;
+  logic signed    [           16:0] newest_offset;
+  logic           [            2:0] precompute_stage;
+  logic           [NUM_COUNT_W-1:0] quorum;
+  logic                             is_outside;
+  logic                             advance;
+  logic                             go_resync;
+  seq_t                             resync_target;
+  logic signed    [      SEQ_W-1:0] max_jump;
+
+  assign max_jump = signed'({16'd0, cfg_reorder.max_jump});
+  assign quorum = (cfg_reorder.resync_beams == 4'd0) ? NUM_COUNT_W'(1)
+      : (int'(cfg_reorder.resync_beams) > NUM_BEAMS) ? NUM_COUNT_W'(NUM_BEAMS)
+      : NUM_COUNT_W'(cfg_reorder.resync_beams);
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      precompute_stage <= '0;
+      reach_hit        <= '0;
+      consistent       <= '0;
+      base_distance    <= '0;
+      reach_count      <= '0;
+      consistent_count <= '0;
+      newest_offset    <= '0;
+      for (int c = 0; c < NUM_BEAMS; c++) begin
+        offset[c] <= '0;
+      end
+    end else begin
+      precompute_stage <= pkt_start ? 3'd1 : (precompute_stage != 3'd0 && precompute_stage != 3'd4)
+          ? precompute_stage + 3'd1 : precompute_stage;
+
+      // Stage 1: one comparison per beam
+      if (precompute_stage == 3'd1) begin
+        base_distance <= sdiff(packet_seq, time_base);
+        for (int c = 0; c < NUM_BEAMS; c++) begin
+          logic signed [SEQ_W-1:0] distance;
+          distance = sdiff(outside_seq[c], packet_seq);
+          reach_hit[c] <= (beam_t'(c) == packet_beam) || (sdiff(reach[c], packet_seq) >= 0);
+          consistent[c] <= (beam_t'(c) == packet_beam)
+              || (outside_valid[c] && distance <= max_jump && distance >= -max_jump);
+          offset[c] <= (beam_t'(c) == packet_beam) ? 17'sd0 : signed'(distance[16:0]);
+        end
+      end
+
+      // Stage 2: counts and the newest consistent offset
+      if (precompute_stage == 3'd2) begin
+        logic        [NUM_COUNT_W-1:0] hits;
+        logic        [NUM_COUNT_W-1:0] agreeing;
+        logic signed [           16:0] newest;
+        hits     = '0;
+        agreeing = '0;
+        newest   = '0;
+        for (int c = 0; c < NUM_BEAMS; c++) begin
+          hits     = hits + NUM_COUNT_W'(reach_hit[c]);
+          agreeing = agreeing + NUM_COUNT_W'(consistent[c]);
+          if (consistent[c] && offset[c] > newest) begin
+            newest = offset[c];
+          end
+        end
+        reach_count      <= hits;
+        consistent_count <= agreeing;
+        newest_offset    <= newest;
+      end
+    end
+  end
+
+  assign is_outside = !synced || base_distance > max_jump || base_distance < -max_jump;
+  assign advance = !is_outside && base_distance > 0 && reach_count >= quorum;
+  assign go_resync = is_outside && consistent_count >= quorum && !emit_jumping && !walk_busy();
+  assign resync_target = block_ceiling(packet_seq + seq_t'(signed'(newest_offset)));
+
+  function automatic logic walk_busy();
+    logic busy;
+    busy = 1'b0;
+    for (int c = 0; c < NUM_BEAMS; c++) begin
+      busy |= jump[c];
+    end
+    return busy;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Slot views
+  // ---------------------------------------------------------------------------
+  // The table entry of sequence s belongs to s once the walk is within a window of it.
+  function automatic logic physical(input beam_t b, input seq_t s);
+    logic signed [SEQ_W-1:0] distance;
+    distance = sdiff(s, walk[b]);
+    return !jump[b] && distance >= 0 && distance < WINDOW;
+  endfunction
+
+  logic                  view_has;
+  buffer_t               view_buffer;
+  present_t              view_present;
+  logic                  view_placed;
+  logic     [SLOT_W-1:0] packet_slot;
+
+  assign packet_slot = packet_seq[SLOT_W-1:0];
+
+  always_comb begin
+    view_placed  = place_valid && place_beam == packet_beam && place_seq == packet_seq;
+    view_has     = 1'b0;
+    view_buffer  = '0;
+    view_present = '0;
+    if (view_placed) begin
+      view_has     = 1'b1;
+      view_buffer  = place_buffer;
+      view_present = place_present;
+    end else if (physical(packet_beam, packet_seq) && has_buffer[packet_beam][packet_slot]) begin
+      view_has     = 1'b1;
+      view_buffer  = buffer[packet_beam][packet_slot];
+      view_present = present[packet_beam][packet_slot];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Header lookup and buffer choice
+  // ---------------------------------------------------------------------------
+  logic    late_now;
+  logic    take_buffer;
+  logic    buffer_available;
+  buffer_t buffer_choice;
+
+  assign late_now = synced && sdiff(packet_seq, head[packet_beam]) < 0;
+  assign buffer_available = spare_valid || free_list_valid || (fresh < (BUFFER_W + 1)'(unsigned'(POOL_BUFFERS)));
+  assign buffer_choice = spare_valid ? spare_buffer : free_list_valid ? free_list_buffer
+      : buffer_t'(fresh);
+  assign take_buffer = lookup && !late_now && !view_has && buffer_available;
+  assign free_list_pop = take_buffer && !spare_valid && free_list_valid;
+
+  // ---------------------------------------------------------------------------
+  // Walk: one entry per cycle, the beam of a pending placement first
+  // ---------------------------------------------------------------------------
+  logic  [NUM_BEAMS-1:0] walk_request;
+  logic  [NUM_BEAMS-1:0] walk_grant;
+  logic                  walk_go;
+  beam_t                 walk_beam;
+  logic                  walk_vacate;
+  logic                  walk_skip;
+  logic  [   SLOT_W-1:0] walk_slot;
+
+  always_comb begin
+    for (int c = 0; c < NUM_BEAMS; c++) begin
+      walk_request[c] = jump[c] || (walk[c] != head[c]);
+    end
+  end
+
+  pmt_rr_arb #(
+      .N(NUM_BEAMS)
+  ) u_walk_arbiter (
+      .clk    (clk),
+      .reset  (reset),
+      .request(walk_request),
+      .accept (walk_go && !(place_valid && walk_request[place_beam])),
+      .grant  (walk_grant)
+  );
+
+  always_comb begin
+    walk_beam = '0;
+    for (int c = 0; c < NUM_BEAMS; c++) begin
+      if (walk_grant[c]) begin
+        walk_beam = beam_t'(c);
+      end
+    end
+    if (place_valid && walk_request[place_beam]) begin
+      walk_beam = place_beam;
+    end
+    walk_go   = |walk_request;
+    walk_slot = walk[walk_beam][SLOT_W-1:0];
+  end
+
+  // Skip straight to the head when no entry behind it holds a buffer
+  always_comb begin
+    logic signed [SEQ_W-1:0] span;
+    logic                    data_behind;
+    span        = sdiff(head[walk_beam], walk[walk_beam]);
+    data_behind = 1'b0;
+    for (int i = 0; i < WINDOW; i++) begin
+      logic [SLOT_W-1:0] slot;
+      slot = walk_slot + SLOT_W'(unsigned'(i));
+      if ((jump[walk_beam] || span > i) && has_buffer[walk_beam][slot]) begin
+        data_behind = 1'b1;
+      end
+    end
+    walk_skip   = walk_go && !data_behind;
+    walk_vacate = walk_go && data_behind;
+  end
+
+  assign queue_push    = walk_vacate && has_buffer[walk_beam][walk_slot];
+  assign queue_beam    = walk_beam;
+  assign queue_seq     = walk[walk_beam];
+  assign queue_buffer  = buffer[walk_beam][walk_slot];
+  assign queue_present = present[walk_beam][walk_slot];
+
+  // ---------------------------------------------------------------------------
+  // Pending placement
+  // ---------------------------------------------------------------------------
+  logic              place_now;
+  logic [SLOT_W-1:0] place_slot;
+
+  assign place_slot = place_seq[SLOT_W-1:0];
+  assign place_now = place_valid && physical(
+      place_beam, place_seq
+  ) && !(walk_vacate && walk_beam == place_beam && walk_slot == place_slot);
+
+  // ---------------------------------------------------------------------------
+  // Decision at end of frame
+  // ---------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    DECIDE_DROP,
+    DECIDE_SHARED,
+    DECIDE_PLACE,
+    DECIDE_OVERRUN
+  } decide_t;
+
+  logic    finish;
+  logic    good_packet;
+  logic    decided_ahead;
+  logic    decided_rejoin_start;
+  logic    decided_rejoin_drop;
+  logic    decided_slide;
+  logic    decided_accept;
+  decide_t decided;
+  seq_t    base_after;
+  seq_t    rejoin_target;
+
+  assign finish        = pkt_done && in_packet;
+  assign good_packet   = pkt_good && packet_words == 6'(unsigned'(PACKET_WORDS));
+  assign base_after    = advance ? packet_seq : time_base;
+  assign rejoin_target = block_ceiling(packet_seq);
+
+  always_comb begin
+    decided_ahead        = 1'b0;
+    decided_rejoin_start = 1'b0;
+    decided_rejoin_drop  = 1'b0;
+    decided_slide        = 1'b0;
+    decided_accept       = 1'b0;
+    decided              = DECIDE_DROP;
+    decide_counter       = COUNT_ABORTED;
+    if (!good_packet) begin
+      decide_counter = COUNT_ABORTED;
+    end else if (is_outside) begin
+      decide_counter = COUNT_OUTSIDE;
+    end else if (sdiff(packet_seq, base_after) > WINDOW) begin
+      decided_ahead  = 1'b1;
+      decide_counter = COUNT_AHEAD;
+    end else if (sdiff(packet_seq, head[packet_beam]) < 0) begin
+      decide_counter = COUNT_LATE;
+    end else begin
+      decided_accept = 1'b1;
+      decided_slide = sdiff(packet_seq, head[packet_beam]) >= WINDOW;
+      decided_rejoin_start = mode[packet_beam] == MODE_LOST;
+      if (mode[packet_beam] == MODE_LOST && packet_seq != rejoin_target) begin
+        decided_rejoin_drop = 1'b1;
+      end else if (mode[packet_beam] == MODE_REJOIN && sdiff(
+              packet_seq, rejoin_at[packet_beam]
+          ) < 0) begin
+        decided_rejoin_drop = 1'b1;
+      end
+      if (decided_rejoin_drop) begin
+        decide_counter = COUNT_REJOIN_DROP;
+      end else if (view_has && view_present[packet_block]) begin
+        decide_counter = COUNT_DUPLICATE;
+      end else if (target == TARGET_SHARED) begin
+        decided        = DECIDE_SHARED;
+        decide_counter = COUNT_WRITTEN;
+      end else if (target == TARGET_PENDING) begin
+        decided        = DECIDE_PLACE;
+        decide_counter = COUNT_WRITTEN;
+      end else begin
+        decided        = DECIDE_OVERRUN;
+        decide_counter = COUNT_OVERRUN;
+      end
+    end
+  end
+
+  assign decide_valid = finish;
+  assign decide_beam  = packet_beam;
+
+  // Commit log: resynchronization, rejoin, or a beam running ahead
+  always_comb begin
+    decide_log_valid = 1'b0;
+    decide_log_code  = LOG_BEAM_AHEAD;
+    decide_log_info  = packet_seq;
+    if (finish && good_packet && is_outside && go_resync) begin
+      decide_log_valid = 1'b1;
+      decide_log_code  = LOG_STREAM_RESYNC;
+      decide_log_info  = resync_target;
+    end else if (finish && good_packet && decided_rejoin_start) begin
+      decide_log_valid = 1'b1;
+      decide_log_code  = LOG_BEAM_REJOIN;
+      decide_log_info  = rejoin_target;
+    end else if (finish && decided_ahead && !ahead_logged[packet_beam]) begin
+      decide_log_valid = 1'b1;
+    end
+  end
+
+  assign resync_fire  = finish && good_packet && is_outside && go_resync;
+  assign resync_first = !synced;
+  assign resync_start = resync_target;
+  assign rejoin_fire  = finish && good_packet && decided_rejoin_start;
+  assign rejoin_beam  = packet_beam;
+  assign rejoin_seq   = rejoin_target;
+
+  // ---------------------------------------------------------------------------
+  // Complete-head scan of one beam
+  // ---------------------------------------------------------------------------
+  logic [SLOT_W:0] complete_run;
+
+  assign scan_valid = synced;
+  assign scan_beam  = scan_request ? scan_request_beam : scan_turn;
+
+  always_comb begin
+    logic signed [SEQ_W-1:0] lag;
+    logic                    running;
+    lag          = sdiff(head[scan_beam], walk[scan_beam]);
+    complete_run = '0;
+    running      = scan_valid && !jump[scan_beam];
+    for (int i = 0; i < WINDOW; i++) begin
+      logic [SLOT_W-1:0] slot;
+      slot = head[scan_beam][SLOT_W-1:0] + SLOT_W'(unsigned'(i));
+      if (running && lag + i < WINDOW && has_buffer[scan_beam][slot] && &present[scan_beam][slot]) begin
+        complete_run = complete_run + 1'b1;
+      end else begin
+        running = 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Timeout scan, one beam per cycle
+  // ---------------------------------------------------------------------------
+  logic timeout_hit;
+
+  assign timeout_hit = synced && mode[timeout_beam] != MODE_LOST && cfg_reorder.beam_timeout != '0
+      && (now - last_accept[timeout_beam]) >= cfg_reorder.beam_timeout;
+  assign lost_valid = timeout_hit;
+  assign lost_beam = timeout_beam;
+  assign lost_head = head[timeout_beam];
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      synced            <= 1'b0;
+      time_base         <= '0;
+      now               <= '0;
+      lookup            <= 1'b0;
+      in_packet         <= 1'b0;
+      packet_beam       <= '0;
+      packet_block      <= '0;
+      packet_seq        <= '0;
+      packet_words      <= '0;
+      target            <= TARGET_NONE;
+      target_buffer     <= '0;
+      target_enable     <= 1'b0;
+      word_valid_q      <= 1'b0;
+      word_index_q      <= '0;
+      word_q            <= '0;
+      place_valid       <= 1'b0;
+      place_beam        <= '0;
+      place_seq         <= '0;
+      place_buffer      <= '0;
+      place_present     <= '0;
+      spare_valid       <= 1'b0;
+      spare_buffer      <= '0;
+      fresh             <= '0;
+      scan_request      <= 1'b0;
+      scan_request_beam <= '0;
+      scan_turn         <= '0;
+      timeout_beam      <= '0;
+      for (int c = 0; c < NUM_BEAMS; c++) begin
+        head[c]          <= '0;
+        walk[c]          <= '0;
+        jump[c]          <= 1'b0;
+        reach[c]         <= '0;
+        outside_valid[c] <= 1'b0;
+        outside_seq[c]   <= '0;
+        mode[c]          <= MODE_LIVE;
+        rejoin_at[c]     <= '0;
+        last_accept[c]   <= '0;
+        ahead_logged[c]  <= 1'b0;
+        for (int s = 0; s < WINDOW; s++) begin
+          has_buffer[c][s] <= 1'b0;
+          buffer[c][s]     <= '0;
+          present[c][s]    <= '0;
+        end
+      end
+    end else begin
+      now          <= now + 1'b1;
+      scan_request <= 1'b0;
+      if (!scan_request) begin
+        scan_turn <= (scan_turn == beam_t'(NUM_BEAMS - 1)) ? '0 : scan_turn + 1'b1;
+      end
+
+      // Header
+      if (pkt_start) begin
+        lookup        <= 1'b1;
+        in_packet     <= 1'b1;
+        packet_beam   <= pkt_beam;
+        packet_block  <= pkt_block;
+        packet_seq    <= pkt_seq;
+        packet_words  <= '0;
+        target        <= TARGET_NONE;
+        target_enable <= 1'b0;
+      end else begin
+        lookup <= 1'b0;
+      end
+
+      if (lookup) begin
+        target_enable <= 1'b1;
+        if (late_now || (view_has && view_present[packet_block])) begin
+          target <= TARGET_NONE;
+        end else if (view_has) begin
+          target        <= TARGET_SHARED;
+          target_buffer <= view_buffer;
+        end else if (buffer_available) begin
+          target        <= TARGET_PENDING;
+          target_buffer <= buffer_choice;
+        end else begin
+          target <= TARGET_NONE;
+        end
+      end
+
+      if (take_buffer) begin
+        if (spare_valid) begin
+          spare_valid <= 1'b0;
+        end else if (!free_list_valid) begin
+          fresh <= fresh + 1'b1;
+        end
+      end
+
+      // Payload, written one cycle after it arrives
+      if (pkt_word_valid && in_packet && !pkt_start) begin
+        packet_words <= packet_words + 1'b1;
+      end
+      word_valid_q <= pkt_word_valid && in_packet && packet_words < 6'(unsigned'(PACKET_WORDS));
+      word_index_q <= WORD_W'(packet_block) * WORD_W'(unsigned'(PACKET_WORDS)) + WORD_W'(packet_words);
+      word_q <= pkt_word;
+
+      // Time base follows every beam head
+      for (int c = 0; c < NUM_BEAMS; c++) begin
+        if (synced && sdiff(time_base, head[c]) >= WINDOW) begin
+          head[c] <= time_base - seq_t'(WINDOW - 1);
+          if (sdiff(reach[c], time_base - seq_t'(WINDOW)) < 0) begin
+            reach[c] <= time_base - seq_t'(WINDOW);
+          end
+        end
+        if (mode[c] == MODE_REJOIN && sdiff(head[c], rejoin_at[c]) > 0) begin
+          mode[c] <= MODE_LIVE;
+        end
+      end
+
+      // Complete slots at the head leave the window
+      if (scan_valid && complete_run != '0 && !(synced && sdiff(
+              time_base, head[scan_beam]
+          ) >= WINDOW)) begin
+        head[scan_beam] <= head[scan_beam] + seq_t'(complete_run);
+      end
+
+      // Walk
+      if (walk_skip) begin
+        if (jump[walk_beam]) begin
+          jump[walk_beam] <= 1'b0;
+          walk[walk_beam] <= resync_hold;
+        end else begin
+          walk[walk_beam] <= head[walk_beam];
+        end
+      end else if (walk_vacate) begin
+        has_buffer[walk_beam][walk_slot] <= 1'b0;
+        present[walk_beam][walk_slot]    <= '0;
+        walk[walk_beam]                  <= walk[walk_beam] + 1'b1;
+        if (in_packet && target == TARGET_SHARED && has_buffer[walk_beam][walk_slot]
+            && target_buffer == buffer[walk_beam][walk_slot]) begin
+          target_enable <= 1'b0;
+        end
+      end
+
+      // Pending placement
+      if (place_now) begin
+        has_buffer[place_beam][place_slot] <= 1'b1;
+        buffer[place_beam][place_slot] <= place_buffer;
+        present[place_beam][place_slot]    <= place_present
+            | ((finish && decided == DECIDE_SHARED && view_placed) ? present_t'(1) << packet_block : '0);
+        place_valid <= 1'b0;
+        scan_request <= 1'b1;
+        scan_request_beam <= place_beam;
+      end
+
+      // Timeout
+      if (timeout_hit) begin
+        if (lost_ready) begin
+          mode[timeout_beam] <= MODE_LOST;
+          timeout_beam       <= (timeout_beam == beam_t'(NUM_BEAMS - 1)) ? '0 : timeout_beam + 1'b1;
+        end
+      end else begin
+        timeout_beam <= (timeout_beam == beam_t'(NUM_BEAMS - 1)) ? '0 : timeout_beam + 1'b1;
+      end
+
+      // End of frame
+      if (finish) begin
+        in_packet     <= 1'b0;
+        target_enable <= 1'b0;
+
+        if (target == TARGET_PENDING && decided != DECIDE_PLACE) begin
+          spare_valid  <= 1'b1;
+          spare_buffer <= target_buffer;
+        end
+
+        if (good_packet && is_outside) begin
+          outside_valid[packet_beam] <= 1'b1;
+          outside_seq[packet_beam]   <= packet_seq;
+        end
+
+        if (good_packet && !is_outside) begin
+          if (sdiff(packet_seq, reach[packet_beam]) > 0) begin
+            reach[packet_beam] <= packet_seq;
+          end
+          if (advance) begin
+            time_base <= packet_seq;
+            for (int c = 0; c < NUM_BEAMS; c++) begin
+              outside_valid[c] <= 1'b0;
+            end
+          end
+        end
+
+        if (decided_ahead) begin
+          ahead_logged[packet_beam] <= 1'b1;
+        end
+
+        if (decided_accept) begin
+          last_accept[packet_beam] <= now;
+          if (decided_slide) begin
+            head[packet_beam] <= packet_seq - seq_t'(WINDOW - 1);
+          end
+          if (decided_rejoin_start) begin
+            mode[packet_beam]      <= decided_rejoin_drop ? MODE_REJOIN : MODE_LIVE;
+            rejoin_at[packet_beam] <= rejoin_target;
+          end else if (mode[packet_beam] == MODE_REJOIN && !decided_rejoin_drop) begin
+            mode[packet_beam] <= MODE_LIVE;
+          end
+        end
+
+        if (decided == DECIDE_SHARED) begin
+          ahead_logged[packet_beam] <= 1'b0;
+          if (view_placed && !place_now) begin
+            place_present[packet_block] <= 1'b1;
+          end else if (!view_placed) begin
+            present[packet_beam][packet_slot][packet_block] <= 1'b1;
+          end
+          scan_request      <= 1'b1;
+          scan_request_beam <= packet_beam;
+        end
+
+        if (decided == DECIDE_PLACE) begin
+          ahead_logged[packet_beam] <= 1'b0;
+          if (physical(packet_beam, packet_seq)) begin
+            has_buffer[packet_beam][packet_slot] <= 1'b1;
+            buffer[packet_beam][packet_slot]     <= target_buffer;
+            present[packet_beam][packet_slot]    <= present_t'(1) << packet_block;
+            scan_request                         <= 1'b1;
+            scan_request_beam                    <= packet_beam;
+          end else begin
+            place_valid   <= 1'b1;
+            place_beam    <= packet_beam;
+            place_seq     <= packet_seq;
+            place_buffer  <= target_buffer;
+            place_present <= present_t'(1) << packet_block;
+          end
+        end
+
+        // Stream resynchronization
+        if (resync_fire) begin
+          synced    <= 1'b1;
+          time_base <= resync_target - 1'b1;
+          for (int c = 0; c < NUM_BEAMS; c++) begin
+            head[c]          <= resync_target;
+            reach[c]         <= resync_target - 1'b1;
+            outside_valid[c] <= 1'b0;
+            mode[c]          <= MODE_LIVE;
+            last_accept[c]   <= now;
+            ahead_logged[c]  <= 1'b0;
+            if (synced) begin
+              jump[c] <= 1'b1;
+            end else begin
+              walk[c] <= resync_target;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Start of the new epoch, held for the walk
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      resync_hold <= '0;
+    end else if (resync_fire) begin
+      resync_hold <= resync_target;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pool writes
+  // ---------------------------------------------------------------------------
+  assign pool_write_enable  = word_valid_q && target != TARGET_NONE && target_enable;
+  assign pool_write_address = {target_buffer, word_index_q};
+  assign pool_write_data    = word_q;
+
+  // ---------------------------------------------------------------------------
+  // Emitter view
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    for (int c = 0; c < NUM_BEAMS; c++) begin
+      walk_seq[c]  = walk[c];
+      walk_jump[c] = jump[c];
+      head_seq[c]  = head[c];
+    end
+  end
+
+endmodule
