@@ -15,50 +15,34 @@ module pmt_secded_dec #(
 
   localparam int HAMMING_W = DATA_W + CHECK_W;
 
-  logic [HAMMING_W:1] position;
+  typedef logic [HAMMING_W:1] position_t;
+
+  // Positions covered by check bit i
+  function automatic position_t coverage(input int check);
+    position_t mask;
+    mask = '0;
+    for (int p = 1; p <= HAMMING_W; p++) begin
+      mask[p] = ((p >> check) & 1) == 1;
+    end
+    return mask;
+  endfunction
+
+  position_t          position;
   logic [CHECK_W-1:0] syndrome;
   logic               parity_error;
-  logic [HAMMING_W:1] fixed;
 
   assign position     = codeword[HAMMING_W-1:0];
   assign parity_error = ^codeword;
 
-  // Syndrome
-  always_comb begin
-    for (int i = 0; i < CHECK_W; i++) begin
-      logic parity;
-      parity = 1'b0;
-      for (int p = 1; p <= HAMMING_W; p++) begin
-        if (((p >> i) & 1) == 1) begin
-          parity ^= position[p];
-        end
-      end
-      syndrome[i] = parity;
-    end
+  for (genvar i = 0; i < CHECK_W; i++) begin : g_syndrome
+    assign syndrome[i] = ^(position & coverage(i));
   end
 
-  // Flip the addressed position on a single error
-  always_comb begin
-    fixed = position;
-    if (parity_error) begin
-      for (int p = 1; p <= HAMMING_W; p++) begin
-        if (syndrome == CHECK_W'(p)) begin
-          fixed[p] = ~position[p];
-        end
-      end
-    end
-  end
-
-  // Gather data from the non-power-of-two positions
-  always_comb begin
-    int data_index;
-    data       = '0;
-    data_index = 0;
-    for (int p = 1; p <= HAMMING_W; p++) begin
-      if (!pmt_secded_pkg::is_power_of_two(p)) begin
-        data[data_index] = fixed[p];
-        data_index++;
-      end
+  // Flip the addressed data position on a single error
+  for (genvar p = 1; p <= HAMMING_W; p++) begin : g_gather
+    if (!pmt_secded_pkg::is_power_of_two(p)) begin : g_data
+      assign data[pmt_secded_pkg::data_index(p)] =
+          position[p] ^ (parity_error && syndrome == CHECK_W'(p));
     end
   end
 

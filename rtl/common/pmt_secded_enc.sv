@@ -14,31 +14,36 @@ module pmt_secded_enc #(
   // Codeword bit p-1 holds Hamming position p, the top bit is overall parity
   localparam int HAMMING_W = DATA_W + CHECK_W;
 
-  logic [HAMMING_W:1] position;
+  typedef logic [HAMMING_W:1] position_t;
 
-  always_comb begin
-    int data_index;
-    position   = '0;
-    data_index = 0;
-
-    // Scatter data over the non-power-of-two positions
+  // Positions covered by check bit i
+  function automatic position_t coverage(input int check);
+    position_t mask;
+    mask = '0;
     for (int p = 1; p <= HAMMING_W; p++) begin
-      if (!pmt_secded_pkg::is_power_of_two(p)) begin
-        position[p] = data[data_index];
-        data_index++;
-      end
+      mask[p] = ((p >> check) & 1) == 1;
     end
+    return mask;
+  endfunction
 
-    // Check bit i covers every position with bit i set
-    for (int i = 0; i < CHECK_W; i++) begin
-      logic parity;
-      parity = 1'b0;
-      for (int p = 1; p <= HAMMING_W; p++) begin
-        if (((p >> i) & 1) == 1 && p != (1 << i)) begin
-          parity ^= position[p];
-        end
-      end
-      position[1<<i] = parity;
+  position_t scattered;
+  position_t position;
+
+  // Data over the non-power-of-two positions
+  for (genvar p = 1; p <= HAMMING_W; p++) begin : g_scatter
+    if (pmt_secded_pkg::is_power_of_two(p)) begin : g_check_slot
+      assign scattered[p] = 1'b0;
+    end else begin : g_data_slot
+      assign scattered[p] = data[pmt_secded_pkg::data_index(p)];
+    end
+  end
+
+  // Check bits at the power-of-two positions
+  for (genvar p = 1; p <= HAMMING_W; p++) begin : g_position
+    if (pmt_secded_pkg::is_power_of_two(p)) begin : g_check
+      assign position[p] = ^(scattered & coverage($clog2(p)));
+    end else begin : g_data
+      assign position[p] = scattered[p];
     end
   end
 

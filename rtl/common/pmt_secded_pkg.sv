@@ -23,4 +23,14 @@ package pmt_secded_pkg;
     return (value & (value - 1)) == 0;
   endfunction
 
+  // Data bit held at a non-power-of-two Hamming position
+  function automatic int data_index(input int position);
+    int powers;
+    powers = 0;
+    for (int q = 1; q <= position; q = q << 1) begin
+      powers++;
+    end
+    return position - powers - 1;
+  endfunction
+
 endpackage
