@@ -1,0 +1,142 @@
+.. =============================================================================
+.. design_review.rst : review findings on the architecture and their status
+.. =============================================================================
+
+============================
+Piemontite-FRB Design Review
+============================
+
+1. Method
+=========
+
+The architecture was reviewed twice before and during design work, against the requirements only. Each
+reviewer worked concrete cases through the plan (operations meeting on one state, full queues, errors and
+resets in mid-operation) and recomputed its budgets. Only faults that could be shown with a failing case were
+kept. The second review's cases were found by reading and were not run when they were reported.
+
+2. Findings
+===========
+
+Rows DR-1 to DR-17 come from the first review and rows DR-18 to DR-22 from the second. The findings are
+listed in the following table. The test column names the make target or test that covers the
+finding, as run on the design in this repository. A finding whose covering test does not exist yet says so.
+
+.. list-table:: Review findings
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - DR-1
+     - One lost packet of spectrum 100, then 116 arrives: the slide releases 100-115 at once and 116 reuses a buffer that normalization has not read.
+     - serious
+     - Slot state is kept apart from storage. Buffers come from a shared pool with a free list and return only after pmt_nrm has read the spectrum, and pmt_nrm reads two channels per cycle.
+     - rob_dr1_reduced, rob_dr1_throughput, nrm_spectra (buffer returned after its last read), Murphi pipeline model (make model)
+   * - DR-2
+     - A loss burst of 64 spectra puts the next packet outside the window, the timeout never fires and no slot leaves again.
+     - serious
+     - Common time base, slides up to the maximum jump, flagged release for a beam 16 or more behind, lost-beam timeout, resync at a block boundary, new epoch when the whole stream jumps.
+     - rob_burst_reduced, rob_burst_throughput, rob_silent_reduced, rob_jump_reduced, rob_wrap_reduced, Murphi protocol model (make model, bounded depth)
+   * - DR-3
+     - A dropped read response on one ID makes every later read on that ID receive its predecessor's data.
+     - serious
+     - One ID per client. A timeout quarantines the ID, invalidates its outstanding reads and counts the late responses back in; a second timeout is fatal with an interrupt.
+     - mem_dr3_tile, mem_dr3_window, mem_dr3_write
+   * - DR-4
+     - A band change mid-run lets stage 2 read series written under the old plan, or never written, and random DRAM counts are summed as valid.
+     - serious
+     - Commit block carried in the tokens, new epoch on a table change, flagged reads before the first valid block without DRAM access, coarse count above 32 invalid, boxcar history and statistics reset at an epoch start.
+     - mem_epoch, mem_basic (monitor fails on a read of an unwritten address), sb2_invalid, box_basic, csr_regs, rob_commit_reduced. Not run: a band change with pulses at the top level.
+   * - DR-5
+     - A MAC-only reset in mid-frame moves the write pointer to 0 and an old frame's tail is accepted with a clean TUSER.
+     - serious
+     - Resets are synchronized across the domains and the FIFO leaves reset through a pointer handshake. TREADY is low meanwhile and the core side discards to the next frame start.
+     - common_async_fifo, ing_frames, ing_random, ing_channel_blocks, top_reset tests (see the known-issue list)
+   * - DR-6
+     - Series rings of 4,608 bytes make about 2,000 stage-2 bursts per block cross a 4 KB boundary.
+     - serious
+     - pmt_mem splits every burst at the ring wrap and at 4 KB.
+     - Assertion on every AR and AW in the pmt_mem checker, LPDDR5 model fails on a crossing burst, mem_basic (672 split bursts)
+   * - DR-7
+     - Fetching a group's windows only during the previous group takes about 336 cycles against 256, so stage 2 runs near 82 % busy.
+     - serious
+     - A window cache of three groups with continuous read issue and 16 reads reserved for stage 2.
+     - perf_throughput (stage 2 occupied 66.2 % at the throughput size), sb2_throughput
+   * - DR-8
+     - The 4-beam, 256-channel layout with 1,024 trials carries about 7 Mbit of boxcar history.
+     - serious
+     - The reduced size has 128 fine trials and the RAM wrappers map to macros.
+     - Reduced size in pmt_pkg. make synth and make pnr: see the measured results in the README.
+   * - DR-9
+     - A strong low-DM impulse keeps its cluster open for 64 blocks and swallows a later real pulse inside its smear.
+     - serious
+     - A cluster closes at the end of the block after its peak's block, later events start a continuation cluster, records leave per beam in peak-time order.
+     - cnd_smear
+   * - DR-10
+     - A slot whose buffer was overwritten never leaves, which breaks exactly-once.
+     - minor
+     - A packet that finds no free buffer is dropped and counted, and its slot still leaves flagged.
+     - rob_overrun_reduced, rob_overrun_throughput, exactly-once assertion in the pmt_rob checker
+   * - DR-11
+     - The ring guard uses the ring depth, so a read exactly K blocks behind reads the slot being written.
+     - minor
+     - The guard uses the configured maximum delay, at most K-2 blocks, and the loaders reject tables beyond it.
+     - mem_dr11, sb2_tables, guard assertions in the pmt_mem checker
+   * - DR-12
+     - With the host ring full, the record meant to carry the drop flag is itself dropped.
+     - minor
+     - Drop counts are kept per beam and carried in that beam's next written record.
+     - dma_ring, cnd_storm
+   * - DR-13
+     - A double-bit error in one subband's window leaves 31 of 32 subbands above the valid fraction, so candidates are emitted.
+     - serious
+     - Corrupt data is invalid, not flagged: the whole trial group of that block is invalid and no box that includes it gives an S/N.
+     - sb2_ecc, sb2_invalid, box_basic, box_ecc. Not run: the same error during a candidate storm at the top level.
+   * - DR-14
+     - The stage-2 slack was taken as 2,458 cycles instead of 3,932.
+     - minor
+     - Budget corrected.
+     - perf_throughput
+   * - DR-15
+     - The FDMT history costs about 1.53 N(s)^2 per tile and single-beat tile reads make stage 1 latency-bound.
+     - minor
+     - Cost formula from the loaded plan, checked on load, and 4-beat tile reads.
+     - sb1_tables (budget rejection), sb1_overrun, perf_throughput (stage-1 time per beam-block at the widest band)
+   * - DR-16
+     - SRAM sizes left out the SECDED check bits.
+     - minor
+     - Sizes include check bits.
+     - make synth memory report (see the README)
+   * - DR-17
+     - Records sent in end-time order are out of peak-time order.
+     - minor
+     - Records of a beam leave in peak-time order.
+     - cnd_order, records_in_peak_order assertion in the pmt_cnd checker, time-order check in the top-level scoreboard
+   * - DR-18
+     - One beam whose source slips 64 ahead moves the time base, and the other 31 beams then drop their correct packets as late.
+     - serious
+     - The time base moves only when a quorum of beams has reached a sequence. A beam more than a window ahead is counted and logged and its packets beyond the window are dropped.
+     - rob_hijack_reduced
+   * - DR-19
+     - After a link outage with one dead beam, or a beamformer restart at sequence 0, no beam ever resynchronizes.
+     - serious
+     - A quorum of beams sending consistent sequences outside the window re-establishes the time base at the next block boundary. The lost-beam timeout runs on the core clock.
+     - rob_outage_reduced
+   * - DR-20
+     - Interference crossing a block boundary triggers from one beam before the others reach the threshold.
+     - serious
+     - The trigger offer is made when the cluster closes, with its final peak. The coincidence unit that decides offers is not built yet.
+     - cnd_basic and every cnd test (offers compared at close). The veto itself is not built.
+   * - DR-21
+     - Loading the next table overwrites the bank that blocks in flight still use.
+     - serious
+     - A bank stays locked until the last token using it has retired. Writes and commits into a busy bank are rejected and logged.
+     - csr_regs, sb1_tables, sb2_tables
+   * - DR-22
+     - A double-bit error in a table word invalidates the same tile of every beam in every later block until software reloads the table.
+     - serious
+     - Partly fixed: the tile or group is invalid, counted and logged. Restoring the word from a second copy is not built, so the word stays bad until the table is reloaded.
+     - sb1_ecc (detection and invalidation only). Still open, listed in the README.
