@@ -320,7 +320,7 @@ delay_table     holder     pmt_table_if, delay table
 count           source     pmt_count_if, counter increments
 log             source     pmt_log_if, error-log events
 scrub           responder  pmt_scrub_if, scrub pacing and ECC reports
-busy            out        high in every cycle the adder lanes work
+busy            out        high from a token's acceptance to its last fine sample
 ==============  =========  ===================================================
 
 The counters of both units are listed below. Counters marked per beam count

@@ -199,7 +199,7 @@ module pmt_sb2 (
       .init_write         (init_cache),
       .init_address       ((SUBBAND_W + 3)'(init_address)),
       .fine               (fine),
-      .busy               (busy),
+      .busy               (),
       .group_done         (group_done),
       .group_bad          (group_bad),
       .group_token        (group_token),
@@ -213,11 +213,15 @@ module pmt_sb2 (
       .scrub_uncorrectable(scrub_double[1])
   );
 
+  logic [2:0] use_count[2];
+
+  // Busy while any beam-block is between token acceptance and its last fine
+  // sample, so window-fetch stalls count against the stage-2 budget
+  assign busy = use_count[0] != '0 || use_count[1] != '0;
+
   // ---------------------------------------------------------------------------
   // Bank use: from token acceptance to the last fine sample
   // ---------------------------------------------------------------------------
-  logic [2:0] use_count[2];
-
   always_ff @(posedge clk) begin
     if (reset) begin
       use_count[0] <= '0;

@@ -1,0 +1,397 @@
+// =============================================================================
+// pmt_tb_env.svh : testbench components and the steps of a test
+// =============================================================================
+
+class pmt_tb_env;
+  virtual pmt_tb_mac_if     mac_vif;
+  virtual pmt_tb_axil_if    axil_vif;
+  virtual pmt_tb_host_if    host_vif;
+  virtual pmt_tb_trigger_if trigger_vif;
+
+  pmt_tb_knobs              knobs;
+  pmt_tb_mac_driver         mac;
+  pmt_tb_mac_monitor        mac_monitor;
+  pmt_tb_axil_driver        registers;
+  pmt_tb_host_port          host;
+  pmt_tb_trigger_monitor    trigger;
+  pmt_tb_scoreboard         scoreboard;
+  pmt_tb_software           software;
+
+  // Counters from the model, and the truncated frame that a reset leaves
+  // (count and log info, -1 = not checked)
+  counter_value_t           expected_counters[$];
+  int                       truncated_count       = -1;
+  int                       truncated_info        = -1;
+  int unsigned              truncated_logged;
+
+  // End of a run: every expected record seen and settle_cycles more, or no
+  // record at all for quiet_limit cycles after the last beat
+  int unsigned              settle_cycles         = 10000;
+  int unsigned              quiet_limit           = 150000;
+
+  function new(virtual pmt_tb_mac_if mac_vif, virtual pmt_tb_axil_if axil_vif,
+               virtual pmt_tb_host_if host_vif, virtual pmt_tb_trigger_if trigger_vif);
+    this.mac_vif     = mac_vif;
+    this.axil_vif    = axil_vif;
+    this.host_vif    = host_vif;
+    this.trigger_vif = trigger_vif;
+    knobs            = new();
+    mac              = new(mac_vif);
+    mac_monitor      = new(mac_vif);
+    registers        = new(axil_vif);
+    host             = new(host_vif);
+    trigger          = new(trigger_vif);
+    scoreboard       = new();
+    software         = new(axil_vif, registers, host, scoreboard);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Random settings of the run
+  // ---------------------------------------------------------------------------
+  function void setup(int unsigned seed, bit heavy);
+    knobs.srandom(seed);
+    knobs.heavy = heavy;
+    if (knobs.randomize() == 0) pmt_tb_log::error("env", "knob randomization failed");
+    knobs.print();
+    mac.gap_percent       = knobs.mac_gap_percent;
+    mac.gap_max           = knobs.mac_gap_max;
+    host.aw_stall_percent = knobs.host_aw_stall_percent;
+    host.w_stall_percent  = knobs.host_w_stall_percent;
+    host.b_delay_max      = knobs.host_b_delay_max;
+    registers.delay_max   = knobs.axil_delay_max;
+    software.poll_min     = knobs.poll_min;
+    software.poll_max     = knobs.poll_max;
+    software.batch_max    = knobs.consume_batch_max;
+    trigger.ready_percent = knobs.trigger_ready_percent;
+  endfunction
+
+  task start();
+    registers.drive_idle();
+    fork
+      mac.run();
+      mac_monitor.run();
+      host.run();
+      trigger.run();
+      software.run();
+    join_none
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Resets
+  // ---------------------------------------------------------------------------
+  task automatic hold_cycles(int unsigned cycles);
+    fork
+      repeat (cycles) @(posedge axil_vif.clk);
+      repeat (cycles) @(posedge mac_vif.clk);
+    join
+  endtask
+
+  task automatic reset_both(int unsigned cycles);
+    @(posedge mac_vif.clk);
+    mac_vif.reset_n <= 1'b0;
+    mac.reset_begin();
+    @(posedge axil_vif.clk);
+    axil_vif.reset_n <= 1'b0;
+    hold_cycles(cycles);
+    @(posedge mac_vif.clk);
+    mac_vif.reset_n <= 1'b1;
+    mac.reset_end();
+    @(posedge axil_vif.clk);
+    axil_vif.reset_n <= 1'b1;
+    software.forget();
+  endtask
+
+  // MAC domain alone; the next frame is offered in the first cycle after it
+  task automatic mac_reset(int unsigned cycles);
+    @(posedge mac_vif.clk);
+    mac_vif.reset_n <= 1'b0;
+    mac.reset_begin();
+    pmt_tb_log::note("env", $sformatf(
+                     "MAC reset, %0d frames done, %0d frames cut so far", mac.frames_done, mac.frames_cut));
+    hold_cycles(cycles);
+    @(posedge mac_vif.clk);
+    mac_vif.reset_n <= 1'b1;
+    mac.reset_end();
+    pmt_tb_log::note("env", "MAC reset released, next frame offered");
+  endtask
+
+  // Core domain alone. The MAC keeps offering its beat throughout. A register
+  // read is presented in the first cycle after the reset.
+  task automatic core_reset(int unsigned cycles);
+    logic [31:0] id;
+    logic [ 1:0] resp;
+
+    software.pause();
+    @(posedge axil_vif.clk);
+    axil_vif.reset_n <= 1'b0;
+    pmt_tb_log::note("env", $sformatf(
+                     "core reset in frame %0d after %0d of its beats", mac.frames_done, mac.frame_beats));
+    hold_cycles(cycles);
+    @(posedge axil_vif.clk);
+    axil_vif.reset_n <= 1'b1;
+    software.forget();
+    registers.read(REG_ID, id, resp, 1'b1);
+    if (resp !== RESP_OKAY || id !== CHIP_ID) begin
+      pmt_tb_log::error("env", $sformatf(
+                        "ID read presented in the first cycle after the core reset gave 0x%h (%b)", id, resp
+                        ));
+    end else begin
+      pmt_tb_log::note("env", "ID read in the first cycle after the core reset returned PMTF");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Configuration and traffic
+  // ---------------------------------------------------------------------------
+  task automatic apply_registers(string path);
+    int                 fd;
+    string              line;
+    logic        [31:0] address;
+    logic        [31:0] data;
+    int unsigned        count = 0;
+
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      pmt_tb_log::error("env", $sformatf("cannot open %s", path));
+      return;
+    end
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if ($sscanf(line, "%h %h", address, data) != 2) begin
+        pmt_tb_log::error("env", $sformatf("bad line in %s: %s", path, line));
+        continue;
+      end
+      registers.write_okay(address[15:0], data);
+      software.observe_write(address[15:0], data);
+      count++;
+    end
+    $fclose(fd);
+    registers.write_okay(REG_IRQ_ENABLE, IRQ_RECORDS);
+    pmt_tb_log::note("env", $sformatf(
+                     "%0d register writes from %s, ring of %0d entries at 0x%h",
+                     count,
+                     path,
+                     software.ring_entries,
+                     software.ring_base
+                     ));
+  endtask
+
+  task automatic check_id();
+    logic [31:0] id;
+    logic [31:0] build;
+    logic [31:0] want = {6'b0, 1'b1, 1'b1, 8'(NUM_GROUPS), 8'(NUM_SUBBANDS), 8'(NUM_BEAMS)};
+
+    registers.read_okay(REG_ID, id);
+    if (id !== CHIP_ID) pmt_tb_log::error("env", $sformatf("ID reads 0x%h", id));
+    registers.read_okay(REG_BUILD, build);
+    if (build !== want) pmt_tb_log::error("env", $sformatf("BUILD reads 0x%h, expected 0x%h", build, want));
+  endtask
+
+  // Loads one test case. The stream is held until the configuration is
+  // written.
+  task automatic load_case(string folder);
+    int unsigned beats;
+    int unsigned records;
+
+    mac.hold = 1'b1;
+    wait_frame_start();
+    beats   = mac.load({folder, "/mac_beats.txt"});
+    records = scoreboard.load({folder, "/records.txt"});
+    load_counters({folder, "/counters.txt"});
+    pmt_tb_log::note("env", $sformatf(
+                     "case %s: %0d beats, %0d expected records, %0d expected counters",
+                     folder,
+                     beats,
+                     records,
+                     expected_counters.size()
+                     ));
+    // The delay-table RAMs are cleared after a core reset, and table writes
+    // are refused until that ends (2 x PLAN_DEPTH cycles, Datapath
+    // Specification, dedispersion reset)
+    repeat (2 * 12 * pmt_pkg::NUM_CHANNELS + 64) @(posedge axil_vif.clk);
+    apply_registers({folder, "/registers.txt"});
+    software.enabled = 1'b1;
+    mac.hold         = 1'b0;
+  endtask
+
+  // Waits until frame `frame` (from 0) has had `beats` beats accepted
+  task automatic wait_frame(int unsigned frame, int unsigned beats);
+    while (mac.frames_done < frame || (mac.frames_done == frame && mac.frame_beats < beats)) begin
+      @(posedge mac_vif.clk);
+    end
+  endtask
+
+  task automatic wait_frame_start();
+    while (!(mac.done() || (mac.at_frame_start() && !mac.offering))) @(posedge mac_vif.clk);
+  endtask
+
+  // Waits for the end of traffic and for the records of a phase
+  task automatic finish_traffic(string phase);
+    longint unsigned quiet = 0;
+    int unsigned     seen = scoreboard.received_total;
+
+    while (!mac.done()) @(posedge axil_vif.clk);
+    pmt_tb_log::note("env", $sformatf(
+                     "%s: every beat sent, %0d records still expected", phase, scoreboard.outstanding()));
+    while (scoreboard.outstanding() > 0 && quiet < quiet_limit) begin
+      repeat (1000) @(posedge axil_vif.clk);
+      if (scoreboard.received_total != seen) begin
+        seen  = scoreboard.received_total;
+        quiet = 0;
+      end else begin
+        quiet += 1000;
+      end
+    end
+    repeat (settle_cycles) @(posedge axil_vif.clk);
+    software.pause();
+    software.drain();
+    check_counters(phase);
+    software.drain();
+    if (pmt_tb_log::errors > 0) dump_counters();
+    software.enabled = 1'b1;
+    scoreboard.finish(phase, 1'b0);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Counters and error log
+  // ---------------------------------------------------------------------------
+  function void load_counters(string path);
+    int             fd;
+    string          line;
+    counter_value_t counter;
+
+    expected_counters.delete();
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      pmt_tb_log::error("env", $sformatf("cannot open %s", path));
+      return;
+    end
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if ($sscanf(line, "%d %d %d %d", counter.unit, counter.id, counter.beam, counter.value) != 4) begin
+        pmt_tb_log::error("env", $sformatf("bad line in %s: %s", path, line));
+        continue;
+      end
+      expected_counters.push_back(counter);
+    end
+    $fclose(fd);
+  endfunction
+
+  task automatic read_counter(int unsigned unit, int unsigned id, int unsigned beam,
+                              output logic [31:0] value, output logic [1:0] resp);
+    registers.write_okay(REG_COUNTER_INDEX, {12'b0, 4'(unit), 3'b0, 5'(id), 8'(beam)});
+    registers.read(REG_COUNTER_DATA, value, resp);
+  endtask
+
+  // Counters against the model; with report set, each difference is an error
+  task automatic compare_counters(string phase, bit report, output int unsigned differing);
+    logic [31:0] value;
+    logic [ 1:0] resp;
+
+    differing = 0;
+    foreach (expected_counters[index]) begin
+      counter_value_t counter = expected_counters[index];
+      read_counter(counter.unit, counter.id, counter.beam, value, resp);
+      if (resp !== RESP_OKAY || value !== counter.value) begin
+        differing++;
+        if (report) begin
+          pmt_tb_log::error("env", $sformatf(
+                            "%s: counter unit %0d id %0d beam %0d reads %0d (%b), the model %0d",
+                            phase,
+                            counter.unit,
+                            counter.id,
+                            counter.beam,
+                            value,
+                            resp,
+                            counter.value
+                            ));
+        end
+      end
+    end
+  endtask
+
+  // Blocks without records can still be in flight, so the counters are read
+  // until they settle
+  task automatic check_counters(string phase);
+    int unsigned            differing;
+    longint unsigned        waited = 0;
+    logic            [31:0] value;
+    logic            [ 1:0] resp;
+
+    forever begin
+      compare_counters(phase, 1'b0, differing);
+      if (differing == 0 || waited >= quiet_limit) break;
+      repeat (5000) @(posedge axil_vif.clk);
+      waited += 5000;
+    end
+    compare_counters(phase, 1'b1, differing);
+    $display("%s: %0d model counters compared, %0d differ", phase, expected_counters.size(), differing);
+
+    read_counter(UNIT_ING, ING_TRUNCATED, 0, value, resp);
+    $display("%s: ingest counted %0d truncated frames", phase, value);
+    if (truncated_count >= 0 && value !== 32'(truncated_count)) begin
+      pmt_tb_log::error("env", $sformatf(
+                        "%s: ingest counted %0d truncated frames, expected %0d", phase, value, truncated_count
+                        ));
+    end
+    truncated_logged = 0;
+    dump_log();
+    if (truncated_info >= 0 && truncated_logged != 1) begin
+      pmt_tb_log::error(
+          "env", $sformatf(
+          "%s: %0d TRUNCATED log entries with info %0d, expected one", phase, truncated_logged, truncated_info
+          ));
+    end
+  endtask
+
+  // Every counter that is not zero, printed for diagnosis
+  task automatic dump_counters();
+    logic [31:0] value;
+    logic [ 1:0] resp;
+
+    registers.write_okay(REG_COUNTER_INDEX, 32'h8001_0000);
+    for (int unsigned unit = 1; unit <= 11; unit++) begin
+      for (int unsigned id = 0; id < 32; id++) begin
+        for (int unsigned beam = 0; beam < NUM_BEAMS; beam++) begin
+          registers.read(REG_COUNTER_DATA, value, resp);
+          if (resp !== RESP_OKAY || value != 0) begin
+            $display("counter unit %0d id %0d beam %0d: %0d%s", unit, id, beam, value,
+                     resp !== RESP_OKAY ? $sformatf(" (response %b)", resp) : "");
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic dump_log();
+    logic [31:0] head;
+    logic [31:0] info;
+
+    for (int unsigned entry = 0; entry < 40; entry++) begin
+      registers.read_okay(REG_LOG_HEAD, head);
+      if (head[31] !== 1'b1) break;
+      registers.read_okay(REG_LOG_INFO, info);
+      registers.write_okay(REG_LOG_POP, 32'h1);
+      $display("log: unit %0d code 0x%02h beam %0d info 0x%08h", head[19:16], head[15:8], head[7:0], info);
+      if (head[19:16] == 4'(UNIT_ING) && head[15:8] == ING_TRUNCATED && info == truncated_info) begin
+        truncated_logged++;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Summary
+  // ---------------------------------------------------------------------------
+  function void report();
+    $display("mac: %0d beats accepted, %0d frames, %0d cut by a MAC reset, %0d accepted in the core reset",
+             mac.beats_accepted, mac.frames_done, mac.frames_cut, mac_monitor.beats_in_core_reset);
+    $display("mac: longest wait for TREADY after a reset %0d mac_clk cycles", mac_monitor.longest_release);
+    $display("host: %0d bursts, at most %0d outstanding", host.bursts_done, host.most_outstanding);
+    $display("software: %0d polls, %0d interrupts, %0d records read, largest backlog %0d", software.polls,
+             software.interrupts, software.records_read, software.largest_backlog);
+    $display("registers: %0d writes, %0d reads, %0d ended by reset", registers.writes, registers.reads,
+             registers.aborted);
+  endfunction
+endclass

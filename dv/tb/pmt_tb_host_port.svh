@@ -1,0 +1,179 @@
+// =============================================================================
+// pmt_tb_host_port.svh : host memory behind an AXI4 write subordinate
+// =============================================================================
+
+class pmt_tb_host_port;
+  virtual pmt_tb_host_if        vif;
+
+  // Host memory, one byte per address
+  byte unsigned                 memory[longint unsigned];
+
+  // Region that pmt_dma may write, set by the software model
+  logic                  [63:0] window_base;
+  longint unsigned              window_bytes;
+
+  host_burst_t                  bursts                   [$];
+  host_beat_t                   beats                    [$];
+  host_response_t               responses                [$];
+  int unsigned                  beats_in_burst;
+
+  int unsigned                  aw_stall_percent;
+  int unsigned                  w_stall_percent;
+  int unsigned                  b_delay_max;
+
+  int unsigned                  reset_edges;
+  int unsigned                  run_edges;
+  int unsigned                  outstanding;
+  int unsigned                  most_outstanding;
+  longint unsigned              bursts_done;
+  bit                           bready_reported;
+
+  function new(virtual pmt_tb_host_if vif);
+    this.vif = vif;
+  endfunction
+
+  function void clear();
+    bursts.delete();
+    beats.delete();
+    responses.delete();
+    beats_in_burst = 0;
+    outstanding    = 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Checks on one burst
+  // ---------------------------------------------------------------------------
+  function void check_burst(host_burst_t burst, logic [2:0] size, logic [1:0] kind);
+    longint unsigned first = burst.address;
+    longint unsigned last = first + 16 * (longint'(burst.length) + 1) - 1;
+    if (size !== 3'd4 || kind !== 2'b01 || burst.length !== 8'd1) begin
+      pmt_tb_log::error("host port", $sformatf(
+                        "burst at 0x%h has awlen %0d awsize %0d awburst %0d, expected 1, 4, INCR",
+                        burst.address,
+                        burst.length,
+                        size,
+                        kind
+                        ));
+    end
+    if (burst.address[4:0] != 0) begin
+      pmt_tb_log::error("host port", $sformatf("burst at 0x%h is not 32-byte aligned", burst.address));
+    end
+    if ((first >> 12) != (last >> 12)) begin
+      pmt_tb_log::error("host port", $sformatf("burst at 0x%h crosses a 4 KB boundary", burst.address));
+    end
+    if (window_bytes == 0 || first < window_base || last >= window_base + window_bytes) begin
+      pmt_tb_log::error(
+          "host port", $sformatf(
+          "burst at 0x%h lies outside the ring 0x%h + 0x%0h bytes", burst.address, window_base, window_bytes
+          ));
+    end
+  endfunction
+
+  // Writes every complete burst whose address and data have both arrived
+  function void retire();
+    while (bursts.size() > 0) begin
+      host_burst_t burst = bursts[0];
+      int unsigned count = int'(burst.length) + 1;
+      host_response_t response;
+      if (beats.size() < count) return;
+      for (int unsigned beat = 0; beat < count; beat++) begin
+        host_beat_t data = beats.pop_front();
+        if (data.last !== (beat == count - 1)) begin
+          pmt_tb_log::error(
+              "host port", $sformatf(
+              "wlast is %b on beat %0d of the %0d-beat burst at 0x%h", data.last, beat, count, burst.address
+              ));
+        end
+        if (data.strobe !== '1) begin
+          pmt_tb_log::error("host port", $sformatf(
+                            "wstrb 0x%h on beat %0d of the burst at 0x%h", data.strobe, beat, burst.address));
+        end
+        for (int unsigned index = 0; index < 16; index++) begin
+          if (data.strobe[index]) begin
+            memory[burst.address+16*beat+index] = data.data[8*index+:8];
+          end
+        end
+      end
+      void'(bursts.pop_front());
+      response.delay = $urandom_range(b_delay_max, 0);
+      response.resp  = 2'b00;
+      responses.push_back(response);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Channels, one step per clk edge on the sampled values
+  // ---------------------------------------------------------------------------
+  function void step();
+    if (vif.reset_n !== 1'b1) begin
+      reset_edges++;
+      run_edges = 0;
+      if (reset_edges > 1 && (vif.awvalid !== 1'b0 || vif.wvalid !== 1'b0)) begin
+        pmt_tb_log::error("host port", "awvalid or wvalid high during the core reset");
+      end
+      clear();
+      vif.awready <= 1'b0;
+      vif.wready  <= 1'b0;
+      vif.bvalid  <= 1'b0;
+      vif.bresp   <= 2'b00;
+      return;
+    end
+    reset_edges = 0;
+    run_edges++;
+
+    if (vif.awvalid === 1'b1 && vif.awready === 1'b1) begin
+      host_burst_t burst;
+      burst.address = vif.awaddr;
+      burst.length  = vif.awlen;
+      check_burst(burst, vif.awsize, vif.awburst);
+      bursts.push_back(burst);
+      outstanding++;
+      if (outstanding > most_outstanding) most_outstanding = outstanding;
+    end
+    if (vif.wvalid === 1'b1 && vif.wready === 1'b1) begin
+      host_beat_t beat;
+      beat.data   = vif.wdata;
+      beat.strobe = vif.wstrb;
+      beat.last   = vif.wlast;
+      beats.push_back(beat);
+    end
+    if (vif.bvalid === 1'b1 && vif.bready === 1'b1) begin
+      void'(responses.pop_front());
+      outstanding--;
+      bursts_done++;
+    end
+    if (run_edges > 2 && vif.bready !== 1'b1 && !bready_reported) begin
+      bready_reported = 1'b1;
+      pmt_tb_log::error("host port", "bready is low outside reset");
+    end
+    retire();
+
+    // Responses in order, each after its own delay
+    if (responses.size() > 0 && responses[0].delay > 0) responses[0].delay--;
+    vif.bvalid  <= responses.size() > 0 && responses[0].delay == 0;
+    vif.bresp   <= 2'b00;
+    vif.awready <= $urandom_range(99, 0) >= aw_stall_percent;
+    vif.wready  <= $urandom_range(99, 0) >= w_stall_percent;
+  endfunction
+
+  task run();
+    forever begin
+      @(posedge vif.clk);
+      step();
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Host memory access for the software model
+  // ---------------------------------------------------------------------------
+  // Returns 0 when a byte of the record was never written
+  function bit read_record(logic [63:0] address, output logic [255:0] value);
+    bit complete = 1'b1;
+    value = '0;
+    for (int unsigned index = 0; index < 32; index++) begin
+      if (memory.exists(address + index)) value[8*index+:8] = memory[address+index];
+      else complete = 1'b0;
+    end
+    return complete;
+  endfunction
+endclass

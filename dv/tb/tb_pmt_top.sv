@@ -1,0 +1,330 @@
+// =============================================================================
+// tb_pmt_top.sv : end-to-end testbench of pmt_top
+// =============================================================================
+
+module tb_pmt_top;
+  import pmt_pkg::*;
+  import pmt_tb_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Clocks: 400 MHz core, 390.625 MHz MAC stream, in the default 1 ps unit
+  // ---------------------------------------------------------------------------
+  localparam int CORE_HALF_PERIOD = 1250;
+  localparam int MAC_HALF_PERIOD = 1280;
+
+  logic clk = 1'b0;
+  logic mac_clk = 1'b0;
+
+  always #(CORE_HALF_PERIOD) clk = ~clk;
+  always #(MAC_HALF_PERIOD) mac_clk = ~mac_clk;
+
+  // ---------------------------------------------------------------------------
+  // Buses
+  // ---------------------------------------------------------------------------
+  pmt_tb_mac_if mac_bus (.clk(mac_clk));
+  pmt_tb_axil_if axil_bus (.clk(clk));
+  pmt_tb_host_if host_bus (.clk(clk));
+  pmt_tb_trigger_if trigger_bus (.clk(clk));
+
+  logic reset_n;
+  logic mac_reset_n;
+
+  assign reset_n              = axil_bus.reset_n;
+  assign mac_reset_n          = mac_bus.reset_n;
+  assign mac_bus.core_reset_n = axil_bus.reset_n;
+  assign host_bus.reset_n     = axil_bus.reset_n;
+  assign trigger_bus.reset_n  = axil_bus.reset_n;
+
+  // DRAM port between the design and the LPDDR5 model
+  logic [    DRAM_ID_W-1:0] dram_awid;
+  logic [  DRAM_ADDR_W-1:0] dram_awaddr;
+  logic [              7:0] dram_awlen;
+  logic [              2:0] dram_awsize;
+  logic [              1:0] dram_awburst;
+  logic                     dram_awvalid;
+  logic                     dram_awready;
+  logic [  DRAM_DATA_W-1:0] dram_wdata;
+  logic [DRAM_DATA_W/8-1:0] dram_wstrb;
+  logic                     dram_wlast;
+  logic                     dram_wvalid;
+  logic                     dram_wready;
+  logic [    DRAM_ID_W-1:0] dram_bid;
+  logic [              1:0] dram_bresp;
+  logic                     dram_bvalid;
+  logic                     dram_bready;
+  logic [    DRAM_ID_W-1:0] dram_arid;
+  logic [  DRAM_ADDR_W-1:0] dram_araddr;
+  logic [              7:0] dram_arlen;
+  logic [              2:0] dram_arsize;
+  logic [              1:0] dram_arburst;
+  logic                     dram_arvalid;
+  logic                     dram_arready;
+  logic [    DRAM_ID_W-1:0] dram_rid;
+  logic [  DRAM_DATA_W-1:0] dram_rdata;
+  logic [              1:0] dram_rresp;
+  logic                     dram_rlast;
+  logic                     dram_rvalid;
+  logic                     dram_rready;
+
+  // ---------------------------------------------------------------------------
+  // Design
+  // ---------------------------------------------------------------------------
+  pmt_top #(
+      .ENABLE_COINCIDENCE(1'b1),
+      .ENABLE_ZERO_DM    (1'b1)
+  ) dut (
+      .mac_clk              (mac_clk),
+      .mac_reset_n          (mac_reset_n),
+      .s_axis_mac_tvalid    (mac_bus.tvalid),
+      .s_axis_mac_tready    (mac_bus.tready),
+      .s_axis_mac_tdata     (mac_bus.tdata),
+      .s_axis_mac_tkeep     (mac_bus.tkeep),
+      .s_axis_mac_tlast     (mac_bus.tlast),
+      .s_axis_mac_tuser     (mac_bus.tuser),
+      .clk                  (clk),
+      .reset_n              (reset_n),
+      .m_axi_dram_awid      (dram_awid),
+      .m_axi_dram_awaddr    (dram_awaddr),
+      .m_axi_dram_awlen     (dram_awlen),
+      .m_axi_dram_awsize    (dram_awsize),
+      .m_axi_dram_awburst   (dram_awburst),
+      .m_axi_dram_awvalid   (dram_awvalid),
+      .m_axi_dram_awready   (dram_awready),
+      .m_axi_dram_wdata     (dram_wdata),
+      .m_axi_dram_wstrb     (dram_wstrb),
+      .m_axi_dram_wlast     (dram_wlast),
+      .m_axi_dram_wvalid    (dram_wvalid),
+      .m_axi_dram_wready    (dram_wready),
+      .m_axi_dram_bid       (dram_bid),
+      .m_axi_dram_bresp     (dram_bresp),
+      .m_axi_dram_bvalid    (dram_bvalid),
+      .m_axi_dram_bready    (dram_bready),
+      .m_axi_dram_arid      (dram_arid),
+      .m_axi_dram_araddr    (dram_araddr),
+      .m_axi_dram_arlen     (dram_arlen),
+      .m_axi_dram_arsize    (dram_arsize),
+      .m_axi_dram_arburst   (dram_arburst),
+      .m_axi_dram_arvalid   (dram_arvalid),
+      .m_axi_dram_arready   (dram_arready),
+      .m_axi_dram_rid       (dram_rid),
+      .m_axi_dram_rdata     (dram_rdata),
+      .m_axi_dram_rresp     (dram_rresp),
+      .m_axi_dram_rlast     (dram_rlast),
+      .m_axi_dram_rvalid    (dram_rvalid),
+      .m_axi_dram_rready    (dram_rready),
+      .m_axi_host_awaddr    (host_bus.awaddr),
+      .m_axi_host_awlen     (host_bus.awlen),
+      .m_axi_host_awsize    (host_bus.awsize),
+      .m_axi_host_awburst   (host_bus.awburst),
+      .m_axi_host_awvalid   (host_bus.awvalid),
+      .m_axi_host_awready   (host_bus.awready),
+      .m_axi_host_wdata     (host_bus.wdata),
+      .m_axi_host_wstrb     (host_bus.wstrb),
+      .m_axi_host_wlast     (host_bus.wlast),
+      .m_axi_host_wvalid    (host_bus.wvalid),
+      .m_axi_host_wready    (host_bus.wready),
+      .m_axi_host_bresp     (host_bus.bresp),
+      .m_axi_host_bvalid    (host_bus.bvalid),
+      .m_axi_host_bready    (host_bus.bready),
+      .m_axis_trigger_tvalid(trigger_bus.tvalid),
+      .m_axis_trigger_tready(trigger_bus.tready),
+      .m_axis_trigger_tdata (trigger_bus.tdata),
+      .m_axis_trigger_tlast (trigger_bus.tlast),
+      .s_axil_awaddr        (axil_bus.awaddr),
+      .s_axil_awvalid       (axil_bus.awvalid),
+      .s_axil_awready       (axil_bus.awready),
+      .s_axil_wdata         (axil_bus.wdata),
+      .s_axil_wstrb         (axil_bus.wstrb),
+      .s_axil_wvalid        (axil_bus.wvalid),
+      .s_axil_wready        (axil_bus.wready),
+      .s_axil_bresp         (axil_bus.bresp),
+      .s_axil_bvalid        (axil_bus.bvalid),
+      .s_axil_bready        (axil_bus.bready),
+      .s_axil_araddr        (axil_bus.araddr),
+      .s_axil_arvalid       (axil_bus.arvalid),
+      .s_axil_arready       (axil_bus.arready),
+      .s_axil_rdata         (axil_bus.rdata),
+      .s_axil_rresp         (axil_bus.rresp),
+      .s_axil_rvalid        (axil_bus.rvalid),
+      .s_axil_rready        (axil_bus.rready),
+      .irq                  (axil_bus.irq)
+  );
+
+  // ---------------------------------------------------------------------------
+  // LPDDR5 model: 200 ns read latency, random stalls from +lpddr5_stall
+  // ---------------------------------------------------------------------------
+  pmt_lpddr5_model #(
+      .DATA_W(DRAM_DATA_W),
+      .ADDR_W(DRAM_ADDR_W),
+      .ID_W  (DRAM_ID_W)
+  ) dram (
+      .clk    (clk),
+      .aresetn(reset_n),
+      .awid   (dram_awid),
+      .awaddr (dram_awaddr),
+      .awlen  (dram_awlen),
+      .awsize (dram_awsize),
+      .awburst(dram_awburst),
+      .awvalid(dram_awvalid),
+      .awready(dram_awready),
+      .wdata  (dram_wdata),
+      .wstrb  (dram_wstrb),
+      .wlast  (dram_wlast),
+      .wvalid (dram_wvalid),
+      .wready (dram_wready),
+      .bid    (dram_bid),
+      .bresp  (dram_bresp),
+      .bvalid (dram_bvalid),
+      .bready (dram_bready),
+      .arid   (dram_arid),
+      .araddr (dram_araddr),
+      .arlen  (dram_arlen),
+      .arsize (dram_arsize),
+      .arburst(dram_arburst),
+      .arvalid(dram_arvalid),
+      .arready(dram_arready),
+      .rid    (dram_rid),
+      .rdata  (dram_rdata),
+      .rresp  (dram_rresp),
+      .rlast  (dram_rlast),
+      .rvalid (dram_rvalid),
+      .rready (dram_rready)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Port checks across the core reset
+  // ---------------------------------------------------------------------------
+  // A registered output can only fall at the first edge that samples the
+  // reset, so each check starts one cycle into the reset.
+  logic in_core_reset;
+
+  always @(posedge clk) in_core_reset <= !reset_n;
+
+  a_registers_quiet_in_reset :
+  assert property (@(posedge clk) (!reset_n && in_core_reset) |->
+      !axil_bus.awready && !axil_bus.wready && !axil_bus.arready && !axil_bus.bvalid && !axil_bus.rvalid)
+  else pmt_tb_log::error_repeated("assertion", "register port ready or response high during the core reset");
+
+  a_dram_quiet_in_reset :
+  assert property (@(posedge clk) (!reset_n && in_core_reset) |->
+      !dram_awvalid && !dram_wvalid && !dram_arvalid)
+  else pmt_tb_log::error_repeated("assertion", "DRAM request valid during the core reset");
+
+  a_dram_bready_outside_reset :
+  assert property (@(posedge clk) (reset_n && !in_core_reset) |-> dram_bready)
+  else pmt_tb_log::error_repeated("assertion", "m_axi_dram_bready low outside reset");
+
+  a_dram_rready_outside_reset :
+  assert property (@(posedge clk) (reset_n && !in_core_reset) |-> dram_rready)
+  else pmt_tb_log::error_repeated("assertion", "m_axi_dram_rready low outside reset");
+
+  a_host_quiet_in_reset :
+  assert property (@(posedge clk) (!reset_n && in_core_reset) |-> !host_bus.awvalid && !host_bus.wvalid)
+  else pmt_tb_log::error_repeated("assertion", "host write valid during the core reset");
+
+  // The coincidence unit is not built, so the trigger port stays idle
+  a_trigger_idle :
+  assert property (@(posedge clk) (reset_n && !in_core_reset) |-> !trigger_bus.tvalid)
+  else pmt_tb_log::error_repeated("assertion", "m_axis_trigger_tvalid is high");
+
+  a_irq_known :
+  assert property (@(posedge clk) reset_n |-> !$isunknown(axil_bus.irq))
+  else pmt_tb_log::error_repeated("assertion", "irq is unknown outside reset");
+
+  // ---------------------------------------------------------------------------
+  // Watchdog
+  // ---------------------------------------------------------------------------
+  longint unsigned cycles = 0;
+  longint unsigned max_cycles = 4000000;
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles == max_cycles) begin
+      $display("TEST FAILED: watchdog, %0d core cycles without an end", cycles);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+  pmt_tb_env env;
+
+  initial begin
+    string       test = "stream";
+    string       case_a = "";
+    string       case_b = "";
+    int unsigned seed = 1;
+    int unsigned heavy = 0;
+    int unsigned cut_frame = 1000;
+    int unsigned cut_beat = 12;
+    int unsigned quiet = 150000;
+    int          truncated_count = -1;
+    int          truncated_info = -1;
+
+    void'($value$plusargs("test=%s", test));
+    void'($value$plusargs("case=%s", case_a));
+    void'($value$plusargs("case_b=%s", case_b));
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("heavy=%d", heavy));
+    void'($value$plusargs("cut_frame=%d", cut_frame));
+    void'($value$plusargs("cut_beat=%d", cut_beat));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("quiet_cycles=%d", quiet));
+    void'($value$plusargs("truncated_count=%d", truncated_count));
+    void'($value$plusargs("truncated_info=%d", truncated_info));
+
+    mac_bus.reset_n     = 1'b0;
+    axil_bus.reset_n    = 1'b0;
+    mac_bus.tvalid      = 1'b0;
+
+    env                 = new(mac_bus, axil_bus, host_bus, trigger_bus);
+    env.quiet_limit     = quiet;
+    env.truncated_count = truncated_count;
+    env.truncated_info  = truncated_info;
+    env.setup(seed, heavy != 0);
+    env.start();
+    env.reset_both(16);
+    env.check_id();
+
+    case (test)
+      "stream": begin
+        env.load_case(case_a);
+        env.finish_traffic("run");
+      end
+
+      // MAC reset in mid-frame; the expected records leave that frame out
+      "reset_mac": begin
+        env.load_case(case_a);
+        env.wait_frame(cut_frame, cut_beat);
+        env.mac_reset(12);
+        env.finish_traffic("run");
+      end
+
+      // Core reset in mid-frame; a second case runs on the fresh core
+      "reset_core": begin
+        env.load_case(case_a);
+        env.wait_frame(cut_frame, cut_beat);
+        env.mac.hold = 1'b1;
+        env.core_reset(24);
+        env.scoreboard.finish("before the core reset", 1'b1);
+        env.wait_frame_start();
+        env.load_case(case_b);
+        env.finish_traffic("after the core reset");
+      end
+
+      default: pmt_tb_log::error("test", $sformatf("unknown test %s", test));
+    endcase
+
+    env.report();
+    pmt_tb_log::summary();
+    if (pmt_tb_log::errors == 0 && env.scoreboard.matched > 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      if (pmt_tb_log::errors == 0) $display("TEST FAILED: no record was matched");
+      else $display("TEST FAILED: %0d errors", pmt_tb_log::errors);
+      $fatal(1, "test failed");
+    end
+  end
+endmodule
