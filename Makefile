@@ -34,7 +34,8 @@ all: lint test elab
 # -----------------------------------------------------------------------------
 # Lint
 # -----------------------------------------------------------------------------
-lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
+lint:
+	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
 
 lint-verilator-%:
 	verilator --lint-only -Wall -Wno-MULTITOP rtl/lint/lint_waivers.vlt \
@@ -66,7 +67,8 @@ test:
 # -----------------------------------------------------------------------------
 # Elaboration
 # -----------------------------------------------------------------------------
-elab: $(addprefix elab-,$(BUILDS))
+elab:
+	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix elab-,$(BUILDS))
 
 # Checker modules are simulation-only, so the list is flattened without them
 elab-%:

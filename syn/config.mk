@@ -1,0 +1,59 @@
+# =============================================================================
+# config.mk : OpenROAD flow settings for pmt_top at the reduced size
+# =============================================================================
+# Run from the repository with: make pnr
+# (make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk)
+
+PMT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export PLATFORM         = asap7
+export DESIGN_NAME      = pmt_top
+export DESIGN_NICKNAME  = pmt_reduced
+
+# -----------------------------------------------------------------------------
+# Sources
+# -----------------------------------------------------------------------------
+# The RAM wrappers tile arrays over 4,096 bits onto the platform macros.
+PMT_FILE_LIST := $(shell cd $(PMT_ROOT) && syn/flatten_filelist.sh rtl/pmt_reduced.f)
+
+export VERILOG_FILES      = $(addprefix $(PMT_ROOT)/,$(filter-out +%,$(PMT_FILE_LIST)))
+export VERILOG_DEFINES    = -D PMT_SIZE_REDUCED -D PMT_USE_MACROS
+export SDC_FILE           = $(PMT_ROOT)/syn/constraints.sdc
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE    :=
+
+# Every RAM wrapper over 4,096 bits is tiled onto macros. Three larger arrays
+# remain in logic at this size: the 2,048 x 25 zero-DM reciprocal ROM of
+# pmt_nrm, the two-entry accumulator bank of pmt_sb2 and the beat FIFO of the
+# pmt_sb1 writer. The flow's memory limit is raised so that they map to cells,
+# and make synth lists every array left outside the RAM wrappers.
+export SYNTH_MEMORY_MAX_BITS = 65536
+
+# -----------------------------------------------------------------------------
+# Platform macros
+# -----------------------------------------------------------------------------
+PMT_MACROS := fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 \
+              fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 \
+              fakeram7_256x34 fakeram7_64x21 fakeram7_64x25 fakeram7_64x256 fakeram7_64x28
+
+export ADDITIONAL_LEFS  = $(foreach macro,$(PMT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS  = $(foreach macro,$(PMT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# -----------------------------------------------------------------------------
+# Floorplan and placement
+# -----------------------------------------------------------------------------
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export PLACE_DENSITY     = 0.60
+export NUM_CORES        := $(shell nproc)

@@ -1,0 +1,88 @@
+#!/usr/bin/env bash
+# =============================================================================
+# synth.sh : Yosys synthesis of pmt_top with the RAM wrappers as black boxes
+# =============================================================================
+# Usage: synth.sh full|reduced OUTPUT_DIR
+set -euo pipefail
+size=$1
+out=$2
+jobs=${JOBS:-$(nproc)}
+rm -rf "$out"
+mkdir -p "$out/units"
+
+# Design list, checkers left out
+syn/flatten_filelist.sh "rtl/pmt_$size.f" > "$out/design.f"
+
+# ASAP7 standard cells, slow corner
+: "${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts}"
+nldm=$FLOW_HOME/platforms/asap7/lib/NLDM
+# ABC reads its Liberty files once per module, so mapping uses only the simple
+# and buffer groups to keep the run short. Complex AO/OA gates are left out and
+# the cell counts are therefore somewhat above those of the layout flow.
+liberty=""
+for group in SIMPLE_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122; do
+  zcat "$nldm/asap7sc7p5t_$group.lib.gz" > "$out/$group.lib"
+  liberty+=" -liberty $out/$group.lib"
+done
+seq_lib=$nldm/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+
+# A short ABC script, because the default one spends minutes on each wide SECDED
+# decoder. Cell counts are for comparison between runs, not for sign-off.
+printf 'strash\nifraig\nmap\ntopo\n' > "$out/abc.script"
+dont_use="-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*"
+
+# -----------------------------------------------------------------------------
+# Elaboration
+# -----------------------------------------------------------------------------
+# Arrays are recorded before the RAM wrappers become black boxes.
+cat > "$out/elaborate.ys" <<YS
+read_slang -f $out/design.f --top pmt_top --keep-hierarchy -j $jobs
+hierarchy -check -top pmt_top
+memory_collect
+select t:\$mem_v2
+write_json -selected $out/memories.json
+select -clear
+blackbox pmt_ram_1r1w* pmt_ram_sp*
+write_rtlil $out/design.il
+YS
+yosys -q -l "$out/elaborate.log" -s "$out/elaborate.ys" > /dev/null
+
+# -----------------------------------------------------------------------------
+# Mapping
+# -----------------------------------------------------------------------------
+# Identical modules are mapped once, in parallel jobs of similar size.
+python3 syn/synth_split.py "$out/design.il" "$jobs" "$out/units/job_"
+
+for job in $(seq 0 $((jobs - 1))); do
+  cat > "$out/units/job_$job.ys" <<YS
+read_rtlil $out/units/job_$job.il
+proc
+opt_expr
+opt_clean
+opt -nodffe -nosdff
+fsm
+opt
+wreduce
+peepopt
+opt_clean
+alumacc
+share
+opt
+memory -nomap
+opt_clean
+opt -fast -full
+memory_map
+opt -full
+techmap
+opt -fast
+dfflibmap -liberty $seq_lib $dont_use
+abc -script $out/abc.script$liberty $dont_use
+opt_clean -purge
+tee -q -o $out/units/cells_$job.json stat -json -liberty $seq_lib$liberty
+YS
+done
+
+ls "$out"/units/job_*.ys | xargs -P "$jobs" -I{} sh -c 'yosys -q -l "${1%.ys}.log" -s "$1" > /dev/null' _ {}
+
+python3 syn/synth_report.py "$size" "$out/memories.json" "$out/units/job_alias.json" \
+  "$out"/units/cells_*.json > "$out/report.txt"

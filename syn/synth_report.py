@@ -1,0 +1,241 @@
+#!/usr/bin/env python3
+# =============================================================================
+# synth_report.py : cell, flop and RAM summary of a synthesis run
+# =============================================================================
+"""Usage: synth_report.py SIZE MEMORIES_JSON ALIAS_JSON CELLS_JSON... > report.txt"""
+
+import json
+import re
+import sys
+from collections import defaultdict
+
+# Memory budget of the architecture plan, section "Compute, memory and latency
+# budgets" (full size) and section "Configuration and build options" (reduced)
+BUDGETS = {
+    "full": [
+        ("all RAM wrappers", "", 75e6),
+        ("boxcar history", "u_box.u_history.u_history_ram.", 62e6),
+        ("reorder pool", "u_rob.u_pool.", 4.9e6),
+    ],
+    "reduced": [
+        ("boxcar history", "u_box.u_history.u_history_ram.", 1e6),
+    ],
+}
+
+# Platform macros: name, words, bits, area in um2 (from the Liberty files)
+REGFILES = [("fakeregfile_128x64", 128, 64, 275.188), ("fakeregfile_64x64", 64, 64, 229.324),
+            ("fakeregfile_32x46", 32, 46, 82.413)]
+ONE_PORT = [("fakeram7_128x64", 128, 64, 343.985), ("fakeram7_2048x39", 2048, 39, 3353.857),
+            ("fakeram7_256x256", 256, 256, 2751.883), ("fakeram7_256x32", 256, 32, 343.985),
+            ("fakeram7_256x34", 256, 34, 365.484), ("fakeram7_64x21", 64, 21, 56.435),
+            ("fakeram7_64x25", 64, 25, 67.185), ("fakeram7_64x256", 64, 256, 1517.411),
+            ("fakeram7_64x28", 64, 28, 75.247)]
+MACRO_MIN_BITS = 4096
+
+SECTIONS = ["1. Cells by unit", "2. Flops", "3. RAM wrapper instances", "4. RAM by unit",
+            "5. Budget", "6. Macro tiling", "7. Arrays in flops outside the wrappers"]
+
+FLOP = re.compile(r"^(ASYNC_)?DFF|^\$_(S|AL|DFFSR)?DFF")
+LATCH = re.compile(r"^D[HL]Lx|^\$_DLATCH")
+
+
+def clean(name):
+    return name[1:] if name.startswith("\\") else name
+
+
+def param(cell, key):
+    value = cell["parameters"][key]
+    return int(value, 2) if isinstance(value, str) else int(value)
+
+
+def tiling(width, depth, macros):
+    best = None
+    for name, words, bits, area in macros:
+        tiles = -(-width // bits) * -(-depth // words)
+        if best is None or tiles * area < best[2] - 1e-9:
+            best = (name, tiles, tiles * area)
+    return best
+
+
+def main():
+    size, memories_path, alias_path = sys.argv[1:4]
+    memories = json.load(open(memories_path))["modules"]
+    alias = {clean(k): clean(v) for k, v in json.load(open(alias_path)).items()}
+
+    # Statistics of the unit jobs and the top-level job, merged
+    stats = {}
+    for cells_path in sys.argv[4:]:
+        for name, body in json.load(open(cells_path))["modules"].items():
+            if body.get("num_cells_by_type") or clean(name) not in stats:
+                stats[clean(name)] = body
+
+    # A module mapped once stands for every identical copy
+    for name, representative in alias.items():
+        if representative in stats and name not in stats:
+            stats[name] = stats[representative]
+
+    # Hierarchy roll-up from the top
+    totals = {}
+
+    def roll_up(module):
+        if module in totals:
+            return totals[module]
+        cells = defaultdict(int)
+        for cell_type, count in stats.get(module, {}).get("num_cells_by_type", {}).items():
+            cell_type = clean(cell_type)
+            if cell_type in stats:
+                for sub_type, sub_count in roll_up(cell_type).items():
+                    cells[sub_type] += count * sub_count
+            else:
+                cells[cell_type] += count
+        totals[module] = cells
+        return cells
+
+    lines = []
+
+    def section(title):
+        lines.append("")
+        lines.append(title)
+        lines.append("-" * len(title))
+
+    lines.append(f"Synthesis of pmt_top, {size} size, Yosys with ASAP7 RVT cells at the slow corner.")
+    lines.append("RAM wrappers (pmt_ram_1r1w, pmt_ram_sp) are black boxes and are not counted as cells.")
+
+    # Cells and flops by unit
+    section(SECTIONS[0])
+    units = {}
+    glue = defaultdict(int)
+    for cell_type, count in stats.get("pmt_top", {}).get("num_cells_by_type", {}).items():
+        cell_type = clean(cell_type)
+        match = re.match(r"^(\w+)\$pmt_top\.(\S+)$", cell_type)
+        if match and cell_type in stats:
+            units[match.group(2)] = roll_up(cell_type)
+        else:
+            glue[cell_type] += count
+    units["(top level)"] = glue
+
+    def is_ram(cell_type):
+        return cell_type.startswith("pmt_ram_1r1w") or cell_type.startswith("pmt_ram_sp")
+
+    def summary(cells):
+        logic = sum(n for t, n in cells.items() if not is_ram(t))
+        flops = sum(n for t, n in cells.items() if FLOP.search(t))
+        latches = sum(n for t, n in cells.items() if LATCH.search(t))
+        rams = sum(n for t, n in cells.items() if is_ram(t))
+        return logic, flops, latches, rams
+
+    lines.append(f"{'unit':<24}{'cells':>12}{'flops':>12}{'latches':>10}{'RAMs':>8}")
+    grand = [0, 0, 0, 0]
+    for unit in sorted(units):
+        row = summary(units[unit])
+        grand = [a + b for a, b in zip(grand, row)]
+        lines.append(f"{unit:<24}{row[0]:>12,}{row[1]:>12,}{row[2]:>10,}{row[3]:>8,}")
+    lines.append(f"{'total':<24}{grand[0]:>12,}{grand[1]:>12,}{grand[2]:>10,}{grand[3]:>8,}")
+
+    section(SECTIONS[1])
+    all_cells = roll_up("pmt_top")
+    flop_types = {t: n for t, n in all_cells.items() if FLOP.search(t) or LATCH.search(t)}
+    for cell_type in sorted(flop_types):
+        lines.append(f"{cell_type:<32}{flop_types[cell_type]:>12,}")
+    lines.append(f"{'total flops':<32}{grand[1]:>12,}")
+    lines.append(f"{'total latches':<32}{grand[2]:>12,}")
+
+    # RAM wrapper instances
+    rams = []
+    others = []
+    for module, body in memories.items():
+        module = clean(module)
+        for cell in body.get("cells", {}).values():
+            if cell["type"] != "$mem_v2":
+                continue
+            width = param(cell, "WIDTH")
+            depth = param(cell, "SIZE")
+            path = module.split("$", 1)[1] if "$" in module else module
+            count = 1
+            kind = module.split("$", 1)[0]
+            if kind in ("pmt_ram_1r1w", "pmt_ram_sp"):
+                rams.append((path, kind, width, depth, count))
+            else:
+                memid = cell["parameters"].get("MEMID", "?").lstrip("\\")
+                others.append((path + "." + memid, width, depth, count))
+
+    section(SECTIONS[2])
+    lines.append("Bits include the SECDED check bits stored by pmt_ecc_ram.")
+    lines.append(f"{'instance':<64}{'kind':>6}{'width':>7}{'depth':>8}{'bits':>12}")
+    total_bits = 0
+    per_unit = defaultdict(int)
+    for path, kind, width, depth, count in sorted(rams):
+        bits = width * depth * count
+        total_bits += bits
+        unit = path.split(".")[1] if "." in path else path
+        per_unit[unit] += bits
+        short = "1r1w" if kind == "pmt_ram_1r1w" else "sp"
+        lines.append(f"{path.removeprefix('pmt_top.'):<64}{short:>6}{width:>7}{depth:>8}{bits:>12,}")
+    if not rams:
+        lines.append("none found")
+    lines.append(f"{'total':<64}{'':>6}{'':>7}{'':>8}{total_bits:>12,}")
+
+    section(SECTIONS[3])
+    lines.append(f"{'unit':<24}{'bits':>14}{'Mbit':>10}")
+    for unit in sorted(per_unit):
+        lines.append(f"{unit:<24}{per_unit[unit]:>14,}{per_unit[unit] / 1e6:>10.3f}")
+    lines.append(f"{'total':<24}{total_bits:>14,}{total_bits / 1e6:>10.3f}")
+
+    section(SECTIONS[4])
+    lines.append("Mbit here is 10^6 bits.")
+    lines.append(f"{'item':<24}{'measured Mbit':>16}{'plan Mbit':>12}{'ratio':>8}")
+    for label, prefix, budget in BUDGETS[size]:
+        bits = sum(w * d * c for p, _, w, d, c in rams if ("pmt_top." + prefix) in p + "." or prefix == "")
+        lines.append(f"{label:<24}{bits / 1e6:>16.3f}{budget / 1e6:>12.3f}{bits / budget:>8.2f}")
+
+    section(SECTIONS[5])
+    lines.append("Arrays over 4,096 bits with PMT_USE_MACROS. 1R1W arrays use fakeregfile tiles (the")
+    lines.append("wrapper's rule); the fakeram7 column shows the one-port tiling a 1R1W array cannot use")
+    lines.append("without read/write conflicts, for comparison. Areas in um2 from the Liberty files.")
+    lines.append(f"{'shape (depth x width)':<22}{'count':>6}  {'macro used':<20}{'tiles':>8}{'area':>12}"
+                 f"  {'one-port alternative':<20}{'tiles':>8}{'area':>12}")
+    shapes = defaultdict(int)
+    kinds = {}
+    for path, kind, width, depth, count in rams:
+        if width * depth > MACRO_MIN_BITS:
+            shapes[(depth, width, kind)] += count
+    sums = [0, 0.0, 0, 0.0]
+    for (depth, width, kind), count in sorted(shapes.items()):
+        used = tiling(width, depth, REGFILES if kind == "pmt_ram_1r1w" else ONE_PORT)
+        alternative = tiling(width, depth, ONE_PORT)
+        sums = [sums[0] + used[1] * count, sums[1] + used[2] * count,
+                sums[2] + alternative[1] * count, sums[3] + alternative[2] * count]
+        lines.append(f"{f'{depth} x {width}':<22}{count:>6}  {used[0]:<20}{used[1] * count:>8,}{used[2] * count:>12,.0f}"
+                     f"  {alternative[0]:<20}{alternative[1] * count:>8,}{alternative[2] * count:>12,.0f}")
+    lines.append(f"{'total':<22}{'':>6}  {'':<20}{sums[0]:>8,}{sums[1]:>12,.0f}"
+                 f"  {'':<20}{sums[2]:>8,}{sums[3]:>12,.0f}")
+
+    section(SECTIONS[6])
+    lines.append("Arrays of 1,024 bits or more that Yosys infers outside pmt_ram_1r1w and pmt_ram_sp,")
+    lines.append("including ROMs. Those marked * exceed the 4,096-bit memory limit of the layout flow.")
+    lines.append(f"{'array':<72}{'width':>7}{'depth':>8}{'bits':>10}")
+    small = [0, 0]
+    for path, width, depth, count in sorted(others):
+        bits = width * depth * count
+        if bits < 1024:
+            small = [small[0] + count, small[1] + bits]
+            continue
+        mark = " *" if width * depth > MACRO_MIN_BITS else ""
+        lines.append(f"{path.removeprefix('pmt_top.'):<72}{width:>7}{depth:>8}{bits:>10,}{mark}")
+    lines.append(f"{f'{small[0]} smaller arrays':<72}{'':>7}{'':>8}{small[1]:>10,}")
+
+    # Submodules without statistics were not mapped
+    unmapped = sorted(t for t in all_cells if "$pmt_top" in t and not is_ram(t))
+
+    text = "\n".join(lines) + "\n"
+    missing = [title for title in SECTIONS if title not in text]
+    if missing or unmapped or not rams or grand[0] == 0:
+        sys.stderr.write(f"synth_report: missing sections {missing}, unmapped modules {unmapped[:5]},"
+                         " or no cells or RAMs found\n")
+        sys.stdout.write(text)
+        sys.exit(1)
+    sys.stdout.write(text)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,112 @@
+#!/usr/bin/env python3
+# =============================================================================
+# synth_split.py : splits an RTLIL design into balanced mapping jobs
+# =============================================================================
+"""Usage: synth_split.py DESIGN.il JOBS OUTPUT_PREFIX
+
+The elaborated design has one module per instance. Modules that are identical
+apart from source locations and instance names are mapped once, and
+OUTPUT_PREFIXalias.json names the module mapped in place of each one. Every
+mapped module goes to exactly one job. A job file also holds a black-box copy
+of the ports of each module that its own modules instantiate."""
+
+import hashlib
+import json
+import re
+import sys
+
+PORT = re.compile(r"^  wire .*\b(input|output|inout) \d+ ")
+CELL = re.compile(r"^  cell (\S+) ")
+PER_INSTANCE = re.compile(r"^\s*attribute \\(src|hdlname) ")
+AUTO_INDEX = re.compile(r"\$(\d+)(?!\d)")
+
+
+def read_modules(path):
+    header = []
+    modules = {}
+    pending = []
+    name = None
+    body = []
+    for line in open(path):
+        if name is None:
+            if line.startswith("attribute "):
+                pending.append(line)
+            elif line.startswith("module "):
+                name = line.split()[1]
+                body = pending + [line]
+                pending = []
+            elif line.startswith("autoidx"):
+                header.append(line)
+        else:
+            body.append(line)
+            if line == "end\n":
+                modules[name] = body
+                name = None
+    return header, modules
+
+
+def main():
+    path, jobs, prefix = sys.argv[1], int(sys.argv[2]), sys.argv[3]
+    header, modules = read_modules(path)
+    blackbox = {name for name, body in modules.items() if any(l.startswith("attribute \\blackbox") for l in body)}
+
+    # Identical modules, found bottom-up with child types replaced by their keys
+    keys = {}
+
+    def key(name):
+        if name not in keys:
+            text = []
+            order = {}
+
+            # Automatic names are numbered per design, so they are renumbered
+            # in order of first use within the module
+            def renumber(match):
+                return "$" + str(order.setdefault(match.group(1), len(order)))
+
+            for line in modules[name]:
+                if line.startswith("module ") or PER_INSTANCE.match(line):
+                    continue
+                match = CELL.match(line)
+                if match and match.group(1) in modules:
+                    line = line.replace(match.group(1), key(match.group(1)), 1)
+                text.append(AUTO_INDEX.sub(renumber, line))
+            keys[name] = hashlib.sha1("".join(text).encode()).hexdigest()
+        return keys[name]
+
+    representative = {}
+    alias = {}
+    for name in sorted(modules):
+        alias[name] = representative.setdefault(key(name), name)
+    with open(f"{prefix}alias.json", "w") as out:
+        json.dump({name: rep for name, rep in alias.items() if name != rep}, out, indent=0)
+
+    # Largest modules first, each onto the lightest job
+    loads = [0] * jobs
+    members = [[] for _ in range(jobs)]
+    mapped = [n for n in modules if n not in blackbox and alias[n] == n]
+    for name in sorted(mapped, key=lambda n: -len(modules[n])):
+        job = loads.index(min(loads))
+        loads[job] += len(modules[name])
+        members[job].append(name)
+
+    for job in range(jobs):
+        own = set(members[job])
+        used = set()
+        for name in members[job]:
+            for line in modules[name]:
+                match = CELL.match(line)
+                if match and match.group(1) in modules and match.group(1) not in own:
+                    used.add(match.group(1))
+        with open(f"{prefix}{job}.il", "w") as out:
+            out.writelines(header)
+            for name in members[job]:
+                out.writelines(modules[name])
+            for name in sorted(used):
+                out.write("attribute \\blackbox 1\n")
+                out.write(f"module {name}\n")
+                out.writelines(l for l in modules[name] if PORT.match(l))
+                out.write("end\n")
+
+
+if __name__ == "__main__":
+    main()
