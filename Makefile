@@ -107,3 +107,18 @@ synth-%:
 pnr:
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/pnr
 	syn/pnr_check.sh $(BUILD)/pnr
+
+# -----------------------------------------------------------------------------
+# Search targets on the reference model (outside CI)
+# -----------------------------------------------------------------------------
+# The model is bit-exact to the specification, and the top-level tests hold
+# the RTL to the model at the reduced size.
+TARGET_SETTINGS := '{"mean_shift": 10, "variance_shift": 10, "baseline_shift": 8, "initial_variance": 9437184}'
+
+.PHONY: sensitivity robustness
+sensitivity:
+	python3 dv/model/pmt_sensitivity_full.py --pulses 200 --jobs $(JOBS) --warm-up 48 --check-every 25 \
+	  --config $(TARGET_SETTINGS)
+
+robustness:
+	python3 dv/model/pmt_robustness.py --seeds 20 --jobs $(JOBS) --blocks 40

@@ -210,13 +210,11 @@ module tb_pmt_top;
       !dram_awvalid && !dram_wvalid && !dram_arvalid)
   else pmt_tb_log::error_repeated("assertion", "DRAM request valid during the core reset");
 
-  a_dram_bready_outside_reset :
-  assert property (@(posedge clk) (reset_n && !in_core_reset) |-> dram_bready)
-  else pmt_tb_log::error_repeated("assertion", "m_axi_dram_bready low outside reset");
-
-  a_dram_rready_outside_reset :
-  assert property (@(posedge clk) (reset_n && !in_core_reset) |-> dram_rready)
-  else pmt_tb_log::error_repeated("assertion", "m_axi_dram_rready low outside reset");
+  // bready and rready may fall for short waits outside reset (Interface
+  // Specification, DRAM layout and ring protocol), so only reset is checked
+  a_dram_ready_low_in_reset :
+  assert property (@(posedge clk) (!reset_n && in_core_reset) |-> !dram_bready && !dram_rready)
+  else pmt_tb_log::error_repeated("assertion", "m_axi_dram_bready or rready high during the core reset");
 
   a_host_quiet_in_reset :
   assert property (@(posedge clk) (!reset_n && in_core_reset) |-> !host_bus.awvalid && !host_bus.wvalid)
