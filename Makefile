@@ -55,10 +55,13 @@ SLANG_WAIVERS := -Wno-useless-cast
 # -----------------------------------------------------------------------------
 # test-NAME builds and runs one test; test runs them all and prints a summary.
 # A test named in KNOWN_ISSUES is run and reported but does not fail the target.
+RUN_ID ?= $(shell date +%s%N)
+export RUN_ID
+
 test-%:
 	@BUILD=$(BUILD)/test/$*; export BUILD; dv/run_test.sh $* "$($*_TOP)" "$(SIZE_$(or $($*_SIZE),reduced))" \
 	  "$(or $($*_RTL),rtl/pmt_common.f rtl/pmt_common_checkers.f)" \
-	  "$($*_FILES)" "$($*_PRE)" "$($*_ARGS)"
+	  "$($*_FILES)" "$($*_PRE)" "$($*_ARGS)" "$($*_PARAMS)"
 
 test:
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test-,$(TESTS))

@@ -2,10 +2,11 @@
 # =============================================================================
 # run_test.sh : build and run one Verilator testbench
 # =============================================================================
-# Usage: run_test.sh NAME TOP DEFINES "FILE_LISTS" "FILES" "PRE" "ARGS"
-# Leaves PASS, FAIL or KNOWN in build/test/NAME/result.
+# Usage: run_test.sh NAME TOP DEFINES "FILE_LISTS" "FILES" "PRE" "ARGS" ["PARAMS"]
+# Leaves PASS or FAIL in build/test/NAME/result. Tests with the same build
+# inputs share one binary per run (RUN_ID), built by whichever comes first.
 set -u
-name=$1 top=$2 defines=$3 lists=$4 files=$5 pre=$6 args=$7
+name=$1 top=$2 defines=$3 lists=$4 files=$5 pre=$6 args=$7 params=${8:-}
 dir=build/test/$name
 rm -rf "$dir"
 mkdir -p "$dir"
@@ -30,16 +31,30 @@ if [[ "$top" == python:* ]]; then
   verdict PASS
 fi
 
+# Shared build, keyed by everything that goes into it
+key=$(printf '%s|%s|%s|%s|%s' "$top" "$defines" "$lists" "$files" "$params" | md5sum | cut -c1-16)
+obj=build/obj/$key
+mkdir -p "$obj"
 flist=()
 for list in $lists; do flist+=(-f "$list"); done
-if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    --x-assign unique --x-initial unique -j 2 --unroll-count 4096 --unroll-stmts 100000 \
-    $defines -Irtl/pkg --top-module "$top" "${flist[@]}" $files \
-    --Mdir "$dir/obj" -o sim > "$dir/build.log" 2>&1; then
+(
+  flock 9
+  if [ ! -f "$obj/built.${RUN_ID:-none}" ] || [ -z "${RUN_ID:-}" ]; then
+    rm -f "$obj"/built.*
+    if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+        --x-assign unique --x-initial unique -j 2 --unroll-count 4096 --unroll-stmts 100000 \
+        $defines $params -Irtl/pkg --top-module "$top" "${flist[@]}" $files \
+        --Mdir "$obj" -o sim > "$obj/build.log" 2>&1; then
+      touch "$obj/built.${RUN_ID:-none}"
+    fi
+  fi
+) 9> "$obj.lock"
+cp "$obj/build.log" "$dir/build.log"
+if [ ! -f "$obj/built.${RUN_ID:-none}" ]; then
   verdict FAIL "build failed, see $dir/build.log"
 fi
 
-if ! timeout 600 "$dir/obj/sim" +verilator+rand+reset+2 +verilator+seed+7 $args \
+if ! timeout 600 "$obj/sim" +verilator+rand+reset+2 +verilator+seed+7 $args \
     > "$dir/run.log" 2>&1; then
   verdict FAIL "simulation exited with an error, see $dir/run.log"
 fi

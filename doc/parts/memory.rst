@@ -53,9 +53,11 @@ fatal_error         out        high from a fatal timeout (section 7.3) until res
 
 The AXI signals are the m_axi_dram_* ports of pmt_top with the same names and
 widths. Every burst is INCR (burst 1) of 32-byte beats (size 5) with full write
-strobes. bready and rready are high outside reset except for short waits, while
-a read beat waits for its client to reach it in request order (section 5.5) or
-an internal event queue is full.
+strobes. A write address is presented at the earliest in the cycle after the
+last W beat of the burst before it, together with its own first W beat. bready
+and rready are high outside reset except for short waits, while a read beat
+waits for its client to reach it in request order (section 5.5) or an internal
+event queue is full.
 
 3. Configuration
 ----------------
@@ -128,6 +130,13 @@ is written as one 2-beat burst with ID 1 into the slot of the beam's granted
 block (section 6.2). A write whose beam holds no granted block, or whose block
 differs from it, is rejected: its beats are accepted and dropped, nothing is
 written, and SERIES_REJECTED is counted and logged.
+
+The port takes one beat per cycle. A write is checked against the grant of its
+beam as it held in the cycle the first beat was accepted. The address is then
+computed in three pipeline stages, and accepted writes wait in order in a queue
+of four writes, with their beats in a buffer of eight, until the write channel
+takes them. The block end from sb1_done passes through the same pipeline and
+queue, so it stays behind every write accepted before it.
 
 5.3 Tile reads
 ~~~~~~~~~~~~~~
@@ -333,7 +342,8 @@ the ID times out. TIMEOUT_ID0 to TIMEOUT_ID3 is counted and logged. Then:
 * the ID is quarantined. Nothing new is issued on it. Read requests keep being
   accepted and classified while the client's queue has room, and substituted
   answers still flow in order behind the failed bursts. A writer holds its next
-  burst (spectrum.ready or series_write.ready stays low).
+  burst (spectrum.ready, or series_write.ready for a first beat, stays low).
+  Series writes accepted before the timeout wait in the writer's queue.
 * every response that arrives for the failed bursts (a late response) is
   counted in and dropped, and LATE_ID0 to LATE_ID3 is counted per burst. When
   all of them have arrived the ID returns to service, a RECOVERED event is

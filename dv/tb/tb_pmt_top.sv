@@ -2,7 +2,10 @@
 // tb_pmt_top.sv : end-to-end testbench of pmt_top
 // =============================================================================
 
-module tb_pmt_top;
+module tb_pmt_top #(
+    parameter bit ENABLE_COINCIDENCE = 1'b1,
+    parameter bit ENABLE_ZERO_DM = 1'b1
+);
   import pmt_pkg::*;
   import pmt_tb_pkg::*;
 
@@ -70,8 +73,8 @@ module tb_pmt_top;
   // Design
   // ---------------------------------------------------------------------------
   pmt_top #(
-      .ENABLE_COINCIDENCE(1'b1),
-      .ENABLE_ZERO_DM    (1'b1)
+      .ENABLE_COINCIDENCE(ENABLE_COINCIDENCE),
+      .ENABLE_ZERO_DM    (ENABLE_ZERO_DM)
   ) dut (
       .mac_clk              (mac_clk),
       .mac_reset_n          (mac_reset_n),

@@ -606,11 +606,17 @@ module pmt_mem
   // ---------------------------------------------------------------------------
   logic w_active;
   logic w_owner;
+  logic w_finish;
   logic aw_start;
   logic aw_pick_series;
   logic aw_last_series;
 
-  assign aw_start       = !m_axi_dram_awvalid && !w_active && !fatal_error &&
+  // A burst is granted in the cycle of the last W beat before it, so the W
+  // beats of successive bursts follow back to back
+  assign w_finish = m_axi_dram_wvalid && m_axi_dram_wready && m_axi_dram_wlast;
+
+  assign aw_start       = (!m_axi_dram_awvalid || m_axi_dram_awready) &&
+                          (!w_active || w_finish) && !fatal_error &&
                           (burst_valid[0] || burst_valid[1]);
   assign aw_pick_series = burst_valid[1] && (!burst_valid[0] || !aw_last_series);
   assign burst_grant[0] = aw_start && !aw_pick_series;
@@ -641,7 +647,7 @@ module pmt_mem
         if (m_axi_dram_awready) begin
           m_axi_dram_awvalid <= 1'b0;
         end
-        if (m_axi_dram_wvalid && m_axi_dram_wready && m_axi_dram_wlast) begin
+        if (w_finish) begin
           w_active <= 1'b0;
         end
       end

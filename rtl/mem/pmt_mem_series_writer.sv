@@ -67,16 +67,28 @@ module pmt_mem_series_writer
     output logic       quarantined
 );
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
+    COMMAND_WRITE,
+    COMMAND_REJECT,
+    COMMAND_MARKER
+  } command_kind_t;
+
+  // Data stage, as seen from the head of the owed-burst queue
+  typedef enum logic [1:0] {
     STATE_IDLE,
-    STATE_LOOKUP,
-    STATE_MULTIPLY,
-    STATE_ADDRESS,
-    STATE_DECIDE,
-    STATE_REQUEST,
     STATE_STREAM,
     STATE_DROP
   } state_t;
+
+  typedef struct packed {
+    command_kind_t          kind;
+    beam_t                  beam;
+    logic [RING_SLOT_W-1:0] slot;
+    block_t                 block;
+    logic                   bank;
+    logic                   epoch;
+    logic [DRAM_ADDR_W-1:0] address;
+  } command_t;
 
   typedef struct packed {
     logic                   marker;
@@ -87,136 +99,283 @@ module pmt_mem_series_writer
     logic                   epoch;
   } track_entry_t;
 
+  typedef struct packed {
+    logic                   last;
+    logic [DRAM_DATA_W-1:0] data;
+  } beat_t;
+
   localparam int PRODUCT_W = SERIES_INDEX_W + RING_SLOT_W;
+  localparam int unsigned COMMAND_DEPTH = 4;
+  localparam int unsigned DATA_DEPTH = 8;
+  localparam int unsigned OWED_DEPTH = 2;
   localparam int unsigned TRACK_DEPTH = MAX_OUTSTANDING + unsigned'(NUM_BEAMS);
-  localparam int TRACK_COUNT_W = $clog2(TRACK_DEPTH + 1);
   localparam int BURST_COUNT_W = $clog2(MAX_OUTSTANDING + 1);
 
-  state_t                            state;
-  beam_t                             beam;
-  block_t                            block;
-  logic         [SERIES_INDEX_W-1:0] series;
-  logic                              active;
-  block_t                            granted_block;
-  logic         [   RING_SLOT_W-1:0] slot;
-  logic         [     PRODUCT_W-1:0] product;
-  logic                              reject;
-  logic                              last_beat;
-  logic                              may_proceed;
-  logic                              proceed;
+  // Intake
+  logic                               first_beat;
+  logic                               header_ready;
+  logic                               header_take;
+  logic                               beat_take;
+  logic                               marker_held;
+  logic                               marker_load;
+  block_token_t                       held_token;
+  logic          [   RING_SLOT_W-1:0] held_slot;
 
-  // Marker holding register
-  logic                              marker_held;
-  track_entry_t                      marker_entry;
+  // Lookup stage
+  logic                               lookup_valid;
+  logic                               lookup_move;
+  logic                               lookup_marker;
+  beam_t                              lookup_beam;
+  block_t                             lookup_block;
+  logic          [SERIES_INDEX_W-1:0] lookup_series;
+  logic                               lookup_active;
+  block_t                             lookup_granted;
+  logic          [   RING_SLOT_W-1:0] lookup_slot;
+  logic                               lookup_bank;
+  logic                               lookup_epoch;
+
+  // Multiply stage
+  logic                               multiply_valid;
+  logic                               multiply_move;
+  command_kind_t                      multiply_kind;
+  beam_t                              multiply_beam;
+  block_t                             multiply_block;
+  logic          [   RING_SLOT_W-1:0] multiply_slot;
+  logic                               multiply_bank;
+  logic                               multiply_epoch;
+  logic          [     PRODUCT_W-1:0] multiply_product;
+  logic          [   DRAM_ADDR_W-1:0] multiply_slot_address;
+
+  // Address stage and command queue
+  logic                               address_valid;
+  logic                               address_move;
+  command_t                           address_command;
+  logic                               command_in_ready;
+  logic                               command_valid;
+  command_t                           command;
+  logic                               command_pop;
+
+  // Write data and owed bursts
+  logic                               data_in_ready;
+  logic                               data_valid;
+  beat_t                              data_head;
+  logic                               data_pop;
+  logic                               owed_push;
+  logic                               owed_drop;
+  logic                               owed_in_ready;
+  logic                               owed_valid;
+  logic                               owed_head_drop;
+  logic                               owed_pop;
+  state_t                             state;
+
+  // Issue
+  logic                               issue_room;
+  logic                               burst_issue;
+  logic                               fatal_drop;
+  logic                               reject_take;
+  logic                               marker_push;
+  logic                               writer_in_ready;
+  mem_event_t                         reject_event;
 
   // Tracking
-  track_entry_t                      burst_entry;
-  logic                              burst_push;
-  logic                              track_push;
-  track_entry_t                      track_push_data;
-  logic                              track_in_ready;
-  logic                              track_valid;
-  track_entry_t                      track_head;
-  logic                              track_pop;
-  logic         [ BURST_COUNT_W-1:0] burst_count;
-  logic         [ TRACK_COUNT_W-1:0] track_count;
-  logic                              head_burst;
-  logic                              track_failed;
-  logic         [   OUTSTANDING_W:0] outstanding;
-  logic         [   OUTSTANDING_W:0] flush_remaining;
-  logic                              flushing;
-  logic                              timeout_pulse;
-  logic                              timer_event_room;
-  logic                              b_take_normal;
-  logic                              b_unexpected;
-  logic                              complete;
-  logic                              tracker_in_ready;
-  mem_event_t                        tracker_push_event;
-  logic                              writer_in_ready;
+  logic                               burst_push;
+  logic                               track_push;
+  track_entry_t                       track_push_data;
+  logic                               track_in_ready;
+  logic                               track_valid;
+  track_entry_t                       track_head;
+  logic                               track_pop;
+  logic          [ BURST_COUNT_W-1:0] burst_count;
+  logic                               head_burst;
+  logic                               track_failed;
+  logic          [   OUTSTANDING_W:0] outstanding;
+  logic          [   OUTSTANDING_W:0] flush_remaining;
+  logic                               flushing;
+  logic                               timeout_pulse;
+  logic                               timer_event_room;
+  logic                               b_take_normal;
+  logic                               b_unexpected;
+  logic                               complete;
+  logic                               tracker_in_ready;
+  mem_event_t                         tracker_push_event;
 
   // ---------------------------------------------------------------------------
-  // Series FSM
+  // Intake
   // ---------------------------------------------------------------------------
-  assign last_beat = series_write.valid && series_write.ready && series_write.last;
-  // The tracking FIFO keeps room for this burst and a held marker
-  assign may_proceed = (reject && writer_in_ready) ||
-                       (!reject && burst_count < BURST_COUNT_W'(MAX_OUTSTANDING) &&
-                        track_count < TRACK_COUNT_W'(TRACK_DEPTH - 1) && (fatal || !quarantined));
-  assign proceed = state == STATE_DECIDE && may_proceed;
+  // The grant is looked up as the first beat is taken, because sb1_done may
+  // end it while the write is still in the pipeline.
+  assign header_ready = !lookup_valid || lookup_move;
+  assign marker_load  = marker_held && header_ready;
 
   always_comb begin
     series_write.ready = 1'b0;
-    w_valid            = 1'b0;
-    case (state)
-      STATE_STREAM: begin
-        series_write.ready = w_ready;
-        w_valid            = series_write.valid;
-      end
-      STATE_DROP: series_write.ready = 1'b1;
-      default: ;
-    endcase
+    if (!reset && data_in_ready) begin
+      series_write.ready = first_beat ? header_ready && !marker_held && (fatal || !quarantined) :
+                                        1'b1;
+    end
   end
 
-  assign w_data = series_write.data;
-  assign w_last = series_write.last;
-  assign burst_valid = state == STATE_REQUEST && !fatal;
-  assign burst_len = 8'd1;
-
-  assign burst_entry.marker = 1'b0;
-  assign burst_entry.beam = beam;
-  assign burst_entry.slot = slot;
-  assign burst_entry.block = block;
-  assign burst_entry.bank = 1'b0;
-  assign burst_entry.epoch = 1'b0;
-  assign burst_push = (state == STATE_REQUEST && (burst_grant || fatal)) ||
-                      (proceed && !reject && fatal);
+  assign beat_take   = series_write.valid && series_write.ready;
+  assign header_take = beat_take && first_beat;
 
   always_ff @(posedge clk) begin
     if (reset) begin
-      state <= STATE_IDLE;
-    end else begin
-      case (state)
-        STATE_IDLE: if (series_write.valid) state <= STATE_LOOKUP;
-        STATE_LOOKUP: state <= STATE_MULTIPLY;
-        STATE_MULTIPLY: state <= STATE_ADDRESS;
-        STATE_ADDRESS: state <= STATE_DECIDE;
-        STATE_DECIDE: if (proceed) state <= (reject || fatal) ? STATE_DROP : STATE_REQUEST;
-        STATE_REQUEST: begin
-          if (fatal) begin
-            state <= STATE_DROP;
-          end else if (burst_grant) begin
-            state <= STATE_STREAM;
-          end
-        end
-        STATE_STREAM, STATE_DROP: if (last_beat) state <= STATE_IDLE;
-        default: state <= STATE_IDLE;
-      endcase
+      first_beat <= 1'b1;
+    end else if (beat_take) begin
+      first_beat <= series_write.last;
+    end
+  end
+
+  // Marker holding register
+  assign marker_ready = !marker_held && !reset;
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      marker_held <= 1'b0;
+    end else if (marker_valid && marker_ready) begin
+      marker_held <= 1'b1;
+    end else if (marker_load) begin
+      marker_held <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    case (state)
-      STATE_IDLE: begin
-        beam   <= series_write.beam;
-        block  <= series_write.block;
-        series <= {series_write.beam, series_write.subband, series_write.trial};
-      end
-      STATE_LOOKUP: begin
-        active        <= grant_active[beam];
-        granted_block <= grant_block[beam];
-        slot          <= grant_slot[beam];
-      end
-      STATE_MULTIPLY: begin
-        product <= PRODUCT_W'(series) * PRODUCT_W'(ring_blocks);
-        reject  <= !active || granted_block != block || !ring_ok;
-      end
-      STATE_ADDRESS: begin
-        burst_address <= {subband_ring_base, 12'd0} +
-                         (DRAM_ADDR_W'(product + PRODUCT_W'(slot)) << 6);
-      end
-      default: ;
-    endcase
+    if (marker_valid && marker_ready) begin
+      held_token <= marker_token;
+      held_slot  <= marker_slot;
+    end
   end
+
+  // ---------------------------------------------------------------------------
+  // Lookup stage
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      lookup_valid <= 1'b0;
+    end else if (header_ready) begin
+      lookup_valid <= marker_load || header_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (marker_load) begin
+      lookup_marker <= 1'b1;
+      lookup_beam   <= held_token.beam;
+      lookup_block  <= held_token.block;
+      lookup_slot   <= held_slot;
+      lookup_bank   <= held_token.bank;
+      lookup_epoch  <= held_token.epoch_start;
+    end else if (header_take) begin
+      lookup_marker  <= 1'b0;
+      lookup_beam    <= series_write.beam;
+      lookup_block   <= series_write.block;
+      lookup_series  <= {series_write.beam, series_write.subband, series_write.trial};
+      lookup_active  <= grant_active[series_write.beam];
+      lookup_granted <= grant_block[series_write.beam];
+      lookup_slot    <= grant_slot[series_write.beam];
+      lookup_bank    <= 1'b0;
+      lookup_epoch   <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Multiply stage
+  // ---------------------------------------------------------------------------
+  assign lookup_move = lookup_valid && (!multiply_valid || multiply_move);
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      multiply_valid <= 1'b0;
+    end else if (!multiply_valid || multiply_move) begin
+      multiply_valid <= lookup_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lookup_move) begin
+      if (lookup_marker) begin
+        multiply_kind <= COMMAND_MARKER;
+      end else if (!lookup_active || lookup_granted != lookup_block || !ring_ok) begin
+        multiply_kind <= COMMAND_REJECT;
+      end else begin
+        multiply_kind <= COMMAND_WRITE;
+      end
+      multiply_beam         <= lookup_beam;
+      multiply_block        <= lookup_block;
+      multiply_slot         <= lookup_slot;
+      multiply_bank         <= lookup_bank;
+      multiply_epoch        <= lookup_epoch;
+      multiply_product      <= PRODUCT_W'(lookup_series) * PRODUCT_W'(ring_blocks);
+      multiply_slot_address <= {subband_ring_base, 12'd0} + (DRAM_ADDR_W'(lookup_slot) << 6);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Address stage
+  // ---------------------------------------------------------------------------
+  assign multiply_move = multiply_valid && (!address_valid || address_move);
+  assign address_move  = address_valid && command_in_ready;
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      address_valid <= 1'b0;
+    end else if (!address_valid || address_move) begin
+      address_valid <= multiply_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (multiply_move) begin
+      address_command.kind    <= multiply_kind;
+      address_command.beam    <= multiply_beam;
+      address_command.slot    <= multiply_slot;
+      address_command.block   <= multiply_block;
+      address_command.bank    <= multiply_bank;
+      address_command.epoch   <= multiply_epoch;
+      address_command.address <= multiply_slot_address + (DRAM_ADDR_W'(multiply_product) << 6);
+    end
+  end
+
+  pmt_sync_fifo #(
+      .WIDTH($bits(command_t)),
+      .DEPTH(COMMAND_DEPTH)
+  ) u_commands (
+      .clk      (clk),
+      .reset    (reset),
+      .in_valid (address_valid),
+      .in_ready (command_in_ready),
+      .in_data  (address_command),
+      .out_valid(command_valid),
+      .out_ready(command_pop),
+      .out_data (command),
+      .count    ()
+  );
+
+  // ---------------------------------------------------------------------------
+  // Issue
+  // ---------------------------------------------------------------------------
+  // A burst, a failed burst in the fatal state and a marker each take one
+  // tracking entry, so at most one enters per cycle.
+  assign issue_room = burst_count < BURST_COUNT_W'(MAX_OUTSTANDING) && track_in_ready &&
+                      owed_in_ready;
+
+  assign burst_valid = command_valid && command.kind == COMMAND_WRITE && !fatal && !quarantined &&
+                       issue_room;
+  assign burst_address = command.address;
+  assign burst_len = 8'd1;
+  assign burst_issue = burst_valid && burst_grant;
+  assign fatal_drop = command_valid && command.kind == COMMAND_WRITE && fatal && issue_room;
+  assign reject_take = command_valid && command.kind == COMMAND_REJECT && writer_in_ready &&
+                       owed_in_ready;
+  assign marker_push = command_valid && command.kind == COMMAND_MARKER && track_in_ready;
+  assign command_pop = burst_issue || fatal_drop || reject_take || marker_push;
+
+  assign owed_push = burst_issue || fatal_drop || reject_take;
+  assign owed_drop = !burst_issue;
+
+  assign reject_event = make_event(
+      1'b1, 1'b1, MEM_SERIES_REJECTED, command.beam, block_info(2'd0, command.block)
+  );
 
   pmt_sync_fifo #(
       .WIDTH($bits(mem_event_t)),
@@ -224,9 +383,9 @@ module pmt_mem_series_writer
   ) u_writer_events (
       .clk      (clk),
       .reset    (reset),
-      .in_valid (proceed && reject),
+      .in_valid (reject_take),
       .in_ready (writer_in_ready),
-      .in_data  (make_event(1'b1, 1'b1, MEM_SERIES_REJECTED, beam, block_info(2'd0, block))),
+      .in_data  (reject_event),
       .out_valid(writer_event_valid),
       .out_ready(writer_event_ready),
       .out_data (writer_event_data),
@@ -234,34 +393,69 @@ module pmt_mem_series_writer
   );
 
   // ---------------------------------------------------------------------------
+  // Write data
+  // ---------------------------------------------------------------------------
+  // Every burst that left the command queue owes its beats, which are sent on
+  // W when issued and dropped otherwise.
+  pmt_sync_fifo #(
+      .WIDTH($bits(beat_t)),
+      .DEPTH(DATA_DEPTH)
+  ) u_data (
+      .clk      (clk),
+      .reset    (reset),
+      .in_valid (beat_take),
+      .in_ready (data_in_ready),
+      .in_data  ({series_write.last, series_write.data}),
+      .out_valid(data_valid),
+      .out_ready(data_pop),
+      .out_data (data_head),
+      .count    ()
+  );
+
+  pmt_sync_fifo #(
+      .WIDTH(1),
+      .DEPTH(OWED_DEPTH)
+  ) u_owed (
+      .clk      (clk),
+      .reset    (reset),
+      .in_valid (owed_push),
+      .in_ready (owed_in_ready),
+      .in_data  (owed_drop),
+      .out_valid(owed_valid),
+      .out_ready(owed_pop),
+      .out_data (owed_head_drop),
+      .count    ()
+  );
+
+  always_comb begin
+    if (!owed_valid) begin
+      state = STATE_IDLE;
+    end else if (owed_head_drop) begin
+      state = STATE_DROP;
+    end else begin
+      state = STATE_STREAM;
+    end
+  end
+
+  assign w_valid = state == STATE_STREAM && data_valid;
+  assign w_data = data_head.data;
+  assign w_last = data_head.last;
+  assign data_pop = data_valid && (state == STATE_DROP || (state == STATE_STREAM && w_ready));
+  assign owed_pop = data_pop && data_head.last;
+
+  // ---------------------------------------------------------------------------
   // Tracking of bursts and block markers
   // ---------------------------------------------------------------------------
-  // A marker enters behind every burst accepted before its sb1_done, so it
-  // leaves only after all of their responses.
-  assign marker_ready = !marker_held && !reset;
-  assign track_push = burst_push || marker_held;
-  assign track_push_data = burst_push ? burst_entry : marker_entry;
-
-  always_ff @(posedge clk) begin
-    if (reset) begin
-      marker_held <= 1'b0;
-    end else if (marker_valid && marker_ready) begin
-      marker_held <= 1'b1;
-    end else if (marker_held && !burst_push && track_in_ready) begin
-      marker_held <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (marker_valid && marker_ready) begin
-      marker_entry.marker <= 1'b1;
-      marker_entry.beam   <= marker_token.beam;
-      marker_entry.slot   <= marker_slot;
-      marker_entry.block  <= marker_token.block;
-      marker_entry.bank   <= marker_token.bank;
-      marker_entry.epoch  <= marker_token.epoch_start;
-    end
-  end
+  // A marker leaves the command queue behind every burst accepted before its
+  // sb1_done, so it leaves tracking only after all of their responses.
+  assign burst_push = burst_issue || fatal_drop;
+  assign track_push = burst_push || marker_push;
+  assign track_push_data.marker = command.kind == COMMAND_MARKER;
+  assign track_push_data.beam = command.beam;
+  assign track_push_data.slot = command.slot;
+  assign track_push_data.block = command.block;
+  assign track_push_data.bank = command.bank;
+  assign track_push_data.epoch = command.epoch;
 
   pmt_sync_fifo #(
       .WIDTH($bits(track_entry_t)),
@@ -275,7 +469,7 @@ module pmt_mem_series_writer
       .out_valid(track_valid),
       .out_ready(track_pop),
       .out_data (track_head),
-      .count    (track_count)
+      .count    ()
   );
 
   assign head_burst = track_valid && !track_head.marker;
@@ -375,7 +569,7 @@ module pmt_mem_series_writer
       .reset         (reset),
       .timeout_cycles(timeout_cycles),
       .fatal         (fatal),
-      .issue         (state == STATE_REQUEST && burst_grant),
+      .issue         (burst_issue),
       .complete      (complete),
       .present       (b_present || (w_valid && w_ready)),
       .outstanding   (outstanding),
