@@ -64,7 +64,7 @@ finding, as run on the design in this repository. A finding whose covering test 
      - Fetching a group's windows only during the previous group takes about 336 cycles against 256, so stage 2 runs near 82 % busy.
      - serious
      - A window cache of three groups with continuous read issue and 16 reads reserved for stage 2.
-     - perf_throughput (stage 2 occupied 66.2 % at the throughput size), sb2_throughput
+     - perf_throughput (stage 2 busy 64.9 % at the throughput size), sb2_throughput
    * - DR-8
      - The 4-beam, 256-channel layout with 1,024 trials carries about 7 Mbit of boxcar history.
      - serious
