@@ -177,10 +177,16 @@ class pmt_tb_env;
                      ));
   endtask
 
+  // Build options of the design under test
+  bit built_coincidence = 1'b1;
+  bit built_zero_dm     = 1'b1;
+
   task automatic check_id();
     logic [31:0] id;
     logic [31:0] build;
-    logic [31:0] want = {6'b0, 1'b1, 1'b1, 8'(NUM_GROUPS), 8'(NUM_SUBBANDS), 8'(NUM_BEAMS)};
+    logic [31:0] want = {
+      6'b0, built_zero_dm, built_coincidence, 8'(NUM_GROUPS), 8'(NUM_SUBBANDS), 8'(NUM_BEAMS)
+    };
 
     registers.read_okay(REG_ID, id);
     if (id !== CHIP_ID) pmt_tb_log::error("env", $sformatf("ID reads 0x%h", id));

@@ -283,6 +283,8 @@ module tb_pmt_top #(
     env.quiet_limit     = quiet;
     env.truncated_count = truncated_count;
     env.truncated_info  = truncated_info;
+    env.built_coincidence = ENABLE_COINCIDENCE;
+    env.built_zero_dm     = ENABLE_ZERO_DM;
     env.setup(seed, heavy != 0);
     env.start();
     env.reset_both(16);
