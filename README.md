@@ -34,9 +34,10 @@ Every unit below is built and runs at the top level, except pmt_coi.
 | pmt_dma | Record FIFO, 128-bit AXI4 writes into the host ring, per-beam drop counts carried in the beam's next record, interrupt coalescing; it never stalls the search |
 | pmt_csr | AXI4-Lite registers, two configuration banks with a commit at a block boundary, table-loading windows with bank locking, counters per unit and beam, error log, interrupts, scrub pacing |
 
-Every working SRAM sits in a SECDED wrapper with a scrub port. The coincidence veto with its trigger port, and
-the zero-DM filter, are build parameters of pmt_top (ENABLE_COINCIDENCE, ENABLE_ZERO_DM); both options are linted,
-and the zero-DM option is also tested.
+Every RAM wrapper instance is protected by SECDED with a scrub port; the flop arrays that are still too large are
+listed under known issues. The coincidence veto with its trigger port, and the zero-DM filter, are build
+parameters of pmt_top (ENABLE_COINCIDENCE, ENABLE_ZERO_DM). Both options are linted and run end to end
+(top_no_coincidence, top_no_zero_dm); without pmt_coi the two coincidence builds are the same design.
 
 ## Layout
 
@@ -66,6 +67,7 @@ make lint test elab      # the CI command
 make test-<name>         # one test; results in build/test/<name>/
 make model               # Murphi models (installs rumur), outside CI
 make synth               # Yosys at full and reduced size, memory report, outside CI
+make pnr                 # OpenROAD flow on ASAP7 at the reduced size, outside CI
 make sensitivity robustness  # search targets on the reference model, outside CI
 ```
 
