@@ -34,7 +34,8 @@ def main(path):
         "    case (index)",
     ]
     for index in range(16, 64):
-        lines.append(f"      6'd{index:<2}: seed = 16'd{seed(index)};")
+        label = f"6'd{index}:"
+        lines.append(f"      {label:<9}seed = 16'd{seed(index)};")
     lines += [
         "      default: seed = 16'd0;",
         "    endcase",

@@ -27,6 +27,8 @@ module pmt_async_fifo_checker #(
   // Offered data holds until taken
   read_data_stable :
   assert property (@(posedge rd_clk) disable iff (rd_reset || rd_in_reset)
-                   rd_valid && !rd_ready |=> rd_valid && $stable(rd_data));
+                   rd_valid && !rd_ready |=> rd_valid && $stable(
+      rd_data
+  ));
 
 endmodule

@@ -3,7 +3,7 @@
 // =============================================================================
 
 module pmt_ecc_ram_checker #(
-    parameter int DEPTH = 64,
+    parameter  int DEPTH  = 64,
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input logic              clk,
@@ -23,11 +23,9 @@ module pmt_ecc_ram_checker #(
   assert property (@(posedge clk) disable iff (reset) scrub_write |-> !write_enable);
 
   write_address_in_range :
-  assert property (@(posedge clk) disable iff (reset)
-                   write_enable |-> int'(write_address) < DEPTH);
+  assert property (@(posedge clk) disable iff (reset) write_enable |-> int'(write_address) < DEPTH);
 
   read_address_in_range :
-  assert property (@(posedge clk) disable iff (reset)
-                   read_enable |-> int'(read_address) < DEPTH);
+  assert property (@(posedge clk) disable iff (reset) read_enable |-> int'(read_address) < DEPTH);
 
 endmodule

@@ -3,8 +3,8 @@
 // =============================================================================
 
 module pmt_sync_fifo_checker #(
-    parameter int WIDTH = 32,
-    parameter int DEPTH = 4,
+    parameter  int WIDTH   = 32,
+    parameter  int DEPTH   = 4,
     localparam int COUNT_W = $clog2(DEPTH + 1)
 ) (
     input logic               clk,
@@ -24,6 +24,8 @@ module pmt_sync_fifo_checker #(
 
   output_held :
   assert property (@(posedge clk) disable iff (reset)
-                   out_valid && !out_ready |=> out_valid && $stable(out_data));
+                   out_valid && !out_ready |=> out_valid && $stable(
+      out_data
+  ));
 
 endmodule

@@ -50,7 +50,7 @@ module pmt_async_fifo #(
   } read_state_t;
 
   write_state_t write_state;
-  read_state_t  read_state;
+  read_state_t read_state;
 
   logic reset_request;
   logic reset_request_sync;

@@ -3,8 +3,8 @@
 // =============================================================================
 
 module pmt_ecc_ram #(
-    parameter int DATA_W = 64,
-    parameter int DEPTH = 64,
+    parameter  int DATA_W = 64,
+    parameter  int DEPTH  = 64,
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -34,19 +34,19 @@ module pmt_ecc_ram #(
     SCRUB_WRITE_BACK
   } scrub_state_t;
 
-  scrub_state_t      scrub_state;
-  logic [ADDR_W-1:0] scrub_address;
-  logic [DATA_W-1:0] scrub_fixed;
-  logic              scrub_read;
-  logic              scrub_write;
-  logic              user_read_q;
+  scrub_state_t              scrub_state;
+  logic         [ADDR_W-1:0] scrub_address;
+  logic         [DATA_W-1:0] scrub_fixed;
+  logic                      scrub_read;
+  logic                      scrub_write;
+  logic                      user_read_q;
 
-  logic [CODE_W-1:0] write_code;
-  logic [CODE_W-1:0] fixed_code;
-  logic [CODE_W-1:0] read_code;
-  logic [DATA_W-1:0] decoded;
-  logic              decoded_corrected;
-  logic              decoded_uncorrectable;
+  logic         [CODE_W-1:0] write_code;
+  logic         [CODE_W-1:0] fixed_code;
+  logic         [CODE_W-1:0] read_code;
+  logic         [DATA_W-1:0] decoded;
+  logic                      decoded_corrected;
+  logic                      decoded_uncorrectable;
 
   assign scrub_read  = (scrub_state == SCRUB_PENDING) && !read_enable && !write_enable;
   assign scrub_write = (scrub_state == SCRUB_WRITE_BACK) && !write_enable;

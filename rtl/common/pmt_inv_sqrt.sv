@@ -94,7 +94,7 @@ module pmt_inv_sqrt (
   logic [18:0] s3_residual;
   logic [ 3:0] s3_exponent;
 
-  assign product = s2_mantissa_in * s2_seed_square;
+  assign product  = s2_mantissa_in * s2_seed_square;
 
   assign residual = 19'(product >> 14);
 

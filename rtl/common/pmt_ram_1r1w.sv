@@ -3,8 +3,8 @@
 // =============================================================================
 
 module pmt_ram_1r1w #(
-    parameter int WIDTH = 32,
-    parameter int DEPTH = 64,
+    parameter  int WIDTH  = 32,
+    parameter  int DEPTH  = 64,
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,

@@ -19,7 +19,7 @@ module pmt_rr_arb #(
   logic [N-1:0] masked_grant;
   logic [N-1:0] plain_grant;
 
-  assign mask = ~((last_grant << 1) - N'(1));
+  assign mask           = ~((last_grant << 1) - N'(1));
 
   assign masked_request = request & mask;
   assign masked_grant   = masked_request & (~masked_request + 1'b1);

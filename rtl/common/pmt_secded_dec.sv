@@ -3,9 +3,9 @@
 // =============================================================================
 
 module pmt_secded_dec #(
-    parameter int DATA_W = 64,
+    parameter  int DATA_W  = 64,
     localparam int CHECK_W = pmt_secded_pkg::check_bits(DATA_W),
-    localparam int CODE_W = pmt_secded_pkg::code_width(DATA_W)
+    localparam int CODE_W  = pmt_secded_pkg::code_width(DATA_W)
 ) (
     input  logic [CODE_W-1:0] codeword,
     output logic [DATA_W-1:0] data,
@@ -27,9 +27,9 @@ module pmt_secded_dec #(
     return mask;
   endfunction
 
-  position_t          position;
-  logic [CHECK_W-1:0] syndrome;
-  logic               parity_error;
+  position_t               position;
+  logic      [CHECK_W-1:0] syndrome;
+  logic                    parity_error;
 
   assign position     = codeword[HAMMING_W-1:0];
   assign parity_error = ^codeword;
@@ -41,8 +41,9 @@ module pmt_secded_dec #(
   // Flip the addressed data position on a single error
   for (genvar p = 1; p <= HAMMING_W; p++) begin : g_gather
     if (!pmt_secded_pkg::is_power_of_two(p)) begin : g_data
-      assign data[pmt_secded_pkg::data_index(p)] =
-          position[p] ^ (parity_error && syndrome == CHECK_W'(p));
+      assign data[pmt_secded_pkg::data_index(
+          p
+      )] = position[p] ^ (parity_error && syndrome == CHECK_W'(p));
     end
   end
 

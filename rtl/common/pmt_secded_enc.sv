@@ -3,9 +3,9 @@
 // =============================================================================
 
 module pmt_secded_enc #(
-    parameter int DATA_W = 64,
+    parameter  int DATA_W  = 64,
     localparam int CHECK_W = pmt_secded_pkg::check_bits(DATA_W),
-    localparam int CODE_W = pmt_secded_pkg::code_width(DATA_W)
+    localparam int CODE_W  = pmt_secded_pkg::code_width(DATA_W)
 ) (
     input  logic [DATA_W-1:0] data,
     output logic [CODE_W-1:0] codeword

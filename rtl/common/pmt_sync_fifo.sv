@@ -3,9 +3,9 @@
 // =============================================================================
 
 module pmt_sync_fifo #(
-    parameter int WIDTH = 32,
-    parameter int DEPTH = 4,
-    localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    parameter  int WIDTH   = 32,
+    parameter  int DEPTH   = 4,
+    localparam int ADDR_W  = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int COUNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic               clk,

@@ -6,10 +6,10 @@ interface pmt_count_if;
   import pmt_pkg::*;
 
   // One increment per cycle per connection
-  logic                    valid;
-  logic [COUNTER_ID_W-1:0] counter;
-  beam_t                   beam;
+  logic                     valid;
+  logic  [COUNTER_ID_W-1:0] counter;
+  beam_t                    beam;
 
-  modport source (output valid, counter, beam);
-  modport sink   (input  valid, counter, beam);
+  modport source(output valid, counter, beam);
+  modport sink(input valid, counter, beam);
 endinterface

@@ -17,8 +17,12 @@ interface pmt_fine_if;
   logic          first;
   logic          last;
 
-  modport source (output valid, beam, block, bank, epoch_start, trial, sample, value, first, last,
-                  input  ready);
-  modport sink   (input  valid, beam, block, bank, epoch_start, trial, sample, value, first, last,
-                  output ready);
+  modport source(
+      output valid, beam, block, bank, epoch_start, trial, sample, value, first, last,
+      input ready
+  );
+  modport sink(
+      input valid, beam, block, bank, epoch_start, trial, sample, value, first, last,
+      output ready
+  );
 endinterface

@@ -9,6 +9,6 @@ interface pmt_log_if;
   logic       ready;
   log_event_t event_entry;
 
-  modport source (output valid, event_entry, input ready);
-  modport sink   (input  valid, event_entry, output ready);
+  modport source(output valid, event_entry, input ready);
+  modport sink(input valid, event_entry, output ready);
 endinterface

@@ -9,6 +9,6 @@ interface pmt_record_if;
   logic    ready;
   record_t record;
 
-  modport source (output valid, record, input ready);
-  modport sink   (input  valid, record, output ready);
+  modport source(output valid, record, input ready);
+  modport sink(input valid, record, output ready);
 endinterface

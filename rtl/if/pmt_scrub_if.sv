@@ -10,6 +10,6 @@ interface pmt_scrub_if;
   logic corrected;
   logic uncorrectable;
 
-  modport requester (output tick, input corrected, uncorrectable);
-  modport responder (input  tick, output corrected, uncorrectable);
+  modport requester(output tick, input corrected, uncorrectable);
+  modport responder(input tick, output corrected, uncorrectable);
 endinterface

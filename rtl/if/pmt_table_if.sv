@@ -17,8 +17,12 @@ interface pmt_table_if;
   logic        load_error;
   logic [31:0] plan_cost;
 
-  modport loader (output write_valid, write_bank, write_address, write_data, active_bank,
-                  input  bank_busy, load_error, plan_cost);
-  modport holder (input  write_valid, write_bank, write_address, write_data, active_bank,
-                  output bank_busy, load_error, plan_cost);
+  modport loader(
+      output write_valid, write_bank, write_address, write_data, active_bank,
+      input bank_busy, load_error, plan_cost
+  );
+  modport holder(
+      input write_valid, write_bank, write_address, write_data, active_bank,
+      output bank_busy, load_error, plan_cost
+  );
 endinterface

@@ -9,6 +9,6 @@ interface pmt_token_if;
   logic         ready;
   block_token_t token;
 
-  modport source (output valid, token, input ready);
-  modport sink   (input  valid, token, output ready);
+  modport source(output valid, token, input ready);
+  modport sink(input valid, token, output ready);
 endinterface

@@ -226,7 +226,8 @@ module pmt_sb1_lanes (
                             || (|corrected_work_a) || (|corrected_work_b);
 
   // Leaf bytes become pairs; the flag code counts as no sample
-  function automatic part_t leaf_part(input logic [DRAM_DATA_W-1:0] word, input logic [4:0] channel);
+  function automatic part_t leaf_part(input logic [DRAM_DATA_W-1:0] word,
+                                      input logic [4:0] channel);
     logic  [7:0] value;
     part_t       part;
     value = word[8*channel+:8];

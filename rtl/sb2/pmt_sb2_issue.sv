@@ -205,7 +205,7 @@ module pmt_sb2_issue (
   logic     [1:0] response_beat;
   logic           mark_invalid;
 
-  assign response_slot    = window_read.rsp_tag[6:5];
+  assign response_slot = window_read.rsp_tag[6:5];
   assign response_subband = subband_t'(window_read.rsp_tag[4:0]);
   assign mark_invalid     = (state == ISSUE_READ && no_table) || (state == ISSUE_WAIT && table_uncorrectable);
 

@@ -9,91 +9,91 @@ module pmt_top
     parameter bit ENABLE_ZERO_DM = 1'b1
 ) (
     // MAC stream domain
-    input  logic                        mac_clk,
-    input  logic                        mac_reset_n,
-    input  logic                        s_axis_mac_tvalid,
-    output logic                        s_axis_mac_tready,
-    input  logic [      MAC_DATA_W-1:0] s_axis_mac_tdata,
-    input  logic [  MAC_DATA_W/8-1:0]   s_axis_mac_tkeep,
-    input  logic                        s_axis_mac_tlast,
-    input  logic [                 0:0] s_axis_mac_tuser,
+    input  logic                    mac_clk,
+    input  logic                    mac_reset_n,
+    input  logic                    s_axis_mac_tvalid,
+    output logic                    s_axis_mac_tready,
+    input  logic [  MAC_DATA_W-1:0] s_axis_mac_tdata,
+    input  logic [MAC_DATA_W/8-1:0] s_axis_mac_tkeep,
+    input  logic                    s_axis_mac_tlast,
+    input  logic [             0:0] s_axis_mac_tuser,
 
     // Core domain
-    input  logic                        clk,
-    input  logic                        reset_n,
+    input logic clk,
+    input logic reset_n,
 
     // DRAM
-    output logic [       DRAM_ID_W-1:0] m_axi_dram_awid,
-    output logic [     DRAM_ADDR_W-1:0] m_axi_dram_awaddr,
-    output logic [                 7:0] m_axi_dram_awlen,
-    output logic [                 2:0] m_axi_dram_awsize,
-    output logic [                 1:0] m_axi_dram_awburst,
-    output logic                        m_axi_dram_awvalid,
-    input  logic                        m_axi_dram_awready,
-    output logic [     DRAM_DATA_W-1:0] m_axi_dram_wdata,
-    output logic [   DRAM_DATA_W/8-1:0] m_axi_dram_wstrb,
-    output logic                        m_axi_dram_wlast,
-    output logic                        m_axi_dram_wvalid,
-    input  logic                        m_axi_dram_wready,
-    input  logic [       DRAM_ID_W-1:0] m_axi_dram_bid,
-    input  logic [                 1:0] m_axi_dram_bresp,
-    input  logic                        m_axi_dram_bvalid,
-    output logic                        m_axi_dram_bready,
-    output logic [       DRAM_ID_W-1:0] m_axi_dram_arid,
-    output logic [     DRAM_ADDR_W-1:0] m_axi_dram_araddr,
-    output logic [                 7:0] m_axi_dram_arlen,
-    output logic [                 2:0] m_axi_dram_arsize,
-    output logic [                 1:0] m_axi_dram_arburst,
-    output logic                        m_axi_dram_arvalid,
-    input  logic                        m_axi_dram_arready,
-    input  logic [       DRAM_ID_W-1:0] m_axi_dram_rid,
-    input  logic [     DRAM_DATA_W-1:0] m_axi_dram_rdata,
-    input  logic [                 1:0] m_axi_dram_rresp,
-    input  logic                        m_axi_dram_rlast,
-    input  logic                        m_axi_dram_rvalid,
-    output logic                        m_axi_dram_rready,
+    output logic [    DRAM_ID_W-1:0] m_axi_dram_awid,
+    output logic [  DRAM_ADDR_W-1:0] m_axi_dram_awaddr,
+    output logic [              7:0] m_axi_dram_awlen,
+    output logic [              2:0] m_axi_dram_awsize,
+    output logic [              1:0] m_axi_dram_awburst,
+    output logic                     m_axi_dram_awvalid,
+    input  logic                     m_axi_dram_awready,
+    output logic [  DRAM_DATA_W-1:0] m_axi_dram_wdata,
+    output logic [DRAM_DATA_W/8-1:0] m_axi_dram_wstrb,
+    output logic                     m_axi_dram_wlast,
+    output logic                     m_axi_dram_wvalid,
+    input  logic                     m_axi_dram_wready,
+    input  logic [    DRAM_ID_W-1:0] m_axi_dram_bid,
+    input  logic [              1:0] m_axi_dram_bresp,
+    input  logic                     m_axi_dram_bvalid,
+    output logic                     m_axi_dram_bready,
+    output logic [    DRAM_ID_W-1:0] m_axi_dram_arid,
+    output logic [  DRAM_ADDR_W-1:0] m_axi_dram_araddr,
+    output logic [              7:0] m_axi_dram_arlen,
+    output logic [              2:0] m_axi_dram_arsize,
+    output logic [              1:0] m_axi_dram_arburst,
+    output logic                     m_axi_dram_arvalid,
+    input  logic                     m_axi_dram_arready,
+    input  logic [    DRAM_ID_W-1:0] m_axi_dram_rid,
+    input  logic [  DRAM_DATA_W-1:0] m_axi_dram_rdata,
+    input  logic [              1:0] m_axi_dram_rresp,
+    input  logic                     m_axi_dram_rlast,
+    input  logic                     m_axi_dram_rvalid,
+    output logic                     m_axi_dram_rready,
 
     // Host ring
-    output logic [     HOST_ADDR_W-1:0] m_axi_host_awaddr,
-    output logic [                 7:0] m_axi_host_awlen,
-    output logic [                 2:0] m_axi_host_awsize,
-    output logic [                 1:0] m_axi_host_awburst,
-    output logic                        m_axi_host_awvalid,
-    input  logic                        m_axi_host_awready,
-    output logic [     HOST_DATA_W-1:0] m_axi_host_wdata,
-    output logic [   HOST_DATA_W/8-1:0] m_axi_host_wstrb,
-    output logic                        m_axi_host_wlast,
-    output logic                        m_axi_host_wvalid,
-    input  logic                        m_axi_host_wready,
-    input  logic [                 1:0] m_axi_host_bresp,
-    input  logic                        m_axi_host_bvalid,
-    output logic                        m_axi_host_bready,
+    output logic [  HOST_ADDR_W-1:0] m_axi_host_awaddr,
+    output logic [              7:0] m_axi_host_awlen,
+    output logic [              2:0] m_axi_host_awsize,
+    output logic [              1:0] m_axi_host_awburst,
+    output logic                     m_axi_host_awvalid,
+    input  logic                     m_axi_host_awready,
+    output logic [  HOST_DATA_W-1:0] m_axi_host_wdata,
+    output logic [HOST_DATA_W/8-1:0] m_axi_host_wstrb,
+    output logic                     m_axi_host_wlast,
+    output logic                     m_axi_host_wvalid,
+    input  logic                     m_axi_host_wready,
+    input  logic [              1:0] m_axi_host_bresp,
+    input  logic                     m_axi_host_bvalid,
+    output logic                     m_axi_host_bready,
 
     // Trigger stream
-    output logic                        m_axis_trigger_tvalid,
-    input  logic                        m_axis_trigger_tready,
-    output logic [  TRIGGER_DATA_W-1:0] m_axis_trigger_tdata,
-    output logic                        m_axis_trigger_tlast,
+    output logic                      m_axis_trigger_tvalid,
+    input  logic                      m_axis_trigger_tready,
+    output logic [TRIGGER_DATA_W-1:0] m_axis_trigger_tdata,
+    output logic                      m_axis_trigger_tlast,
 
     // Registers
-    input  logic [      CSR_ADDR_W-1:0] s_axil_awaddr,
-    input  logic                        s_axil_awvalid,
-    output logic                        s_axil_awready,
-    input  logic [      CSR_DATA_W-1:0] s_axil_wdata,
-    input  logic [                 3:0] s_axil_wstrb,
-    input  logic                        s_axil_wvalid,
-    output logic                        s_axil_wready,
-    output logic [                 1:0] s_axil_bresp,
-    output logic                        s_axil_bvalid,
-    input  logic                        s_axil_bready,
-    input  logic [      CSR_ADDR_W-1:0] s_axil_araddr,
-    input  logic                        s_axil_arvalid,
-    output logic                        s_axil_arready,
-    output logic [      CSR_DATA_W-1:0] s_axil_rdata,
-    output logic [                 1:0] s_axil_rresp,
-    output logic                        s_axil_rvalid,
-    input  logic                        s_axil_rready,
-    output logic                        irq
+    input  logic [CSR_ADDR_W-1:0] s_axil_awaddr,
+    input  logic                  s_axil_awvalid,
+    output logic                  s_axil_awready,
+    input  logic [CSR_DATA_W-1:0] s_axil_wdata,
+    input  logic [           3:0] s_axil_wstrb,
+    input  logic                  s_axil_wvalid,
+    output logic                  s_axil_wready,
+    output logic [           1:0] s_axil_bresp,
+    output logic                  s_axil_bvalid,
+    input  logic                  s_axil_bready,
+    input  logic [CSR_ADDR_W-1:0] s_axil_araddr,
+    input  logic                  s_axil_arvalid,
+    output logic                  s_axil_arready,
+    output logic [CSR_DATA_W-1:0] s_axil_rdata,
+    output logic [           1:0] s_axil_rresp,
+    output logic                  s_axil_rvalid,
+    input  logic                  s_axil_rready,
+    output logic                  irq
 );
 
   // ---------------------------------------------------------------------------
@@ -108,22 +108,22 @@ module pmt_top
   // ---------------------------------------------------------------------------
   // Unit connections
   // ---------------------------------------------------------------------------
-  pmt_pkt_if          pkt ();
-  pmt_slot_if         slot ();
-  pmt_spectrum_if     spectrum ();
-  pmt_token_if        sb1_token ();
-  pmt_token_if        sb1_done ();
-  pmt_token_if        sb2_token ();
-  pmt_token_if        sb2_done ();
-  pmt_tile_read_if    tile_read ();
+  pmt_pkt_if pkt ();
+  pmt_slot_if slot ();
+  pmt_spectrum_if spectrum ();
+  pmt_token_if sb1_token ();
+  pmt_token_if sb1_done ();
+  pmt_token_if sb2_token ();
+  pmt_token_if sb2_done ();
+  pmt_tile_read_if tile_read ();
   pmt_series_write_if series_write ();
-  pmt_window_read_if  window_read ();
-  pmt_fine_if         fine ();
-  pmt_box_if          box ();
-  pmt_record_if       records ();
-  pmt_offer_if        offers ();
-  pmt_table_if        plan_table ();
-  pmt_table_if        delay_table ();
+  pmt_window_read_if window_read ();
+  pmt_fine_if fine ();
+  pmt_box_if box ();
+  pmt_record_if records ();
+  pmt_offer_if offers ();
+  pmt_table_if plan_table ();
+  pmt_table_if delay_table ();
 
   pmt_count_if count_ing ();
   pmt_count_if count_rob ();
@@ -155,24 +155,24 @@ module pmt_top
   pmt_scrub_if scrub_cnd ();
 
   // Configuration
-  cfg_network_t cfg_network;
-  binding_t     bindings        [BINDING_ENTRIES];
-  cfg_reorder_t cfg_reorder;
-  cfg_search_t  cfg_search      [2];
-  cfg_memory_t  cfg_memory;
-  cfg_output_t  cfg_output;
-  logic         commit_pending;
-  block_t       commit_block;
-  logic         commit_new_epoch;
-  logic         current_bank;
-  logic         commit_passed;
+  cfg_network_t        cfg_network;
+  binding_t            bindings         [BINDING_ENTRIES];
+  cfg_reorder_t        cfg_reorder;
+  cfg_search_t         cfg_search       [              2];
+  cfg_memory_t         cfg_memory;
+  cfg_output_t         cfg_output;
+  logic                commit_pending;
+  block_t              commit_block;
+  logic                commit_new_epoch;
+  logic                current_bank;
+  logic                commit_passed;
 
   // Status
-  logic        fatal_error;
-  logic        stage2_busy;
-  logic        dma_interrupt;
-  logic [31:0] ring_producer;
-  logic [31:0] ring_consumer;
+  logic                fatal_error;
+  logic                stage2_busy;
+  logic                dma_interrupt;
+  logic         [31:0] ring_producer;
+  logic         [31:0] ring_consumer;
 
   // ---------------------------------------------------------------------------
   // Front end
