@@ -76,7 +76,7 @@ elab:
 # Checker modules are simulation-only, so the list is flattened without them
 elab-%:
 	@mkdir -p $(BUILD)/elab
-	syn/flatten_filelist.sh rtl/pmt_full.f > $(BUILD)/elab/$*.f
+	syn/flatten_filelist.sh $(DESIGN_F) > $(BUILD)/elab/$*.f
 	yosys -q -l $(BUILD)/elab/$*.log -p $(ELAB_SCRIPT)
 
 ELAB_SCRIPT = 'read_slang -f $(BUILD)/elab/$*.f --top $(TOP) $(subst -G,-G ,$(PARAMS_$*)); $(ELAB_CHECKS)'
