@@ -30,6 +30,16 @@ falls ROB_WINDOW or more behind it releases slots until it is back inside, so
 a silent or slow beam keeps pace with the others and every beam keeps leaving
 slots.
 
+The slot table (buffer number, present blocks and a buffer bit for every slot
+of every beam) is held in flops. At full size it has 7,680 bits, of which the
+buffer numbers are 5,120. Every cycle the complete-head scan reads all 16
+slots of one beam and the walk tests all 16 slots of another, while the header
+lookup, the walk, a pending placement and the decision at ``done`` each read
+or write a further slot. A RAM would need several read and write ports and
+would add a cycle to the lookup and the walk, so the table stays in flops.
+Only the buffer numbers could move to a pair of 512 x 10 register files, one
+per read port, at the cost of that cycle.
+
 All sequence numbers are compared in serial arithmetic on 32 bits: a is after
 b when (a - b) mod 2^32 lies in 1 to 2^31 - 1. Sequence wrap is therefore
 ordinary.
@@ -50,11 +60,13 @@ commit_block         in         first block (sequence / 32) of the committed ban
 commit_new_epoch     in         the commit starts a new epoch at commit_block
 current_bank         in         bank in use before the commit
 commit_passed        out        one-cycle pulse, every beam has passed commit_block
+beam_lost            out        NUM_BEAMS bits, beam declared lost and not yet live again (section 8)
+beam_ahead           out        NUM_BEAMS bits, beam more than a window ahead of the time base (section 5)
 pkt                  sink       pmt_pkt_if, admitted packets
 slot                 source     pmt_slot_if, slot tokens, pool reads and buffer returns
 count                source     pmt_count_if, counter increments
 log                  source     pmt_log_if, error-log events
-scrub                responder  pmt_scrub_if, scrub pacing of the three ECC RAMs
+scrub                responder  pmt_scrub_if, scrub pacing of the four ECC RAMs (section 10.1)
 ===================  =========  ==========================================================
 
 3. Configuration
@@ -108,6 +120,19 @@ head - 1, so that a silent beam's reach never ages past half the sequence
 space. The raise never changes T, because head - 1 is then at most T - 16.
 
 Whenever T moves, the outside records of all beams (section 9) are cleared.
+
+beam_ahead(b) is set while the time base exists and reach(b) - T is greater
+than ROB_WINDOW, so it rises with the first AHEAD packet of the beam (case 2
+of section 6) and falls when T comes within a window of reach(b) or at a
+resynchronization. It is registered, so it follows the state one cycle late.
+pmt_coi does not wait for a beam while its bit is set.
+
+T, the beam counts and the newest consistent outside sequence are computed
+during the payload of the packet. Every beam is compared with the packet at
+the header lookup, and a tree with one level per clock cycle sums and selects
+over the beams in log2(NUM_BEAMS) further cycles. A good packet has
+PACKET_WORDS payload words, so the results are ready well before its ``done``.
+The bound checker asserts this.
 
 6. Packet cases
 ---------------
@@ -215,11 +240,21 @@ rises.
 8. Lost beam and rejoin
 -----------------------
 
-A beam with no accepted packet for beam_timeout core cycles is lost. The
-timeout is checked for one beam per cycle in turn, so the declaration comes
-up to NUM_BEAMS cycles after the limit. It is counted (BEAM_LOST) and logged.
-A lost beam keeps leaving flagged slots at the pace of the time base through
-the rule of section 7.1.
+A live beam with no accepted packet for beam_timeout core cycles is lost.
+The timeout is checked for one beam per cycle in turn, so the declaration
+comes up to NUM_BEAMS cycles after the limit. It is counted (BEAM_LOST) and
+logged. A lost beam keeps leaving flagged slots at the pace of the time base
+through the rule of section 7.1.
+
+A loss is declared once. A beam that is lost or rejoining is not timed, so it
+is not declared lost again until it is live, that is, until its rejoin
+completes or a resynchronization (section 9) clears its state. A rejoining
+beam that falls silent again before R therefore stays in its rejoin, leaves
+flagged slots, and becomes live when its head passes R.
+
+beam_lost(b) is set in the cycle after the declaration and stays set while
+the beam is lost or rejoining. It falls in the cycle after the beam is live
+again.
 
 The first packet of a lost beam that reaches case 4 of section 6 starts the
 rejoin. R is the first block boundary (sequence with the five low bits zero)
@@ -257,7 +292,7 @@ ECC RAM. Word w of channel block k of buffer f lies at address
 f x (NUM_CHANNELS/8) + 32k + w. Buffers are taken first from the spare buffer,
 then from the free list, a FIFO of buffer numbers, and then from the buffers
 never used since reset, in ascending order. The free list therefore needs no
-initialization.
+initialization of its contents.
 
 A buffer is held by pmt_rob from the header lookup until its token is taken
 on pmt_slot_if, and by pmt_nrm from then until free_valid names it. A return
@@ -267,6 +302,61 @@ reused before pmt_nrm has returned it.
 
 Pool reads are answered two cycles after read_valid, with read_error set on a
 double-bit error. Reads are accepted in every cycle.
+
+10.1 Clear after reset
+~~~~~~~~~~~~~~~~~~~~~~
+
+After reset every ECC RAM of pmt_rob is written with zero data, one word per
+cycle, in the cycles in which its write port is otherwise idle. Scrub ticks
+are ignored by a RAM until its clear has finished, so the scrubber never reads
+a word that was not written since reset. The clear times with an idle write
+port are given in the next table.
+
+============  ================================  ===========  ============
+RAM           Words                             Full size    Reduced size
+============  ================================  ===========  ============
+pool          POOL_BUFFERS x NUM_CHANNELS / 8   69,632       2,176
+free list     POOL_BUFFERS                      544          68
+queue         POOL_BUFFERS                      544          68
+queue beams   POOL_BUFFERS                      544          68
+============  ================================  ===========  ============
+
+The pool is cleared in ascending address order, and a buffer never used since
+reset is handed out only after the clear has passed its last word. Until then
+a packet that needs such a buffer and finds no other ends as an overrun
+(case 8 of section 6). In the FIFOs a push during the clear writes at or
+behind the clear address, so a pushed entry is never overwritten. Traffic is
+accepted from the first cycle after reset.
+
+10.2 Double-bit errors in the free list and the queue
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A free list or data queue entry read with a double-bit error is never used.
+The entry is dropped at the head of its FIFO, so the buffer it named is out of
+use until the next reset (quarantined). No other entry can name that buffer,
+so its data is never handed to pmt_nrm and it is never written again. The
+pool keeps working with one buffer fewer, and once fewer than the window
+needs remain, packets end as overruns. The error is reported on the scrub
+port as uncorrectable, counted (QUARANTINE) and logged.
+
+The data queue keeps a second copy of the beam of every entry in its own ECC
+RAM (queue beams), written and read in step with the queue. When a queue
+entry is dropped, its beam is taken from that copy, and the slot of the
+dropped entry then leaves as a flagged slot without a buffer by the rules of
+section 7.2. Its place in the sequence is kept, so the slot still leaves
+exactly once and in order, and the data of no other slot is affected. A
+double-bit error in the copy alone is reported on the scrub port and has no
+other effect.
+
+An error in both copies of one entry lies outside the single-fault model.
+The entry is then dropped without a beam, logged with info 2, and counted on
+beam 0. The beam it belonged to keeps a count of one queued entry too many
+and stops leaving slots until the next reset or resynchronization.
+
+A drop waits until the count and log of the previous drop of the same FIFO
+have been sent, so no event is lost. Meanwhile the entry stays at the head,
+buffers are taken from the spare buffer or the unused buffers, and tokens of
+other beams that are already eligible may leave.
 
 11. Counters and log
 --------------------
@@ -289,6 +379,7 @@ Id   Name           Event
 10   STREAM_RESYNC  resynchronization
 11   FREE_ERROR     return of a buffer not held by pmt_nrm (beam 0)
 12   LOG_DROPPED    log event dropped because the log FIFO was full (beam of the event)
+13   QUARANTINE     buffer taken out of use after a double-bit error (section 10.2)
 ===  =============  ==============================================================
 
 The log codes are given in the next table, with the meaning of the 32-bit
@@ -302,10 +393,13 @@ Code  Name           Info
 3     STREAM_RESYNC  N, the first sequence of the new epoch
 4     FREE_ERROR     buffer number (beam field 0)
 5     BEAM_REJOIN    rejoin sequence R
+6     QUARANTINE     0 free list, 1 queue, 2 queue with the beam unknown
 ====  =============  ==========================================
 
 BEAM_AHEAD is logged at the first AHEAD packet of a beam and again only after
-the beam has had a WRITTEN packet. Log events pass a four-entry FIFO.
+the beam has had a WRITTEN packet. QUARANTINE carries the beam of the dropped
+queue entry, or 0. Log events pass a four-entry FIFO. Events that meet take
+it in the order return error, quarantine, packet decision, lost beam.
 
 12. Requests that meet
 ----------------------
@@ -334,10 +428,11 @@ The outcomes where two requests meet on one slot or buffer are listed below.
 ---------
 
 Reset empties the window, the queue and the free list, forgets the time base
-and every epoch, and makes every buffer free. Tokens, reads and returns in
-flight are abandoned, because pmt_nrm shares the reset. During reset no token
-is offered and the packet interface is ignored. A packet whose ``start`` comes
-in the first cycle after reset is handled normally.
+and every epoch, and makes every buffer free, including quarantined ones. The
+RAMs are then cleared (section 10.1). Tokens, reads and returns in flight are
+abandoned, because pmt_nrm shares the reset. During reset no token is offered
+and the packet interface is ignored. A packet whose ``start`` comes in the
+first cycle after reset is handled normally.
 
 14. Model checking
 ------------------
@@ -418,7 +513,16 @@ outage     outage with a dead beam, then a restart at sequence 0 (review case 2)
 model      M1 and M3, and a slide past slots that still hold buffers (T)
 commit     bank switch at a block with a new epoch, one commit_passed pulse
 reset      reset in the middle of a packet, a packet in the first cycle after it
+ecc        double-bit errors in a queue entry and a free list entry while buffers are held
 =========  ===================================================================================
+
+The ecc scenario flips two bits of a queue RAM word while the consumer is
+stalled and two bits of a free list RAM word after the returns, by
+hierarchical writes into the RAM wrappers. It checks that the slot of the
+queue entry leaves flagged and every other slot with its own data, each
+exactly once, and the QUARANTINE counts. The testbench waits for the pool clear
+after reset before its first packet in every scenario, because the model does
+not follow the clear.
 
 M2 needs 2^31 spectra and is covered by the protocol model only. The bound
 checker asserts exactly-once order per beam on every token, the token

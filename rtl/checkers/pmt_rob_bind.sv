@@ -18,5 +18,9 @@ bind pmt_rob pmt_rob_checker u_rob_checker (
     .place_valid       (u_window.place_valid),
     .finish            (u_window.finish),
     .decide_place      (u_window.decided == u_window.DECIDE_PLACE),
-    .place_now         (u_window.place_now)
+    .place_now         (u_window.place_now),
+    .base_settled      (u_window.base_settled),
+    .good_packet       (u_window.good_packet),
+    .queue_valid       (queue_valid),
+    .tag_valid         (tag_valid)
 );

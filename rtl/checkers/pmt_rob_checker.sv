@@ -20,7 +20,11 @@ module pmt_rob_checker
     input logic        place_valid,
     input logic        finish,
     input logic        decide_place,
-    input logic        place_now
+    input logic        place_now,
+    input logic        base_settled,
+    input logic        good_packet,
+    input logic        queue_valid,
+    input logic        tag_valid
 );
 
   // ---------------------------------------------------------------------------
@@ -80,8 +84,17 @@ module pmt_rob_checker
   log_fifo_within_depth :
   assert property (@(posedge clk) disable iff (reset) !log_overfull);
 
+  queue_tag_in_step :
+  assert property (@(posedge clk) disable iff (reset) tag_valid == queue_valid);
+
   placement_resolves_before_next_decision :
   assert property (@(posedge clk) disable iff (reset)
       finish && decide_place |-> !place_valid || place_now);
+
+  // ---------------------------------------------------------------------------
+  // Time base
+  // ---------------------------------------------------------------------------
+  quorum_settled_before_decision :
+  assert property (@(posedge clk) disable iff (reset) finish && good_packet |-> base_settled);
 
 endmodule

@@ -5,19 +5,21 @@
 module pmt_rob
   import pmt_pkg::*;
 (
-    input  logic                  clk,
-    input  logic                  reset,
-    input  cfg_reorder_t          cfg_reorder,
-    input  logic                  commit_pending,
-    input  block_t                commit_block,
-    input  logic                  commit_new_epoch,
-    input  logic                  current_bank,
-    output logic                  commit_passed,
-           pmt_pkt_if.sink        pkt,
-           pmt_slot_if.source     slot,
-           pmt_count_if.source    count,
-           pmt_log_if.source      log,
-           pmt_scrub_if.responder scrub
+    input  logic                                  clk,
+    input  logic                                  reset,
+    input  cfg_reorder_t                          cfg_reorder,
+    input  logic                                  commit_pending,
+    input  block_t                                commit_block,
+    input  logic                                  commit_new_epoch,
+    input  logic                                  current_bank,
+    output logic                                  commit_passed,
+    output logic                  [NUM_BEAMS-1:0] beam_lost,
+    output logic                  [NUM_BEAMS-1:0] beam_ahead,
+           pmt_pkt_if.sink                        pkt,
+           pmt_slot_if.source                     slot,
+           pmt_count_if.source                    count,
+           pmt_log_if.source                      log,
+           pmt_scrub_if.responder                 scrub
 );
 
   localparam int POOL_ADDR_W = $clog2(POOL_BUFFERS * (NUM_CHANNELS / 8));
@@ -30,7 +32,12 @@ module pmt_rob
   localparam logic [COUNTER_ID_W-1:0] COUNT_FREE_ERROR = 8'd11;
   localparam logic [COUNTER_ID_W-1:0] COUNT_LOG_DROPPED = 8'd12;
   localparam logic [7:0] LOG_BEAM_LOST = 8'd1;
+  localparam logic [COUNTER_ID_W-1:0] COUNT_QUARANTINE = 8'd13;
   localparam logic [7:0] LOG_FREE_ERROR = 8'd4;
+  localparam logic [7:0] LOG_QUARANTINE = 8'd6;
+  localparam int QUARANTINE_FREE_LIST = 0;
+  localparam int QUARANTINE_QUEUE = 1;
+  localparam int QUARANTINE_QUEUE_UNKNOWN = 2;
 
   // ---------------------------------------------------------------------------
   // Window and decisions
@@ -38,6 +45,7 @@ module pmt_rob
   logic                         free_list_valid;
   buffer_t                      free_list_buffer;
   logic                         free_list_pop;
+  logic    [        BUFFER_W:0] pool_cleared;
   logic                         pool_write_enable;
   logic    [   POOL_ADDR_W-1:0] pool_write_address;
   logic    [              63:0] pool_write_data;
@@ -83,6 +91,7 @@ module pmt_rob
       .free_list_valid   (free_list_valid),
       .free_list_buffer  (free_list_buffer),
       .free_list_pop     (free_list_pop),
+      .pool_cleared      (pool_cleared),
       .pool_write_enable (pool_write_enable),
       .pool_write_address(pool_write_address),
       .pool_write_data   (pool_write_data),
@@ -111,7 +120,9 @@ module pmt_rob
       .lost_valid        (lost_valid),
       .lost_beam         (lost_beam),
       .lost_head         (lost_head),
-      .lost_ready        (lost_ready)
+      .lost_ready        (lost_ready),
+      .beam_lost         (beam_lost),
+      .beam_ahead        (beam_ahead)
   );
 
   // ---------------------------------------------------------------------------
@@ -122,6 +133,14 @@ module pmt_rob
   logic                         queue_pop;
   logic    [       COUNT_W-1:0] queue_count;
   logic                         queue_error;
+  logic                         queue_head_error;
+  logic                         queue_discard;
+  logic                         tag_valid;
+  beam_t                        tag_beam;
+  logic                         tag_head_error;
+  logic                         tag_error;
+  logic                         tag_corrected;
+  logic                         discard_ready;
   logic                         queue_corrected;
   logic                         pool_corrected;
   beam_t                        queue_beam;
@@ -131,8 +150,8 @@ module pmt_rob
   logic                         flagged_valid;
   beam_t                        flagged_beam;
   logic                         flagged_taken;
-  logic    [               2:0] scrub_corrected;
-  logic    [               2:0] scrub_uncorrectable;
+  logic    [               3:0] scrub_corrected;
+  logic    [               3:0] scrub_uncorrectable;
 
   assign {queue_beam, queue_seq, queue_buffer, queue_present} = queue_head;
 
@@ -147,12 +166,35 @@ module pmt_rob
       .pop(queue_pop),
       .head_valid(queue_valid),
       .head_data(queue_head),
+      .head_error(queue_head_error),
       .count(queue_count),
       .corrected(queue_corrected),
       .error(queue_error),
       .scrub_tick(scrub.tick),
       .scrub_corrected(scrub_corrected[0]),
       .scrub_uncorrectable(scrub_uncorrectable[0])
+  );
+
+  // A second copy of each entry's beam, so that an entry lost to a double-bit
+  // error can still be charged to its beam
+  pmt_rob_fifo #(
+      .WIDTH(BEAM_W),
+      .DEPTH(POOL_BUFFERS)
+  ) u_queue_tag (
+      .clk                (clk),
+      .reset              (reset),
+      .push               (queue_push),
+      .push_data          (queue_push_beam),
+      .pop                (queue_pop),
+      .head_valid         (tag_valid),
+      .head_data          (tag_beam),
+      .head_error         (tag_head_error),
+      .count              (),
+      .corrected          (tag_corrected),
+      .error              (tag_error),
+      .scrub_tick         (scrub.tick),
+      .scrub_corrected    (scrub_corrected[3]),
+      .scrub_uncorrectable(scrub_uncorrectable[3])
   );
 
   pmt_rob_emit u_emit (
@@ -176,7 +218,12 @@ module pmt_rob
       .queue_seq       (queue_seq),
       .queue_buffer    (queue_buffer),
       .queue_present   (queue_present),
+      .queue_error     (queue_head_error),
+      .queue_tag_beam  (tag_beam),
+      .queue_tag_error (tag_head_error),
+      .discard_ready   (discard_ready),
       .queue_pop       (queue_pop),
+      .queue_discard   (queue_discard),
       .commit_pending  (commit_pending),
       .commit_block    (commit_block),
       .commit_new_epoch(commit_new_epoch),
@@ -200,6 +247,9 @@ module pmt_rob
   logic                    free_error;
   logic                    free_corrected;
   logic [     COUNT_W-1:0] free_count;
+  logic                    free_head_valid;
+  logic                    free_head_error;
+  logic                    free_discard;
 
   assign free_accept = slot.free_valid && at_consumer[slot.free_buffer];
   assign free_reject = slot.free_valid && !at_consumer[slot.free_buffer];
@@ -225,9 +275,10 @@ module pmt_rob
       .reset              (reset),
       .push               (free_accept),
       .push_data          (slot.free_buffer),
-      .pop                (free_list_pop),
-      .head_valid         (free_list_valid),
+      .pop                (free_list_pop || free_discard),
+      .head_valid         (free_head_valid),
       .head_data          (free_list_buffer),
+      .head_error         (free_head_error),
       .count              (free_count),
       .corrected          (free_corrected),
       .error              (free_error),
@@ -235,6 +286,26 @@ module pmt_rob
       .scrub_corrected    (scrub_corrected[1]),
       .scrub_uncorrectable(scrub_uncorrectable[1])
   );
+
+  // ---------------------------------------------------------------------------
+  // Quarantine
+  // ---------------------------------------------------------------------------
+  // A free list or queue entry with a double-bit error is dropped, so its
+  // buffer leaves use until reset. A queue entry's slot then leaves flagged.
+  // A drop waits until the count and log of the previous one are out.
+  localparam int COUNT_SOURCES = 8;
+
+  logic [COUNT_SOURCES-1:0] count_grant;
+  logic free_count_pending;
+  logic free_log_pending;
+  logic queue_count_pending;
+  logic queue_log_pending;
+  beam_t queue_drop_beam;
+  logic queue_drop_known;
+
+  assign free_list_valid = free_head_valid && !free_head_error;
+  assign free_discard    = free_head_valid && free_head_error && !free_count_pending && !free_log_pending;
+  assign discard_ready = !queue_count_pending && !queue_log_pending;
 
   // ---------------------------------------------------------------------------
   // Buffer pool
@@ -252,6 +323,7 @@ module pmt_rob
       .read_data          (slot.read_data),
       .read_error         (slot.read_error),
       .read_corrected     (pool_corrected),
+      .cleared_buffers    (pool_cleared),
       .scrub_tick         (scrub.tick),
       .scrub_corrected    (scrub_corrected[2]),
       .scrub_uncorrectable(scrub_uncorrectable[2])
@@ -262,13 +334,14 @@ module pmt_rob
       scrub.corrected     <= 1'b0;
       scrub.uncorrectable <= 1'b0;
     end else begin
-      scrub.corrected <= |scrub_corrected || queue_corrected || free_corrected || pool_corrected;
-      scrub.uncorrectable <= |scrub_uncorrectable || queue_error || free_error;
+      scrub.corrected <= |scrub_corrected || queue_corrected || free_corrected || pool_corrected
+          || tag_corrected;
+      scrub.uncorrectable <= |scrub_uncorrectable || queue_error || free_error || tag_error;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Log events: a return error first, then a decision, then a lost beam
+  // Log events: a return error, a quarantine, a decision, then a lost beam
   // ---------------------------------------------------------------------------
   logic       [             2:0] log_fill;
   logic                          log_in_valid;
@@ -290,21 +363,46 @@ module pmt_rob
   beam_t                         lost_pending_beam;
   logic                          decide_log_take;
   logic                          lost_take;
+  logic                          log_blocked;
+  logic                          free_log_take;
+  logic                          queue_log_take;
 
-  assign decide_log_take = decide_log_pending && !free_reject;
-  assign lost_take = lost_valid && !free_reject && !decide_log_pending;
-  assign lost_ready = lost_take && !lost_pending && !(log_drop && log_drop_pending);
+  // An event that would be dropped while an earlier drop is still uncounted waits
+  assign log_blocked = !log_in_ready && log_drop_pending;
+  assign free_log_take = free_log_pending && !free_reject && !log_blocked;
+  assign queue_log_take = queue_log_pending && !free_reject && !free_log_pending && !log_blocked;
+  assign decide_log_take = decide_log_pending && !free_reject && !free_log_pending
+      && !queue_log_pending;
+  assign lost_take = lost_valid && !free_reject && !free_log_pending && !queue_log_pending
+      && !decide_log_pending && !lost_pending && !log_blocked;
+  assign lost_ready = lost_take;
 
   always_comb begin
     log_in_valid = 1'b0;
     log_in       = '{unit: UNIT_ROB, code: LOG_FREE_ERROR, beam: 8'd0, info: 32'(slot.free_buffer)};
     if (free_reject) begin
       log_in_valid = 1'b1;
+    end else if (free_log_pending) begin
+      log_in_valid = free_log_take;
+      log_in = '{
+          unit: UNIT_ROB,
+          code: LOG_QUARANTINE,
+          beam: 8'd0,
+          info: 32'(QUARANTINE_FREE_LIST)
+      };
+    end else if (queue_log_pending) begin
+      log_in_valid = queue_log_take;
+      log_in = '{
+          unit: UNIT_ROB,
+          code: LOG_QUARANTINE,
+          beam: 8'(queue_drop_beam),
+          info: queue_drop_known ? 32'(QUARANTINE_QUEUE) : 32'(QUARANTINE_QUEUE_UNKNOWN)
+      };
     end else if (decide_log_pending) begin
       log_in_valid = 1'b1;
       log_in       = decide_log_event;
     end else if (lost_valid) begin
-      log_in_valid = 1'b1;
+      log_in_valid = lost_take;
       log_in       = '{unit: UNIT_ROB, code: LOG_BEAM_LOST, beam: 8'(lost_beam), info: lost_head};
     end
   end
@@ -332,6 +430,40 @@ module pmt_rob
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      free_count_pending  <= 1'b0;
+      free_log_pending    <= 1'b0;
+      queue_count_pending <= 1'b0;
+      queue_log_pending   <= 1'b0;
+      queue_drop_beam     <= '0;
+      queue_drop_known    <= 1'b0;
+    end else begin
+      if (count_grant[2]) begin
+        free_count_pending <= 1'b0;
+      end
+      if (free_log_take) begin
+        free_log_pending <= 1'b0;
+      end
+      if (free_discard) begin
+        free_count_pending <= 1'b1;
+        free_log_pending   <= 1'b1;
+      end
+      if (count_grant[3]) begin
+        queue_count_pending <= 1'b0;
+      end
+      if (queue_log_take) begin
+        queue_log_pending <= 1'b0;
+      end
+      if (queue_discard) begin
+        queue_count_pending <= 1'b1;
+        queue_log_pending   <= 1'b1;
+        queue_drop_beam     <= tag_head_error ? '0 : tag_beam;
+        queue_drop_known    <= !tag_head_error;
+      end
+    end
+  end
+
   pmt_sync_fifo #(
       .WIDTH($bits(log_event_t)),
       .DEPTH(4)
@@ -350,22 +482,22 @@ module pmt_rob
   // ---------------------------------------------------------------------------
   // Counter increments, one per cycle, by fixed priority
   // ---------------------------------------------------------------------------
-  logic [5:0] count_grant;
-
   always_comb begin
-    logic [5:0] request;
+    logic [COUNT_SOURCES-1:0] request;
     request = {
       flagged_valid,
       lost_pending,
       resync_pending,
       decide_pending,
+      queue_count_pending,
+      free_count_pending,
       log_drop_pending,
       free_error_pending
     };
-    count_grant = request & ~(request - 6'd1);
+    count_grant = request & ~(request - 1'b1);
   end
 
-  assign flagged_taken = count_grant[5];
+  assign flagged_taken = count_grant[7];
 
   always_ff @(posedge clk) begin
     if (reset) begin
@@ -394,18 +526,26 @@ module pmt_rob
           count.beam    <= log_drop_pending_beam;
         end
         count_grant[2]: begin
+          count.counter <= COUNT_QUARANTINE;
+          count.beam    <= '0;
+        end
+        count_grant[3]: begin
+          count.counter <= COUNT_QUARANTINE;
+          count.beam    <= queue_drop_beam;
+        end
+        count_grant[4]: begin
           count.counter <= decide_pending_counter;
           count.beam    <= decide_pending_beam;
         end
-        count_grant[3]: begin
+        count_grant[5]: begin
           count.counter <= COUNT_STREAM_RESYNC;
           count.beam    <= resync_pending_beam;
         end
-        count_grant[4]: begin
+        count_grant[6]: begin
           count.counter <= COUNT_BEAM_LOST;
           count.beam    <= lost_pending_beam;
         end
-        count_grant[5]: begin
+        count_grant[7]: begin
           count.counter <= COUNT_SLOT_FLAGGED;
           count.beam    <= flagged_beam;
         end
@@ -421,7 +561,7 @@ module pmt_rob
         log_drop_pending      <= 1'b1;
         log_drop_pending_beam <= log_drop_beam;
       end
-      if (count_grant[2]) begin
+      if (count_grant[4]) begin
         decide_pending <= 1'b0;
       end
       if (decide_valid) begin
@@ -429,14 +569,14 @@ module pmt_rob
         decide_pending_counter <= decide_counter;
         decide_pending_beam    <= decide_beam;
       end
-      if (count_grant[3]) begin
+      if (count_grant[5]) begin
         resync_pending <= 1'b0;
       end
       if (resync_fire) begin
         resync_pending      <= 1'b1;
         resync_pending_beam <= decide_beam;
       end
-      if (count_grant[4]) begin
+      if (count_grant[6]) begin
         lost_pending <= 1'b0;
       end
       if (lost_ready) begin

@@ -27,7 +27,12 @@ module pmt_rob_emit
     input  seq_t                             queue_seq,
     input  buffer_t                          queue_buffer,
     input  logic        [CHANNEL_BLOCKS-1:0] queue_present,
+    input  logic                             queue_error,
+    input  beam_t                            queue_tag_beam,
+    input  logic                             queue_tag_error,
+    input  logic                             discard_ready,
     output logic                             queue_pop,
+    output logic                             queue_discard,
     // Commit
     input  logic                             commit_pending,
     input  block_t                           commit_block,
@@ -86,16 +91,17 @@ module pmt_rob_emit
       at_end = jump[c] && emit[c] == jump_end[c];
       left_window = (jump[c] && !walk_jump[c]) || emit[c] != walk_seq[c];
       clear_of_queue = (queued[c] == '0)
-          || (queue_valid && queue_beam == beam_t'(c) && queue_seq != emit[c]);
+          || (queue_valid && !queue_error && queue_beam == beam_t'(c) && queue_seq != emit[c]);
       eligible[c] = synced && !at_end && left_window && clear_of_queue;
     end
   end
 
-  assign data_ready = queue_valid && emit[queue_beam] == queue_seq
+  assign data_ready = queue_valid && !queue_error && emit[queue_beam] == queue_seq
       && !(jump[queue_beam] && emit[queue_beam] == jump_end[queue_beam]);
   assign data_go = load && data_ready && (data_complete || !flagged_valid);
   assign flag_go = load && !data_ready && |eligible && !flagged_valid;
-  assign queue_pop = data_go;
+  assign queue_discard = queue_valid && queue_error && discard_ready;
+  assign queue_pop = data_go || queue_discard;
 
   pmt_rr_arb #(
       .N(NUM_BEAMS)
@@ -209,7 +215,8 @@ module pmt_rob_emit
       // Queue occupancy per beam
       for (int c = 0; c < NUM_BEAMS; c++) begin
         queued[c] <= queued[c] + (BUFFER_W + 1)'(queue_push && queue_push_beam == beam_t'(c))
-            - (BUFFER_W + 1)'(data_go && queue_beam == beam_t'(c));
+            - (BUFFER_W + 1)'(data_go && queue_beam == beam_t'(c))
+            - (BUFFER_W + 1)'(queue_discard && !queue_tag_error && queue_tag_beam == beam_t'(c));
       end
 
       // End of an old epoch

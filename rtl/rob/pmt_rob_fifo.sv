@@ -14,6 +14,7 @@ module pmt_rob_fifo #(
     input  logic               pop,
     output logic               head_valid,
     output logic [  WIDTH-1:0] head_data,
+    output logic               head_error,
     output logic [COUNT_W-1:0] count,
     output logic               corrected,
     output logic               error,
@@ -34,6 +35,9 @@ module pmt_rob_fifo #(
   logic [  WIDTH-1:0] ram_data;
   logic               ram_corrected;
   logic               ram_uncorrectable;
+  logic               clearing;
+  logic [ ADDR_W-1:0] clear_address;
+  logic               clear_write;
 
   function automatic logic [ADDR_W-1:0] advance(input logic [ADDR_W-1:0] pointer);
     return (pointer == ADDR_W'(unsigned'(DEPTH - 1))) ? '0 : pointer + 1'b1;
@@ -41,9 +45,29 @@ module pmt_rob_fifo #(
 
   // Output stage
   // A push goes straight to the head register only when nothing older waits.
-  assign bypass    = push && (stored == '0) && !read_pending && (!head_valid || pop);
-  assign ram_write = push && !bypass;
-  assign fetch     = (stored != '0) && !read_pending && (!head_valid || pop);
+  assign bypass      = push && (stored == '0) && !read_pending && (!head_valid || pop);
+  assign ram_write   = push && !bypass;
+  assign fetch       = (stored != '0) && !read_pending && (!head_valid || pop);
+
+  // ---------------------------------------------------------------------------
+  // Clear after reset
+  // ---------------------------------------------------------------------------
+  // Every word gets a valid codeword before the scrubber may read it. Pushes
+  // during the clear write behind the sweep, or at its address, which then
+  // counts as cleared.
+  assign clear_write = clearing && !ram_write;
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      clearing      <= 1'b1;
+      clear_address <= '0;
+    end else if (clearing && (clear_write || write_pointer == clear_address)) begin
+      clear_address <= advance(clear_address);
+      if (clear_address == ADDR_W'(unsigned'(DEPTH - 1))) begin
+        clearing <= 1'b0;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (reset) begin
@@ -53,6 +77,7 @@ module pmt_rob_fifo #(
       read_pending  <= 1'b0;
       head_valid    <= 1'b0;
       head_data     <= '0;
+      head_error    <= 1'b0;
       count         <= '0;
     end else begin
       if (ram_write) begin
@@ -67,9 +92,11 @@ module pmt_rob_fifo #(
       if (read_pending) begin
         head_valid <= 1'b1;
         head_data  <= ram_data;
+        head_error <= ram_uncorrectable;
       end else if (bypass) begin
         head_valid <= 1'b1;
         head_data  <= push_data;
+        head_error <= 1'b0;
       end else if (pop) begin
         head_valid <= 1'b0;
       end
@@ -87,15 +114,15 @@ module pmt_rob_fifo #(
   ) u_ram (
       .clk                (clk),
       .reset              (reset),
-      .write_enable       (ram_write),
-      .write_address      (write_pointer),
-      .write_data         (push_data),
+      .write_enable       (ram_write || clear_write),
+      .write_address      (ram_write ? write_pointer : clear_address),
+      .write_data         (ram_write ? push_data : '0),
       .read_enable        (fetch),
       .read_address       (read_pointer),
       .read_data          (ram_data),
       .read_corrected     (ram_corrected),
       .read_uncorrectable (ram_uncorrectable),
-      .scrub_tick         (scrub_tick),
+      .scrub_tick         (scrub_tick && !clearing),
       .scrub_corrected    (scrub_corrected),
       .scrub_uncorrectable(scrub_uncorrectable)
   );

@@ -20,6 +20,7 @@ module pmt_rob_pool
     output logic    [      63:0] read_data,
     output logic                 read_error,
     output logic                 read_corrected,
+    output logic    [BUFFER_W:0] cleared_buffers,
     input  logic                 scrub_tick,
     output logic                 scrub_corrected,
     output logic                 scrub_uncorrectable
@@ -32,8 +33,32 @@ module pmt_rob_pool
   logic [      63:0] ram_data;
   logic              ram_corrected;
   logic              ram_uncorrectable;
+  logic              clearing;
+  logic [ADDR_W-1:0] clear_address;
+  logic              clear_write;
 
   assign read_address = {read_buffer, read_word};
+
+  // ---------------------------------------------------------------------------
+  // Clear after reset
+  // ---------------------------------------------------------------------------
+  // The sweep writes in cycles without a payload write. A buffer is handed out
+  // only once the sweep has passed it, so no payload word is ever overwritten.
+  assign clear_write = clearing && !write_enable;
+  assign cleared_buffers = clearing ? (BUFFER_W + 1)'(clear_address[ADDR_W-1:WORD_W])
+      : (BUFFER_W + 1)'(unsigned'(POOL_BUFFERS));
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      clearing      <= 1'b1;
+      clear_address <= '0;
+    end else if (clear_write) begin
+      clear_address <= clear_address + 1'b1;
+      if (clear_address == ADDR_W'(DEPTH - 1)) begin
+        clearing <= 1'b0;
+      end
+    end
+  end
 
   pmt_ecc_ram #(
       .DATA_W(64),
@@ -41,15 +66,15 @@ module pmt_rob_pool
   ) u_ram (
       .clk                (clk),
       .reset              (reset),
-      .write_enable       (write_enable),
-      .write_address      (write_address),
-      .write_data         (write_data),
+      .write_enable       (write_enable || clear_write),
+      .write_address      (write_enable ? write_address : clear_address),
+      .write_data         (write_enable ? write_data : '0),
       .read_enable        (read_valid),
       .read_address       (read_address),
       .read_data          (ram_data),
       .read_corrected     (ram_corrected),
       .read_uncorrectable (ram_uncorrectable),
-      .scrub_tick         (scrub_tick),
+      .scrub_tick         (scrub_tick && !clearing),
       .scrub_corrected    (scrub_corrected),
       .scrub_uncorrectable(scrub_uncorrectable)
   );

@@ -6,8 +6,7 @@ module pmt_rob_window
   import pmt_pkg::*;
 #(
     localparam int WORD_W = $clog2(NUM_CHANNELS / 8),
-    localparam int POOL_ADDR_W = $clog2(POOL_BUFFERS * (NUM_CHANNELS / 8)),
-    localparam int NUM_COUNT_W = $clog2(NUM_BEAMS + 1)
+    localparam int POOL_ADDR_W = $clog2(POOL_BUFFERS * (NUM_CHANNELS / 8))
 ) (
     input  logic                                clk,
     input  logic                                reset,
@@ -25,6 +24,7 @@ module pmt_rob_window
     input  logic                                free_list_valid,
     input  buffer_t                             free_list_buffer,
     output logic                                free_list_pop,
+    input  logic           [        BUFFER_W:0] pool_cleared,
     output logic                                pool_write_enable,
     output logic           [   POOL_ADDR_W-1:0] pool_write_address,
     output logic           [              63:0] pool_write_data,
@@ -56,7 +56,10 @@ module pmt_rob_window
     output logic                                lost_valid,
     output beam_t                               lost_beam,
     output seq_t                                lost_head,
-    input  logic                                lost_ready
+    input  logic                                lost_ready,
+    // Status
+    output logic           [     NUM_BEAMS-1:0] beam_lost,
+    output logic           [     NUM_BEAMS-1:0] beam_ahead
 );
 
   localparam int WINDOW = ROB_WINDOW;
@@ -98,148 +101,88 @@ module pmt_rob_window
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  seq_t                             head              [NUM_BEAMS];
-  seq_t                             walk              [NUM_BEAMS];
-  logic                             jump              [NUM_BEAMS];
-  seq_t                             reach             [NUM_BEAMS];
-  logic                             outside_valid     [NUM_BEAMS];
-  seq_t                             outside_seq       [NUM_BEAMS];
-  mode_t                            mode              [NUM_BEAMS];
-  seq_t                             rejoin_at         [NUM_BEAMS];
-  logic           [      SEQ_W-1:0] last_accept       [NUM_BEAMS];
-  logic                             ahead_logged      [NUM_BEAMS];
-  logic                             has_buffer        [NUM_BEAMS] [WINDOW];
-  buffer_t                          buffer            [NUM_BEAMS] [WINDOW];
-  present_t                         present           [NUM_BEAMS] [WINDOW];
-  seq_t                             time_base;
-  logic           [      SEQ_W-1:0] now;
+  seq_t                        head              [NUM_BEAMS];
+  seq_t                        walk              [NUM_BEAMS];
+  logic                        jump              [NUM_BEAMS];
+  mode_t                       mode              [NUM_BEAMS];
+  seq_t                        rejoin_at         [NUM_BEAMS];
+  logic           [ SEQ_W-1:0] last_accept       [NUM_BEAMS];
+  logic                        ahead_logged      [NUM_BEAMS];
+  logic                        has_buffer        [NUM_BEAMS] [WINDOW];
+  buffer_t                     buffer            [NUM_BEAMS] [WINDOW];
+  present_t                    present           [NUM_BEAMS] [WINDOW];
+  logic           [ SEQ_W-1:0] now;
 
   // Packet in flight
-  logic                             lookup;
-  logic                             in_packet;
-  beam_t                            packet_beam;
-  channel_block_t                   packet_block;
-  seq_t                             packet_seq;
-  logic           [            5:0] packet_words;
-  target_t                          target;
-  buffer_t                          target_buffer;
-  logic                             target_enable;
-  logic                             word_valid_q;
-  logic           [     WORD_W-1:0] word_index_q;
-  logic           [           63:0] word_q;
+  logic                        lookup;
+  logic                        finish;
+  logic                        good_packet;
+  logic                        in_packet;
+  beam_t                       packet_beam;
+  channel_block_t              packet_block;
+  seq_t                        packet_seq;
+  logic           [       5:0] packet_words;
+  target_t                     target;
+  buffer_t                     target_buffer;
+  logic                        target_enable;
+  logic                        word_valid_q;
+  logic           [WORD_W-1:0] word_index_q;
+  logic           [      63:0] word_q;
 
   // Pending placement of a packet buffer
-  logic                             place_valid;
-  beam_t                            place_beam;
-  seq_t                             place_seq;
-  buffer_t                          place_buffer;
-  present_t                         place_present;
+  logic                        place_valid;
+  beam_t                       place_beam;
+  seq_t                        place_seq;
+  buffer_t                     place_buffer;
+  present_t                    place_present;
 
   // Buffer sources
-  logic                             spare_valid;
-  buffer_t                          spare_buffer;
-  logic           [     BUFFER_W:0] fresh;
+  logic                        spare_valid;
+  buffer_t                     spare_buffer;
+  logic           [BUFFER_W:0] fresh;
 
   // Complete-head scan, asked for by a write or a placement, else in turn
-  logic                             scan_request;
-  beam_t                            scan_request_beam;
-  logic                             scan_valid;
-  beam_t                            scan_beam;
-  beam_t                            scan_turn;
+  logic                        scan_request;
+  beam_t                       scan_request_beam;
+  logic                        scan_valid;
+  beam_t                       scan_beam;
+  beam_t                       scan_turn;
 
   // Timeout scan
-  beam_t                            timeout_beam;
-
-  // Start of the new epoch for the walk
-  seq_t                             resync_hold;
+  beam_t                       timeout_beam;
 
   // ---------------------------------------------------------------------------
-  // Quorum and time base, precomputed during the payload
+  // Time base
   // ---------------------------------------------------------------------------
-  logic           [  NUM_BEAMS-1:0] reach_hit;
-  logic           [  NUM_BEAMS-1:0] consistent;
-  logic signed    [           16:0] offset            [NUM_BEAMS];
-  logic signed    [      SEQ_W-1:0] base_distance;
-  logic           [NUM_COUNT_W-1:0] reach_count;
-  logic           [NUM_COUNT_W-1:0] consistent_count;
-  logic signed    [           16:0] newest_offset;
-  logic           [            2:0] precompute_stage;
-  logic           [NUM_COUNT_W-1:0] quorum;
-  logic                             is_outside;
-  logic                             advance;
-  logic                             go_resync;
-  seq_t                             resync_target;
-  logic signed    [      SEQ_W-1:0] max_jump;
+  seq_t                        time_base;
+  logic                        is_outside;
+  logic                        advance;
+  logic                        base_settled;
+  logic                        walk_busy;
+  seq_t                        resync_target;
 
-  assign max_jump = signed'({16'd0, cfg_reorder.max_jump});
-  assign quorum = (cfg_reorder.resync_beams == 4'd0) ? NUM_COUNT_W'(1)
-      : (int'(cfg_reorder.resync_beams) > NUM_BEAMS) ? NUM_COUNT_W'(NUM_BEAMS)
-      : NUM_COUNT_W'(cfg_reorder.resync_beams);
-
-  always_ff @(posedge clk) begin
-    if (reset) begin
-      precompute_stage <= '0;
-      reach_hit        <= '0;
-      consistent       <= '0;
-      base_distance    <= '0;
-      reach_count      <= '0;
-      consistent_count <= '0;
-      newest_offset    <= '0;
-      for (int c = 0; c < NUM_BEAMS; c++) begin
-        offset[c] <= '0;
-      end
-    end else begin
-      precompute_stage <= pkt_start ? 3'd1 : (precompute_stage != 3'd0 && precompute_stage != 3'd4)
-          ? precompute_stage + 3'd1 : precompute_stage;
-
-      // Stage 1: one comparison per beam
-      if (precompute_stage == 3'd1) begin
-        base_distance <= sdiff(packet_seq, time_base);
-        for (int c = 0; c < NUM_BEAMS; c++) begin
-          logic signed [SEQ_W-1:0] distance;
-          distance = sdiff(outside_seq[c], packet_seq);
-          reach_hit[c] <= (beam_t'(c) == packet_beam) || (sdiff(reach[c], packet_seq) >= 0);
-          consistent[c] <= (beam_t'(c) == packet_beam)
-              || (outside_valid[c] && distance <= max_jump && distance >= -max_jump);
-          offset[c] <= (beam_t'(c) == packet_beam) ? 17'sd0 : signed'(distance[16:0]);
-        end
-      end
-
-      // Stage 2: counts and the newest consistent offset
-      if (precompute_stage == 3'd2) begin
-        logic        [NUM_COUNT_W-1:0] hits;
-        logic        [NUM_COUNT_W-1:0] agreeing;
-        logic signed [           16:0] newest;
-        hits     = '0;
-        agreeing = '0;
-        newest   = '0;
-        for (int c = 0; c < NUM_BEAMS; c++) begin
-          hits     = hits + NUM_COUNT_W'(reach_hit[c]);
-          agreeing = agreeing + NUM_COUNT_W'(consistent[c]);
-          if (consistent[c] && offset[c] > newest) begin
-            newest = offset[c];
-          end
-        end
-        reach_count      <= hits;
-        consistent_count <= agreeing;
-        newest_offset    <= newest;
-      end
-    end
-  end
-
-  assign is_outside = !synced || base_distance > max_jump || base_distance < -max_jump;
-  assign advance = !is_outside && base_distance > 0 && reach_count >= quorum;
-  assign go_resync = is_outside && consistent_count >= quorum && !emit_jumping && !walk_busy();
-  assign resync_target = block_ceiling(packet_seq + seq_t'(signed'(newest_offset)));
-
-  function automatic logic walk_busy();
-    logic busy;
-    busy = 1'b0;
-    for (int c = 0; c < NUM_BEAMS; c++) begin
-      busy |= jump[c];
-    end
-    return busy;
-  endfunction
+  pmt_rob_base u_base (
+      .clk             (clk),
+      .reset           (reset),
+      .cfg_max_jump    (cfg_reorder.max_jump),
+      .cfg_resync_beams(cfg_reorder.resync_beams),
+      .lookup          (lookup),
+      .packet_beam     (packet_beam),
+      .packet_seq      (packet_seq),
+      .finish          (finish),
+      .good_packet     (good_packet),
+      .head            (head),
+      .walk_busy       (walk_busy),
+      .emit_jumping    (emit_jumping),
+      .synced          (synced),
+      .time_base       (time_base),
+      .is_outside      (is_outside),
+      .advance         (advance),
+      .resync_fire     (resync_fire),
+      .resync_target   (resync_target),
+      .settled         (base_settled),
+      .beam_ahead      (beam_ahead)
+  );
 
   // ---------------------------------------------------------------------------
   // Slot views
@@ -284,7 +227,7 @@ module pmt_rob_window
   buffer_t buffer_choice;
 
   assign late_now = synced && sdiff(packet_seq, head[packet_beam]) < 0;
-  assign buffer_available = spare_valid || free_list_valid || (fresh < (BUFFER_W + 1)'(unsigned'(POOL_BUFFERS)));
+  assign buffer_available = spare_valid || free_list_valid || (fresh < pool_cleared);
   assign buffer_choice = spare_valid ? spare_buffer : free_list_valid ? free_list_buffer
       : buffer_t'(fresh);
   assign take_buffer = lookup && !late_now && !view_has && buffer_available;
@@ -293,60 +236,27 @@ module pmt_rob_window
   // ---------------------------------------------------------------------------
   // Walk: one entry per cycle, the beam of a pending placement first
   // ---------------------------------------------------------------------------
-  logic  [NUM_BEAMS-1:0] walk_request;
-  logic  [NUM_BEAMS-1:0] walk_grant;
-  logic                  walk_go;
-  beam_t                 walk_beam;
-  logic                  walk_vacate;
-  logic                  walk_skip;
-  logic  [   SLOT_W-1:0] walk_slot;
+  beam_t              walk_beam;
+  logic               walk_vacate;
+  logic  [SLOT_W-1:0] walk_slot;
 
-  always_comb begin
-    for (int c = 0; c < NUM_BEAMS; c++) begin
-      walk_request[c] = jump[c] || (walk[c] != head[c]);
-    end
-  end
-
-  pmt_rr_arb #(
-      .N(NUM_BEAMS)
-  ) u_walk_arbiter (
-      .clk    (clk),
-      .reset  (reset),
-      .request(walk_request),
-      .accept (walk_go && !(place_valid && walk_request[place_beam])),
-      .grant  (walk_grant)
+  pmt_rob_walk u_walk (
+      .clk          (clk),
+      .reset        (reset),
+      .head         (head),
+      .has_buffer   (has_buffer),
+      .place_valid  (place_valid),
+      .place_beam   (place_beam),
+      .synced       (synced),
+      .resync_fire  (resync_fire),
+      .resync_target(resync_target),
+      .walk         (walk),
+      .jump         (jump),
+      .walk_busy    (walk_busy),
+      .walk_beam    (walk_beam),
+      .walk_slot    (walk_slot),
+      .walk_vacate  (walk_vacate)
   );
-
-  always_comb begin
-    walk_beam = '0;
-    for (int c = 0; c < NUM_BEAMS; c++) begin
-      if (walk_grant[c]) begin
-        walk_beam = beam_t'(c);
-      end
-    end
-    if (place_valid && walk_request[place_beam]) begin
-      walk_beam = place_beam;
-    end
-    walk_go   = |walk_request;
-    walk_slot = walk[walk_beam][SLOT_W-1:0];
-  end
-
-  // Skip straight to the head when no entry behind it holds a buffer
-  always_comb begin
-    logic signed [SEQ_W-1:0] span;
-    logic                    data_behind;
-    span        = sdiff(head[walk_beam], walk[walk_beam]);
-    data_behind = 1'b0;
-    for (int i = 0; i < WINDOW; i++) begin
-      logic [SLOT_W-1:0] slot;
-      slot = walk_slot + SLOT_W'(unsigned'(i));
-      if ((jump[walk_beam] || span > i) && has_buffer[walk_beam][slot]) begin
-        data_behind = 1'b1;
-      end
-    end
-    walk_skip   = walk_go && !data_behind;
-    walk_vacate = walk_go && data_behind;
-  end
 
   assign queue_push    = walk_vacate && has_buffer[walk_beam][walk_slot];
   assign queue_beam    = walk_beam;
@@ -375,8 +285,6 @@ module pmt_rob_window
     DECIDE_OVERRUN
   } decide_t;
 
-  logic    finish;
-  logic    good_packet;
   logic    decided_ahead;
   logic    decided_rejoin_start;
   logic    decided_rejoin_drop;
@@ -444,7 +352,7 @@ module pmt_rob_window
     decide_log_valid = 1'b0;
     decide_log_code  = LOG_BEAM_AHEAD;
     decide_log_info  = packet_seq;
-    if (finish && good_packet && is_outside && go_resync) begin
+    if (resync_fire) begin
       decide_log_valid = 1'b1;
       decide_log_code  = LOG_STREAM_RESYNC;
       decide_log_info  = resync_target;
@@ -457,7 +365,6 @@ module pmt_rob_window
     end
   end
 
-  assign resync_fire  = finish && good_packet && is_outside && go_resync;
   assign resync_first = !synced;
   assign resync_start = resync_target;
   assign rejoin_fire  = finish && good_packet && decided_rejoin_start;
@@ -494,7 +401,7 @@ module pmt_rob_window
   // ---------------------------------------------------------------------------
   logic timeout_hit;
 
-  assign timeout_hit = synced && mode[timeout_beam] != MODE_LOST && cfg_reorder.beam_timeout != '0
+  assign timeout_hit = synced && mode[timeout_beam] == MODE_LIVE && cfg_reorder.beam_timeout != '0
       && (now - last_accept[timeout_beam]) >= cfg_reorder.beam_timeout;
   assign lost_valid = timeout_hit;
   assign lost_beam = timeout_beam;
@@ -505,8 +412,6 @@ module pmt_rob_window
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (reset) begin
-      synced            <= 1'b0;
-      time_base         <= '0;
       now               <= '0;
       lookup            <= 1'b0;
       in_packet         <= 1'b0;
@@ -533,16 +438,11 @@ module pmt_rob_window
       scan_turn         <= '0;
       timeout_beam      <= '0;
       for (int c = 0; c < NUM_BEAMS; c++) begin
-        head[c]          <= '0;
-        walk[c]          <= '0;
-        jump[c]          <= 1'b0;
-        reach[c]         <= '0;
-        outside_valid[c] <= 1'b0;
-        outside_seq[c]   <= '0;
-        mode[c]          <= MODE_LIVE;
-        rejoin_at[c]     <= '0;
-        last_accept[c]   <= '0;
-        ahead_logged[c]  <= 1'b0;
+        head[c]         <= '0;
+        mode[c]         <= MODE_LIVE;
+        rejoin_at[c]    <= '0;
+        last_accept[c]  <= '0;
+        ahead_logged[c] <= 1'b0;
         for (int s = 0; s < WINDOW; s++) begin
           has_buffer[c][s] <= 1'b0;
           buffer[c][s]     <= '0;
@@ -605,9 +505,6 @@ module pmt_rob_window
       for (int c = 0; c < NUM_BEAMS; c++) begin
         if (synced && sdiff(time_base, head[c]) >= WINDOW) begin
           head[c] <= time_base - seq_t'(WINDOW - 1);
-          if (sdiff(reach[c], time_base - seq_t'(WINDOW)) < 0) begin
-            reach[c] <= time_base - seq_t'(WINDOW);
-          end
         end
         if (mode[c] == MODE_REJOIN && sdiff(head[c], rejoin_at[c]) > 0) begin
           mode[c] <= MODE_LIVE;
@@ -622,17 +519,9 @@ module pmt_rob_window
       end
 
       // Walk
-      if (walk_skip) begin
-        if (jump[walk_beam]) begin
-          jump[walk_beam] <= 1'b0;
-          walk[walk_beam] <= resync_hold;
-        end else begin
-          walk[walk_beam] <= head[walk_beam];
-        end
-      end else if (walk_vacate) begin
+      if (walk_vacate) begin
         has_buffer[walk_beam][walk_slot] <= 1'b0;
         present[walk_beam][walk_slot]    <= '0;
-        walk[walk_beam]                  <= walk[walk_beam] + 1'b1;
         if (in_packet && target == TARGET_SHARED && has_buffer[walk_beam][walk_slot]
             && target_buffer == buffer[walk_beam][walk_slot]) begin
           target_enable <= 1'b0;
@@ -670,22 +559,6 @@ module pmt_rob_window
           spare_buffer <= target_buffer;
         end
 
-        if (good_packet && is_outside) begin
-          outside_valid[packet_beam] <= 1'b1;
-          outside_seq[packet_beam]   <= packet_seq;
-        end
-
-        if (good_packet && !is_outside) begin
-          if (sdiff(packet_seq, reach[packet_beam]) > 0) begin
-            reach[packet_beam] <= packet_seq;
-          end
-          if (advance) begin
-            time_base <= packet_seq;
-            for (int c = 0; c < NUM_BEAMS; c++) begin
-              outside_valid[c] <= 1'b0;
-            end
-          end
-        end
 
         if (decided_ahead) begin
           ahead_logged[packet_beam] <= 1'b1;
@@ -734,32 +607,27 @@ module pmt_rob_window
 
         // Stream resynchronization
         if (resync_fire) begin
-          synced    <= 1'b1;
-          time_base <= resync_target - 1'b1;
           for (int c = 0; c < NUM_BEAMS; c++) begin
-            head[c]          <= resync_target;
-            reach[c]         <= resync_target - 1'b1;
-            outside_valid[c] <= 1'b0;
-            mode[c]          <= MODE_LIVE;
-            last_accept[c]   <= now;
-            ahead_logged[c]  <= 1'b0;
-            if (synced) begin
-              jump[c] <= 1'b1;
-            end else begin
-              walk[c] <= resync_target;
-            end
+            head[c]         <= resync_target;
+            mode[c]         <= MODE_LIVE;
+            last_accept[c]  <= now;
+            ahead_logged[c] <= 1'b0;
           end
         end
       end
     end
   end
 
-  // Start of the new epoch, held for the walk
+  // ---------------------------------------------------------------------------
+  // Beam status
+  // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (reset) begin
-      resync_hold <= '0;
-    end else if (resync_fire) begin
-      resync_hold <= resync_target;
+      beam_lost <= '0;
+    end else begin
+      for (int c = 0; c < NUM_BEAMS; c++) begin
+        beam_lost[c] <= mode[c] != MODE_LIVE;
+      end
     end
   end
 

@@ -195,6 +195,12 @@ module pmt_top
       .log              (log_ing)
   );
 
+  // Beam status, read by the coincidence unit once it is connected
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_BEAMS-1:0] rob_beam_lost;
+  logic [NUM_BEAMS-1:0] rob_beam_ahead;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   pmt_rob u_rob (
       .clk             (clk),
       .reset           (reset),
@@ -204,6 +210,8 @@ module pmt_top
       .commit_new_epoch(commit_new_epoch),
       .current_bank    (current_bank),
       .commit_passed   (commit_passed),
+      .beam_lost       (rob_beam_lost),
+      .beam_ahead      (rob_beam_ahead),
       .pkt             (pkt),
       .slot            (slot),
       .count           (count_rob),

@@ -5,7 +5,7 @@
 package rob_model_pkg;
   import pmt_pkg::*;
 
-  localparam int NUM_COUNTERS = 13;
+  localparam int NUM_COUNTERS = 14;
   localparam int WINDOW = ROB_WINDOW;
 
   typedef enum int {
@@ -21,7 +21,8 @@ package rob_model_pkg;
     BEAM_LOST,
     STREAM_RESYNC,
     FREE_ERROR,
-    LOG_DROPPED
+    LOG_DROPPED,
+    QUARANTINE
   } counter_e;
 
   typedef enum int {
@@ -71,6 +72,7 @@ package rob_model_pkg;
 
     // Buffers held outside the free pool: window data slots and released ones not yet returned
     int                               released_held;
+    int                               quarantined;
     bit                               header_buffer;
 
     int                               counts             [NUM_COUNTERS] [NUM_BEAMS];
@@ -84,6 +86,7 @@ package rob_model_pkg;
       synced             = 0;
       time_base          = 0;
       released_held      = 0;
+      quarantined        = 0;
       commit_epoch_valid = 0;
       for (int b = 0; b < NUM_BEAMS; b++) begin
         head[b]          = 0;
@@ -141,7 +144,7 @@ package rob_model_pkg;
     function void check_timeouts(longint now);
       if (!synced || timeout == 0) return;
       for (int b = 0; b < NUM_BEAMS; b++) begin
-        if (mode[b] != LOST && now - last_accept[b] >= longint'(timeout) + 2 * NUM_BEAMS) begin
+        if (mode[b] == LIVE && now - last_accept[b] >= longint'(timeout) + 2 * NUM_BEAMS) begin
           mode[b] = LOST;
           counts[BEAM_LOST][b]++;
         end
@@ -153,7 +156,7 @@ package rob_model_pkg;
       header_buffer = 0;
       if (synced && sdiff(q, head[b]) < 0) return;
       if (slots[b].exists(q) && slots[b][q] != 0) return;
-      header_buffer = (window_held() + released_held) < POOL_BUFFERS;
+      header_buffer = (window_held() + released_held + quarantined) < POOL_BUFFERS;
     endfunction
 
     function void resync(seq_t start);
@@ -267,6 +270,26 @@ package rob_model_pkg;
 
     function void returned();
       released_held--;
+    endfunction
+
+    // A free list entry lost to a double-bit error takes its buffer out of use
+    function void quarantine_free();
+      quarantined++;
+      counts[QUARANTINE][0]++;
+    endfunction
+
+    // A queue entry lost to a double-bit error: its slot leaves flagged, and its
+    // buffer, still counted as released, is never returned
+    function void quarantine_queue(int b, seq_t s);
+      foreach (expected[b][i]) begin
+        if (expected[b][i].seq == s) begin
+          if (expected[b][i].present == '1) counts[SLOT_FLAGGED][b]++;
+          expected[b][i].present = '0;
+          counts[QUARANTINE][b]++;
+          return;
+        end
+      end
+      $fatal(1, "quarantined slot beam %0d seq %0d is not waiting to leave", b, s);
     endfunction
   endclass
 

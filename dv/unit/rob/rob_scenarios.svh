@@ -208,6 +208,20 @@ task automatic scenario_reset(seq_t first);
   stream(first + 1001, 30);
 endtask
 
+// Double-bit errors in a queue entry and in a free list entry
+task automatic scenario_ecc(seq_t first);
+  start_stream(first);
+  stream(first + 1, 20);
+  consumer_stall = 1;
+  stream(first + 21, 12);
+  idle(200);
+  corrupt_queue(3);
+  consumer_stall = 0;
+  idle(4000);
+  corrupt_free_list(5);
+  stream(first + 33, 60);
+endtask
+
 task automatic run_scenario(string name);
   case (name)
     "basic":   scenario_basic(32'd1024, 200);
@@ -222,6 +236,7 @@ task automatic run_scenario(string name);
     "model":   scenario_model(32'd256);
     "commit":  scenario_commit(32'd96);
     "reset":   scenario_reset(32'd192);
+    "ecc":     scenario_ecc(32'd1280);
     default:   fail({"unknown test ", name});
   endcase
 endtask

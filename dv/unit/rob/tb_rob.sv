@@ -12,14 +12,18 @@ module tb_rob;
   localparam int GAP = 8;
   localparam int WATCHDOG = 20_000_000;
 
-  logic         clk = 1'b0;
-  logic         reset = 1'b1;
-  cfg_reorder_t cfg;
-  logic         commit_pending = 1'b0;
-  block_t       commit_block = '0;
-  logic         commit_new_epoch = 1'b0;
-  logic         current_bank = 1'b0;
-  logic         commit_passed;
+  logic                         clk = 1'b0;
+  logic                         reset = 1'b1;
+  cfg_reorder_t                 cfg;
+  logic                         commit_pending = 1'b0;
+  block_t                       commit_block = '0;
+  logic                         commit_new_epoch = 1'b0;
+  logic                         current_bank = 1'b0;
+  logic                         commit_passed;
+  logic         [NUM_BEAMS-1:0] beam_lost;
+  logic         [NUM_BEAMS-1:0] beam_ahead;
+  logic         [NUM_BEAMS-1:0] lost_seen = '0;
+  logic         [NUM_BEAMS-1:0] ahead_seen = '0;
 
   pmt_pkt_if pkt ();
   pmt_slot_if slot ();
@@ -36,6 +40,8 @@ module tb_rob;
       .commit_new_epoch(commit_new_epoch),
       .current_bank    (current_bank),
       .commit_passed   (commit_passed),
+      .beam_lost       (beam_lost),
+      .beam_ahead      (beam_ahead),
       .pkt             (pkt.sink),
       .slot            (slot.source),
       .count           (count.source),
@@ -265,6 +271,31 @@ module tb_rob;
   end
 
   // ---------------------------------------------------------------------------
+  // Beam status
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!reset) begin
+      lost_seen  <= lost_seen | beam_lost;
+      ahead_seen <= ahead_seen | beam_ahead;
+    end
+  end
+
+  task automatic check_status(string phase);
+    for (int b = 0; b < NUM_BEAMS; b++) begin
+      if (beam_lost[b] !== (model.mode[b] != LIVE))
+        fail($sformatf(
+             "%s: beam_lost[%0d] is %b, model mode %s", phase, b, beam_lost[b], model.mode[b].name()
+             ));
+      if (beam_ahead[b] !== (model.synced && sdiff(model.reach[b], model.time_base) > WINDOW))
+        fail($sformatf("%s: beam_ahead[%0d] is %b", phase, b, beam_ahead[b]));
+    end
+    if (test_name == "silent" && !lost_seen[NUM_BEAMS-1])
+      fail("silent beam never showed beam_lost");
+    if (test_name == "hijack" && !ahead_seen[2]) fail("beam 2 never showed beam_ahead");
+    $display("  beam_lost seen %b, beam_ahead seen %b", lost_seen, ahead_seen);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Counters and log
   // ---------------------------------------------------------------------------
   initial begin
@@ -335,6 +366,49 @@ module tb_rob;
       $display("  %-14s%s", id.name(), line);
     end
     $display("  log codes %p", logs_seen);
+    check_status(phase);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Double-bit errors in the free list and the queue
+  // ---------------------------------------------------------------------------
+  localparam int QUEUE_W = BEAM_W + SEQ_W + BUFFER_W + CHANNEL_BLOCKS;
+
+  logic [QUEUE_W-1:0] queue_written[int];
+
+  // The queue RAM's words, as written, to name the slot behind a corrupted word
+  always @(posedge clk) begin
+    if (!reset && dut.u_queue.ram_write) begin
+      queue_written[int'(dut.u_queue.write_pointer)] = dut.u_queue.push_data;
+    end
+  end
+
+  // Flips two bits of the RAM word `ahead` entries behind the oldest one in RAM
+  task automatic corrupt_queue(int ahead);
+    int address;
+    beam_t b;
+    seq_t s;
+    buffer_t f;
+    logic [CHANNEL_BLOCKS-1:0] p;
+    @(negedge clk);
+    if (int'(dut.u_queue.stored) <= ahead) fail("queue too short for the injection");
+    address = (int'(dut.u_queue.read_pointer) + ahead) % POOL_BUFFERS;
+    {b, s, f, p} = queue_written[address];
+    dut.u_queue.u_ram.u_ram.storage[address][1] ^= 1'b1;
+    dut.u_queue.u_ram.u_ram.storage[address][QUEUE_W-3] ^= 1'b1;
+    model.quarantine_queue(int'(b), s);
+    $display("queue entry at %0d corrupted: beam %0d seq %0d buffer %0d", address, b, s, f);
+  endtask
+
+  task automatic corrupt_free_list(int ahead);
+    int address;
+    @(negedge clk);
+    if (int'(dut.u_free_list.stored) <= ahead) fail("free list too short for the injection");
+    address = (int'(dut.u_free_list.read_pointer) + ahead) % POOL_BUFFERS;
+    dut.u_free_list.u_ram.u_ram.storage[address][0] ^= 1'b1;
+    dut.u_free_list.u_ram.u_ram.storage[address][BUFFER_W] ^= 1'b1;
+    model.quarantine_free();
+    $display("free list entry at %0d corrupted", address);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -350,6 +424,8 @@ module tb_rob;
     model            = new(cfg.max_jump, cfg.beam_timeout, cfg.resync_beams);
     repeat (5) @(negedge clk);
     reset = 0;
+    // Fresh buffers are handed out only as the pool clear after reset passes them
+    idle(POOL_BUFFERS * WORDS + 16);
     run_scenario(test_name);
     check_all(test_name);
     if (errors == 0) $display("TEST PASSED");
