@@ -176,9 +176,9 @@ free at the header, the packet can only end in cases 1 to 6 or 8.
 head(b) moves forward only, by three rules:
 
 - the slot at the head has every channel block present (the head passes
-  every consecutive complete slot in the cycle after the packet that
-  completed them, or within NUM_BEAMS cycles after another rule moved the
-  head onto them),
+  every consecutive complete slot two cycles after the packet that
+  completed them, or within NUM_BEAMS + 1 cycles after another rule moved
+  the head onto them),
 - a slide (section 6),
 - the time base: while T - head(b) >= ROB_WINDOW, head(b) becomes T - 15.
 
@@ -444,11 +444,17 @@ slots, blocks of two spectra, max_jump of 3, quorum 2, a sequence modulus of
 16 and a pool of two buffers. Packets are committed in one step. It checks
 exactly-once order per beam with epoch starts, buffer ownership and data
 (the consumer checks that a buffer holds the slot it is sent for), and that a
-window with no step left to take has released everything behind it. Beams
-are a symmetric set, and every state is shifted so that the time base lies in
-block zero. The search is bounded at a depth of 14 rules (about a million
-states), because the full space of three beams runs far past five minutes. The models leave out channel blocks,
-bad frames, counters, the log, the commit bank and packets more than three
+window with no step left to take has released everything behind it. At most
+one free list or queue entry per run is lost to a double-bit error (section
+10.2), and the model checks that the quarantined buffer is never referenced
+again and that the slot of a lost queue entry still leaves once, in order. A
+beam times out only while it is live (section 8). Beams are a symmetric set,
+and every state is shifted so that the time base lies in block zero. The
+search is bounded at a depth of 12 rules (about 590,000 states, three
+minutes on one thread), because the full space of three beams runs far past
+five minutes. The models leave
+out channel blocks, bad frames, counters, the log, the commit bank, the RAM
+clear, an error in both copies of a queue entry, and packets more than three
 spectra from the time base except one far packet (half the sequence space
 away), and they assume that the consumer never lags the window by more than
 one slot.
@@ -461,8 +467,9 @@ returns and time base steps of other beams between packets. It checks that a
 present block was fully written by its own packet, that payload never goes
 into a buffer pmt_rob does not hold, that the walk never passes the head and
 the emitter never passes the walk, that a pending placement resolves before
-the next ``done``, and slot order. It leaves out other beams, resynchronization
-and rejoin.
+the next ``done``, and slot order. It leaves out other beams, resynchronization,
+rejoin, ECC errors, the pipelined time base (section 5) and the second cycle
+of the complete-head scan (section 7.1).
 
 The counterexamples found while the models were written are listed below.
 Each changed this specification and has a directed scenario in the unit

@@ -10,9 +10,9 @@ MODEL_TIME  := 300
 # Model and rumur options
 MODEL_RUNS  := protocol pipeline
 
-# The protocol model is searched to a depth of 14 rules to stay under five minutes
+# The protocol model is searched to a depth of 12 rules to stay under five minutes
 protocol_SOURCE       := pmt_rob_protocol.m
-protocol_OPTS         := --bound 14
+protocol_OPTS         := --bound 12
 
 pipeline_SOURCE       := pmt_rob_pipeline.m
 pipeline_OPTS         :=

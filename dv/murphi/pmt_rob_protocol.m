@@ -3,6 +3,7 @@
 -- =============================================================================
 -- Three beams, a window of two slots, blocks of two spectra, a sequence
 -- modulus of 16 and a pool of two buffers. Every packet commits in one step.
+-- At most one free list or queue entry is lost to a double-bit error per run.
 -- The header-to-end-of-frame pipeline is in pmt_rob_pipeline.m.
 
 const
@@ -26,7 +27,7 @@ type
   queue_t  : 0..BUFFERS-1;
   count_t  : 0..BUFFERS;
   mode_t   : enum {LIVE, LOST, REJOIN};
-  owner_t  : enum {FREE, ROB, NRM};
+  owner_t  : enum {FREE, ROB, NRM, QUARANTINED};
 
   entry_t : record
     has_buffer : boolean;
@@ -72,6 +73,7 @@ var
   owner     : array [buffer_t] of owner_t;
   content   : array [buffer_t] of token_t;
   consumer  : array [beam_t] of consumer_t;
+  faults    : 0..1;
 
 -- -----------------------------------------------------------------------------
 -- Serial arithmetic
@@ -524,6 +526,31 @@ begin
   beams[b].emit := wrap(beams[b].emit + 1);
 end;
 
+-- A queue entry read with a double-bit error is dropped and its buffer
+-- quarantined. The beam comes from the entry's second copy.
+rule "queue entry lost"
+  faults = 0 & queue_len > 0
+==>
+var t : token_t;
+begin
+  t := queue[0];
+  owner[t.buffer] := QUARANTINED;
+  undefine content[t.buffer];
+  pop_queue();
+  beams[t.beam].queued := beams[t.beam].queued - 1;
+  faults := 1;
+end;
+
+ruleset f : buffer_t do
+  rule "free list entry lost"
+    faults = 0 & owner[f] = FREE
+  ==>
+  begin
+    owner[f] := QUARANTINED;
+    faults := 1;
+  end;
+end;
+
 ruleset f : buffer_t do
   rule "consumer returns a buffer"
     owner[f] = NRM
@@ -540,6 +567,7 @@ end;
 startstate
 begin
   synced := false;
+  faults := 0;
   undefine time_base;
   queue_len := 0;
   undefine queue;
@@ -578,7 +606,15 @@ invariant "buffer owned exactly once"
     (!exists c : beam_t do exists s : slot_t do
         beams[c].table[s].has_buffer & beams[c].table[s].buffer = f end end
      & !exists i : queue_t do i < queue_len & queue[i].buffer = f end
-     & owner[f] != NRM)
+     & owner[f] != NRM & owner[f] != QUARANTINED)
+  end;
+
+invariant "quarantined buffer never referenced"
+  forall f : buffer_t do
+    owner[f] = QUARANTINED ->
+    (!exists c : beam_t do exists s : slot_t do
+        beams[c].table[s].has_buffer & beams[c].table[s].buffer = f end end
+     & !exists i : queue_t do i < queue_len & queue[i].buffer = f end)
   end;
 
 invariant "window never behind its emitter"

@@ -133,17 +133,24 @@ module pmt_rob_emit
   assign pick_beam = data_go ? queue_beam : flag_beam;
   assign pick_seq  = emit[pick_beam];
 
+  // Epoch and bank of every beam's next slot, so only one bit is selected
+  logic [NUM_BEAMS-1:0] marker_hit;
+  logic [NUM_BEAMS-1:0] epoch_hit;
+  logic [NUM_BEAMS-1:0] new_bank;
+
   always_comb begin
-    block_t block;
-    block = pick_seq[SEQ_W-1:SAMPLE_INDEX_W];
-    pick_epoch = jump_epoch[pick_beam] || (marker_valid[pick_beam] && marker_seq[pick_beam] == pick_seq)
-        || (commit_pending && commit_new_epoch && pick_seq == {commit_block, SAMPLE_INDEX_W'(0)});
-    if (commit_pending && signed'(block - commit_block) >= 0) begin
-      pick_bank = !current_bank;
-    end else begin
-      pick_bank = current_bank;
+    for (int c = 0; c < NUM_BEAMS; c++) begin
+      block_t block;
+      block = emit[c][SEQ_W-1:SAMPLE_INDEX_W];
+      marker_hit[c] = marker_valid[c] && marker_seq[c] == emit[c];
+      epoch_hit[c]  = jump_epoch[c] || marker_hit[c]
+          || (commit_pending && commit_new_epoch && emit[c] == {commit_block, SAMPLE_INDEX_W'(0)});
+      new_bank[c] = commit_pending && signed'(block - commit_block) >= 0;
     end
   end
+
+  assign pick_epoch = epoch_hit[pick_beam];
+  assign pick_bank  = new_bank[pick_beam] ? !current_bank : current_bank;
 
   // ---------------------------------------------------------------------------
   // Commit passage
@@ -203,7 +210,7 @@ module pmt_rob_emit
         token.present         <= data_go ? queue_present : '0;
         emit[pick_beam]       <= pick_seq + 1'b1;
         jump_epoch[pick_beam] <= 1'b0;
-        if (marker_valid[pick_beam] && marker_seq[pick_beam] == pick_seq) begin
+        if (marker_hit[pick_beam]) begin
           marker_valid[pick_beam] <= 1'b0;
         end
         if (flag_go || !data_complete) begin

@@ -77,20 +77,24 @@ module pmt_rob_walk
   // ---------------------------------------------------------------------------
   // Skip straight to the head when no entry behind it holds a buffer
   // ---------------------------------------------------------------------------
+  // Found for every beam at once, so that only one bit is selected
+  logic [NUM_BEAMS-1:0] data_behind;
+
   always_comb begin
-    logic signed [SEQ_W-1:0] span;
-    logic                    data_behind;
-    span        = sdiff(head[walk_beam], walk[walk_beam]);
-    data_behind = 1'b0;
-    for (int i = 0; i < WINDOW; i++) begin
-      logic [SLOT_W-1:0] slot;
-      slot = walk_slot + SLOT_W'(unsigned'(i));
-      if ((jump[walk_beam] || span > i) && has_buffer[walk_beam][slot]) begin
-        data_behind = 1'b1;
+    for (int c = 0; c < NUM_BEAMS; c++) begin
+      logic signed [SEQ_W-1:0] span;
+      span           = sdiff(head[c], walk[c]);
+      data_behind[c] = 1'b0;
+      for (int i = 0; i < WINDOW; i++) begin
+        logic [SLOT_W-1:0] slot;
+        slot = walk[c][SLOT_W-1:0] + SLOT_W'(unsigned'(i));
+        if ((jump[c] || span > i) && has_buffer[c][slot]) begin
+          data_behind[c] = 1'b1;
+        end
       end
     end
-    walk_skip   = walk_go && !data_behind;
-    walk_vacate = walk_go && data_behind;
+    walk_skip   = walk_go && !data_behind[walk_beam];
+    walk_vacate = walk_go && data_behind[walk_beam];
   end
 
   // ---------------------------------------------------------------------------

@@ -258,11 +258,24 @@ module pmt_rob_window
       .walk_vacate  (walk_vacate)
   );
 
-  assign queue_push    = walk_vacate && has_buffer[walk_beam][walk_slot];
+  // Each beam's walk entry is selected ahead of the walk arbiter
+  logic     walk_entry_has    [NUM_BEAMS];
+  buffer_t  walk_entry_buffer [NUM_BEAMS];
+  present_t walk_entry_present[NUM_BEAMS];
+
+  always_comb begin
+    for (int c = 0; c < NUM_BEAMS; c++) begin
+      walk_entry_has[c]     = has_buffer[c][walk[c][SLOT_W-1:0]];
+      walk_entry_buffer[c]  = buffer[c][walk[c][SLOT_W-1:0]];
+      walk_entry_present[c] = present[c][walk[c][SLOT_W-1:0]];
+    end
+  end
+
+  assign queue_push    = walk_vacate && walk_entry_has[walk_beam];
   assign queue_beam    = walk_beam;
   assign queue_seq     = walk[walk_beam];
-  assign queue_buffer  = buffer[walk_beam][walk_slot];
-  assign queue_present = present[walk_beam][walk_slot];
+  assign queue_buffer  = walk_entry_buffer[walk_beam];
+  assign queue_present = walk_entry_present[walk_beam];
 
   // ---------------------------------------------------------------------------
   // Pending placement
@@ -374,27 +387,53 @@ module pmt_rob_window
   // ---------------------------------------------------------------------------
   // Complete-head scan of one beam
   // ---------------------------------------------------------------------------
-  logic [SLOT_W:0] complete_run;
+  // The slots are sampled in one cycle and the head moves in the next, and
+  // only if nothing else moved it meanwhile. Slots at or after the head can
+  // only gain blocks in between, so the sampled run is never too long.
+  logic  [  SLOT_W:0] complete_run;
+  logic               scan_hold_valid;
+  beam_t              scan_hold_beam;
+  seq_t               scan_hold_head;
+  logic  [WINDOW-1:0] scan_hold_complete;
+  logic               scan_apply;
 
   assign scan_valid = synced;
   assign scan_beam  = scan_request ? scan_request_beam : scan_turn;
 
-  always_comb begin
-    logic signed [SEQ_W-1:0] lag;
-    logic                    running;
-    lag          = sdiff(head[scan_beam], walk[scan_beam]);
-    complete_run = '0;
-    running      = scan_valid && !jump[scan_beam];
-    for (int i = 0; i < WINDOW; i++) begin
-      logic [SLOT_W-1:0] slot;
-      slot = head[scan_beam][SLOT_W-1:0] + SLOT_W'(unsigned'(i));
-      if (running && lag + i < WINDOW && has_buffer[scan_beam][slot] && &present[scan_beam][slot]) begin
-        complete_run = complete_run + 1'b1;
-      end else begin
-        running = 1'b0;
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      scan_hold_valid    <= 1'b0;
+      scan_hold_beam     <= '0;
+      scan_hold_head     <= '0;
+      scan_hold_complete <= '0;
+    end else begin
+      logic signed [SEQ_W-1:0] lag;
+      lag = sdiff(head[scan_beam], walk[scan_beam]);
+      scan_hold_valid <= scan_valid && !jump[scan_beam];
+      scan_hold_beam  <= scan_beam;
+      scan_hold_head  <= head[scan_beam];
+      for (int i = 0; i < WINDOW; i++) begin
+        logic [SLOT_W-1:0] slot;
+        slot = head[scan_beam][SLOT_W-1:0] + SLOT_W'(unsigned'(i));
+        scan_hold_complete[i] <= lag < WINDOW - i && has_buffer[scan_beam][slot]
+            && &present[scan_beam][slot];
       end
     end
   end
+
+  always_comb begin
+    complete_run = (SLOT_W + 1)'(WINDOW);
+    for (int i = WINDOW - 1; i >= 0; i--) begin
+      if (!scan_hold_complete[i]) begin
+        complete_run = (SLOT_W + 1)'(i);
+      end
+    end
+  end
+
+  assign scan_apply = scan_hold_valid && complete_run != '0 && head[scan_hold_beam] == scan_hold_head
+      && !jump[scan_hold_beam] && !(synced && sdiff(
+      time_base, scan_hold_head
+  ) >= WINDOW);
 
   // ---------------------------------------------------------------------------
   // Timeout scan, one beam per cycle
@@ -512,18 +551,15 @@ module pmt_rob_window
       end
 
       // Complete slots at the head leave the window
-      if (scan_valid && complete_run != '0 && !(synced && sdiff(
-              time_base, head[scan_beam]
-          ) >= WINDOW)) begin
-        head[scan_beam] <= head[scan_beam] + seq_t'(complete_run);
+      if (scan_apply) begin
+        head[scan_hold_beam] <= scan_hold_head + seq_t'(complete_run);
       end
 
       // Walk
       if (walk_vacate) begin
         has_buffer[walk_beam][walk_slot] <= 1'b0;
         present[walk_beam][walk_slot]    <= '0;
-        if (in_packet && target == TARGET_SHARED && has_buffer[walk_beam][walk_slot]
-            && target_buffer == buffer[walk_beam][walk_slot]) begin
+        if (in_packet && target == TARGET_SHARED && queue_push && target_buffer == queue_buffer) begin
           target_enable <= 1'b0;
         end
       end
