@@ -2,6 +2,7 @@ rtl/rob/pmt_rob_fifo.sv
 rtl/rob/pmt_rob_pool.sv
 rtl/rob/pmt_rob_base.sv
 rtl/rob/pmt_rob_walk.sv
+rtl/rob/pmt_rob_scan.sv
 rtl/rob/pmt_rob_window.sv
 rtl/rob/pmt_rob_emit.sv
 rtl/rob/pmt_rob.sv

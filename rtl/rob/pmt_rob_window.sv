@@ -142,11 +142,11 @@ module pmt_rob_window
   logic           [BUFFER_W:0] fresh;
 
   // Complete-head scan, asked for by a write or a placement, else in turn
-  logic                        scan_request;
-  beam_t                       scan_request_beam;
-  logic                        scan_valid;
-  beam_t                       scan_beam;
-  beam_t                       scan_turn;
+  logic                        scan_ask;
+  beam_t                       scan_ask_beam;
+  logic                        scan_advance;
+  beam_t                       scan_advance_beam;
+  seq_t                        scan_advance_head;
 
   // Timeout scan
   beam_t                       timeout_beam;
@@ -387,53 +387,29 @@ module pmt_rob_window
   // ---------------------------------------------------------------------------
   // Complete-head scan of one beam
   // ---------------------------------------------------------------------------
-  // The slots are sampled in one cycle and the head moves in the next, and
-  // only if nothing else moved it meanwhile. Slots at or after the head can
-  // only gain blocks in between, so the sampled run is never too long.
-  logic  [  SLOT_W:0] complete_run;
-  logic               scan_hold_valid;
-  beam_t              scan_hold_beam;
-  seq_t               scan_hold_head;
-  logic  [WINDOW-1:0] scan_hold_complete;
-  logic               scan_apply;
+  logic place_scanned;
 
-  assign scan_valid = synced;
-  assign scan_beam  = scan_request ? scan_request_beam : scan_turn;
+  assign place_scanned = finish && decided == DECIDE_PLACE && physical(packet_beam, packet_seq);
+  assign scan_ask = place_now || (finish && decided == DECIDE_SHARED) || place_scanned;
+  assign scan_ask_beam = (finish && decided == DECIDE_SHARED) || place_scanned ? packet_beam
+      : place_beam;
 
-  always_ff @(posedge clk) begin
-    if (reset) begin
-      scan_hold_valid    <= 1'b0;
-      scan_hold_beam     <= '0;
-      scan_hold_head     <= '0;
-      scan_hold_complete <= '0;
-    end else begin
-      logic signed [SEQ_W-1:0] lag;
-      lag = sdiff(head[scan_beam], walk[scan_beam]);
-      scan_hold_valid <= scan_valid && !jump[scan_beam];
-      scan_hold_beam  <= scan_beam;
-      scan_hold_head  <= head[scan_beam];
-      for (int i = 0; i < WINDOW; i++) begin
-        logic [SLOT_W-1:0] slot;
-        slot = head[scan_beam][SLOT_W-1:0] + SLOT_W'(unsigned'(i));
-        scan_hold_complete[i] <= lag < WINDOW - i && has_buffer[scan_beam][slot]
-            && &present[scan_beam][slot];
-      end
-    end
-  end
-
-  always_comb begin
-    complete_run = (SLOT_W + 1)'(WINDOW);
-    for (int i = WINDOW - 1; i >= 0; i--) begin
-      if (!scan_hold_complete[i]) begin
-        complete_run = (SLOT_W + 1)'(i);
-      end
-    end
-  end
-
-  assign scan_apply = scan_hold_valid && complete_run != '0 && head[scan_hold_beam] == scan_hold_head
-      && !jump[scan_hold_beam] && !(synced && sdiff(
-      time_base, scan_hold_head
-  ) >= WINDOW);
+  pmt_rob_scan u_scan (
+      .clk         (clk),
+      .reset       (reset),
+      .synced      (synced),
+      .time_base   (time_base),
+      .head        (head),
+      .walk        (walk),
+      .jump        (jump),
+      .has_buffer  (has_buffer),
+      .present     (present),
+      .request     (scan_ask),
+      .request_beam(scan_ask_beam),
+      .advance     (scan_advance),
+      .advance_beam(scan_advance_beam),
+      .advance_head(scan_advance_head)
+  );
 
   // ---------------------------------------------------------------------------
   // Timeout scan, one beam per cycle
@@ -451,31 +427,28 @@ module pmt_rob_window
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (reset) begin
-      now               <= '0;
-      lookup            <= 1'b0;
-      in_packet         <= 1'b0;
-      packet_beam       <= '0;
-      packet_block      <= '0;
-      packet_seq        <= '0;
-      packet_words      <= '0;
-      target            <= TARGET_NONE;
-      target_buffer     <= '0;
-      target_enable     <= 1'b0;
-      word_valid_q      <= 1'b0;
-      word_index_q      <= '0;
-      word_q            <= '0;
-      place_valid       <= 1'b0;
-      place_beam        <= '0;
-      place_seq         <= '0;
-      place_buffer      <= '0;
-      place_present     <= '0;
-      spare_valid       <= 1'b0;
-      spare_buffer      <= '0;
-      fresh             <= '0;
-      scan_request      <= 1'b0;
-      scan_request_beam <= '0;
-      scan_turn         <= '0;
-      timeout_beam      <= '0;
+      now           <= '0;
+      lookup        <= 1'b0;
+      in_packet     <= 1'b0;
+      packet_beam   <= '0;
+      packet_block  <= '0;
+      packet_seq    <= '0;
+      packet_words  <= '0;
+      target        <= TARGET_NONE;
+      target_buffer <= '0;
+      target_enable <= 1'b0;
+      word_valid_q  <= 1'b0;
+      word_index_q  <= '0;
+      word_q        <= '0;
+      place_valid   <= 1'b0;
+      place_beam    <= '0;
+      place_seq     <= '0;
+      place_buffer  <= '0;
+      place_present <= '0;
+      spare_valid   <= 1'b0;
+      spare_buffer  <= '0;
+      fresh         <= '0;
+      timeout_beam  <= '0;
       for (int c = 0; c < NUM_BEAMS; c++) begin
         head[c]         <= '0;
         mode[c]         <= MODE_LIVE;
@@ -489,11 +462,7 @@ module pmt_rob_window
         end
       end
     end else begin
-      now          <= now + 1'b1;
-      scan_request <= 1'b0;
-      if (!scan_request) begin
-        scan_turn <= (scan_turn == beam_t'(NUM_BEAMS - 1)) ? '0 : scan_turn + 1'b1;
-      end
+      now <= now + 1'b1;
 
       // Header
       if (pkt_start) begin
@@ -551,8 +520,8 @@ module pmt_rob_window
       end
 
       // Complete slots at the head leave the window
-      if (scan_apply) begin
-        head[scan_hold_beam] <= scan_hold_head + seq_t'(complete_run);
+      if (scan_advance) begin
+        head[scan_advance_beam] <= scan_advance_head;
       end
 
       // Walk
@@ -571,8 +540,6 @@ module pmt_rob_window
         present[place_beam][place_slot]    <= place_present
             | ((finish && decided == DECIDE_SHARED && view_placed) ? present_t'(1) << packet_block : '0);
         place_valid <= 1'b0;
-        scan_request <= 1'b1;
-        scan_request_beam <= place_beam;
       end
 
       // Timeout
@@ -620,8 +587,6 @@ module pmt_rob_window
           end else if (!view_placed) begin
             present[packet_beam][packet_slot][packet_block] <= 1'b1;
           end
-          scan_request      <= 1'b1;
-          scan_request_beam <= packet_beam;
         end
 
         if (decided == DECIDE_PLACE) begin
@@ -630,8 +595,6 @@ module pmt_rob_window
             has_buffer[packet_beam][packet_slot] <= 1'b1;
             buffer[packet_beam][packet_slot]     <= target_buffer;
             present[packet_beam][packet_slot]    <= present_t'(1) << packet_block;
-            scan_request                         <= 1'b1;
-            scan_request_beam                    <= packet_beam;
           end else begin
             place_valid   <= 1'b1;
             place_beam    <= packet_beam;
