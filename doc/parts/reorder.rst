@@ -351,7 +351,7 @@ other effect.
 An error in both copies of one entry lies outside the single-fault model.
 The entry is then dropped without a beam, logged with info 2, and counted on
 beam 0. The beam it belonged to keeps a count of one queued entry too many
-and stops leaving slots until the next reset or resynchronization.
+and stops leaving slots until the next reset.
 
 A drop waits until the count and log of the previous drop of the same FIFO
 have been sent, so no event is lost. Meanwhile the entry stays at the head,
