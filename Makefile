@@ -68,6 +68,22 @@ test:
 	@dv/summarize.sh "$(TESTS)" "$(KNOWN_ISSUES)"
 
 # -----------------------------------------------------------------------------
+# Mutants
+# -----------------------------------------------------------------------------
+# Each row of the table is planted in its own copy of the tree and run against
+# its test; anything but a kill or a written waiver fails the target.
+MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANTS      := $(shell awk -F'\t' '$$1 ~ /^M[0-9]+$$/ {print $$1}' $(MUTANT_TABLE))
+
+.PHONY: mutants
+mutants:
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix mutant-,$(MUTANTS))
+	@dv/mutants/summarize.sh $(MUTANT_TABLE)
+
+mutant-%:
+	@dv/mutants/run_mutant.sh $*
+
+# -----------------------------------------------------------------------------
 # Elaboration
 # -----------------------------------------------------------------------------
 elab:

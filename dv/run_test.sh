@@ -3,31 +3,50 @@
 # run_test.sh : build and run one Verilator testbench
 # =============================================================================
 # Usage: run_test.sh NAME TOP DEFINES "FILE_LISTS" "FILES" "PRE" "ARGS" ["PARAMS"]
-# Leaves PASS or FAIL in build/test/NAME/result. Tests with the same build
+# Leaves PASS or FAIL in build/test/NAME/result, the kind of failure in
+# reason and the build and run seconds in time. Tests with the same build
 # inputs share one binary per run (RUN_ID), built by whichever comes first.
+# TEST_TIMEOUT sets the wall-clock limit of a run in seconds.
 set -u
 name=$1 top=$2 defines=$3 lists=$4 files=$5 pre=$6 args=$7 params=${8:-}
 dir=build/test/$name
 rm -rf "$dir"
 mkdir -p "$dir"
+timeout=${TEST_TIMEOUT:-600}
+started=$SECONDS
+input_seconds=0
+build_seconds=0
 verdict() {
   echo "$1" > "$dir/result"
+  echo "${3:-}" > "$dir/reason"
+  echo "input $input_seconds build $build_seconds run $((SECONDS - started - input_seconds - build_seconds))" \
+    > "$dir/time"
   echo "$name: $1${2:+ ($2)}"
   exit 0
 }
 
+# Run failures: time-out, crash on a signal, or an error exit of the test
+run_failure() {
+  case $1 in
+    124 | 137) verdict FAIL "wall-clock time-out after $timeout s, see $dir/run.log" timeout ;;
+    13[0-9] | 1[4-9][0-9]) verdict FAIL "crashed with exit $1, see $dir/run.log" crash ;;
+    *) verdict FAIL "exited with an error, see $dir/run.log" failed ;;
+  esac
+}
+
 if [ -n "$pre" ]; then
   if ! (BUILD="$dir" bash -c "$pre") > "$dir/pre.log" 2>&1; then
-    verdict FAIL "test input generation failed, see $dir/pre.log"
+    verdict FAIL "test input generation failed, see $dir/pre.log" input
   fi
 fi
+input_seconds=$((SECONDS - started))
 
 # A Python self-test names its script as python:PATH in place of a top module
 if [[ "$top" == python:* ]]; then
-  if ! timeout 600 python3 "${top#python:}" $args > "$dir/run.log" 2>&1; then
-    verdict FAIL "script exited with an error, see $dir/run.log"
-  fi
-  grep -q "TEST PASSED" "$dir/run.log" || verdict FAIL "no pass line, see $dir/run.log"
+  timeout "$timeout" python3 "${top#python:}" $args > "$dir/run.log" 2>&1
+  status=$?
+  [ $status -eq 0 ] || run_failure $status
+  grep -q "TEST PASSED" "$dir/run.log" || verdict FAIL "no pass line, see $dir/run.log" failed
   verdict PASS
 fi
 
@@ -37,6 +56,7 @@ obj=build/obj/$key
 mkdir -p "$obj"
 flist=()
 for list in $lists; do flist+=(-f "$list"); done
+build_start=$SECONDS
 (
   flock 9
   if [ ! -f "$obj/built.${RUN_ID:-none}" ] || [ -z "${RUN_ID:-}" ]; then
@@ -49,16 +69,16 @@ for list in $lists; do flist+=(-f "$list"); done
     fi
   fi
 ) 9> "$obj.lock"
+build_seconds=$((SECONDS - build_start))
 cp "$obj/build.log" "$dir/build.log"
 if [ ! -f "$obj/built.${RUN_ID:-none}" ]; then
-  verdict FAIL "build failed, see $dir/build.log"
+  verdict FAIL "build failed, see $dir/build.log" build
 fi
 
-if ! timeout 600 "$obj/sim" +verilator+rand+reset+2 +verilator+seed+7 $args \
-    > "$dir/run.log" 2>&1; then
-  verdict FAIL "simulation exited with an error, see $dir/run.log"
-fi
+timeout "$timeout" "$obj/sim" +verilator+rand+reset+2 +verilator+seed+7 $args > "$dir/run.log" 2>&1
+status=$?
+[ $status -eq 0 ] || run_failure $status
 if grep -q "TEST FAILED" "$dir/run.log" || ! grep -q "TEST PASSED" "$dir/run.log"; then
-  verdict FAIL "no pass line, see $dir/run.log"
+  verdict FAIL "no pass line, see $dir/run.log" failed
 fi
 verdict PASS
