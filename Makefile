@@ -35,7 +35,8 @@ all: lint test elab
 # Lint
 # -----------------------------------------------------------------------------
 lint:
-	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
+	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) \
+	  lint-format
 
 lint-verilator-%:
 	verilator --lint-only -Wall -Wno-MULTITOP rtl/lint/lint_waivers.vlt \
@@ -44,6 +45,20 @@ lint-verilator-%:
 lint-slang-%:
 	slang --quiet -Wextra -Werror $(SLANG_WAIVERS) -f $(DESIGN_F) -f $(CHECKERS_F) --top $(TOP) \
 	  $(subst -G,-G ,$(PARAMS_$*))
+
+# Every RTL and testbench file must be as verible-verilog-format leaves it with
+# default flags, except the package, which keeps its aligned columns
+FORMAT_FLAGS  :=
+FORMAT_EXEMPT := rtl/pkg/pmt_pkg.sv
+FORMAT_FILES   = $(filter-out $(FORMAT_EXEMPT),$(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh')))
+
+lint-format:
+	@verible-verilog-format --version > /dev/null
+	@unformatted=0; for file in $(FORMAT_FILES); do \
+	  verible-verilog-format $(FORMAT_FLAGS) --verify $$file > /dev/null 2>&1 || \
+	    { echo "not formatted: $$file"; unformatted=$$((unformatted + 1)); }; \
+	done; echo "format: $(words $(FORMAT_FILES)) files checked, $$unformatted not formatted"; \
+	[ $$unformatted -eq 0 ]
 
 # slang waivers, each with its reason
 # useless-cast: width casts keep expressions right at every build size, so at

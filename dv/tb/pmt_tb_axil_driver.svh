@@ -159,8 +159,8 @@ class pmt_tb_axil_driver;
     logic [1:0] resp;
     write(address, data, resp);
     if (resp !== RESP_OKAY) begin
-      pmt_tb_log::error("register driver", $sformatf("write 0x%08h to 0x%04h returned %b", data, address, resp
-                        ));
+      pmt_tb_log::error("register driver", $sformatf(
+                        "write 0x%08h to 0x%04h returned %b", data, address, resp));
     end
   endtask
 

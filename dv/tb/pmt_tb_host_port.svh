@@ -56,16 +56,20 @@ class pmt_tb_host_port;
                         ));
     end
     if (burst.address[4:0] != 0) begin
-      pmt_tb_log::error("host port", $sformatf("burst at 0x%h is not 32-byte aligned", burst.address));
+      pmt_tb_log::error("host port", $sformatf("burst at 0x%h is not 32-byte aligned", burst.address
+                        ));
     end
     if ((first >> 12) != (last >> 12)) begin
-      pmt_tb_log::error("host port", $sformatf("burst at 0x%h crosses a 4 KB boundary", burst.address));
+      pmt_tb_log::error("host port", $sformatf(
+                        "burst at 0x%h crosses a 4 KB boundary", burst.address));
     end
     if (window_bytes == 0 || first < window_base || last >= window_base + window_bytes) begin
-      pmt_tb_log::error(
-          "host port", $sformatf(
-          "burst at 0x%h lies outside the ring 0x%h + 0x%0h bytes", burst.address, window_base, window_bytes
-          ));
+      pmt_tb_log::error("host port", $sformatf(
+                        "burst at 0x%h lies outside the ring 0x%h + 0x%0h bytes",
+                        burst.address,
+                        window_base,
+                        window_bytes
+                        ));
     end
   endfunction
 
@@ -79,14 +83,18 @@ class pmt_tb_host_port;
       for (int unsigned beat = 0; beat < count; beat++) begin
         host_beat_t data = beats.pop_front();
         if (data.last !== (beat == count - 1)) begin
-          pmt_tb_log::error(
-              "host port", $sformatf(
-              "wlast is %b on beat %0d of the %0d-beat burst at 0x%h", data.last, beat, count, burst.address
-              ));
+          pmt_tb_log::error("host port", $sformatf(
+                            "wlast is %b on beat %0d of the %0d-beat burst at 0x%h",
+                            data.last,
+                            beat,
+                            count,
+                            burst.address
+                            ));
         end
         if (data.strobe !== '1) begin
-          pmt_tb_log::error("host port", $sformatf(
-                            "wstrb 0x%h on beat %0d of the burst at 0x%h", data.strobe, beat, burst.address));
+          pmt_tb_log::error(
+              "host port", $sformatf(
+              "wstrb 0x%h on beat %0d of the burst at 0x%h", data.strobe, beat, burst.address));
         end
         for (int unsigned index = 0; index < 16; index++) begin
           if (data.strobe[index]) begin

@@ -35,9 +35,11 @@ class pmt_tb_mac_monitor;
       mac_reset_seen = 1'b1;
       if (vif.tready !== 1'b0 && mac_reset_edges > 1) begin
         ready_violations++;
-        pmt_tb_log::error(
-            "mac monitor", $sformatf(
-            "s_axis_mac_tready is %b in mac_clk cycle %0d of the MAC reset", vif.tready, mac_reset_edges));
+        pmt_tb_log::error("mac monitor", $sformatf(
+                          "s_axis_mac_tready is %b in mac_clk cycle %0d of the MAC reset",
+                          vif.tready,
+                          mac_reset_edges
+                          ));
       end
     end else begin
       mac_reset_edges = 0;
@@ -51,7 +53,8 @@ class pmt_tb_mac_monitor;
         if (core_reset_edges > core_reset_grace) begin
           ready_violations++;
           pmt_tb_log::error("mac monitor", $sformatf(
-                            "beat accepted in mac_clk cycle %0d of the core reset", core_reset_edges));
+                            "beat accepted in mac_clk cycle %0d of the core reset", core_reset_edges
+                            ));
         end
       end
     end else begin
@@ -70,8 +73,9 @@ class pmt_tb_mac_monitor;
           if (since_release > longest_release) longest_release = since_release;
         end
       end else if (since_release == release_limit) begin
-        pmt_tb_log::error("mac monitor", $sformatf(
-                          "s_axis_mac_tready still low %0d mac_clk cycles after reset", release_limit));
+        pmt_tb_log::error(
+            "mac monitor", $sformatf(
+            "s_axis_mac_tready still low %0d mac_clk cycles after reset", release_limit));
       end
     end
 

@@ -53,7 +53,8 @@ class pmt_tb_scoreboard;
       end
       record = record_t'(value);
       if (int'(record.beam) >= NUM_BEAMS) begin
-        pmt_tb_log::error("scoreboard", $sformatf("expected record of beam %0d in %s", record.beam, path));
+        pmt_tb_log::error("scoreboard", $sformatf(
+                          "expected record of beam %0d in %s", record.beam, path));
         continue;
       end
       expected[record.beam].push_back(record);
@@ -208,8 +209,9 @@ class pmt_tb_scoreboard;
     end
     $display(
         "scoreboard %s: %0d expected, %0d received, %0d matched, %0d mismatched, %0d extra, %0d out of order, %0d still expected%s",
-        phase, expected_total, received_total, matched, mismatches, extras, order_errors, outstanding(),
-        prefix ? " (allowed after the reset)" : "");
-    foreach (received[beam]) $display("scoreboard %s: beam %0d received %0d", phase, beam, received[beam]);
+        phase, expected_total, received_total, matched, mismatches, extras, order_errors,
+        outstanding(), prefix ? " (allowed after the reset)" : "");
+    foreach (received[beam])
+    $display("scoreboard %s: beam %0d received %0d", phase, beam, received[beam]);
   endfunction
 endclass

@@ -77,9 +77,11 @@ class pmt_tb_software;
       logic [ 63:0] address = ring_base + 64'(32 * consumer);
       logic [255:0] value;
       if (!host.read_record(address, value)) begin
-        pmt_tb_log::error(
-            "software", $sformatf(
-            "ring entry %0d at 0x%h is below the producer index but was never written", consumer, address));
+        pmt_tb_log::error("software", $sformatf(
+                          "ring entry %0d at 0x%h is below the producer index but was never written",
+                          consumer,
+                          address
+                          ));
       end
       scoreboard.check(record_t'(value), consumer);
       records_read++;

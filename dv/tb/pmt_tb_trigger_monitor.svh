@@ -19,10 +19,11 @@ class pmt_tb_trigger_monitor;
       if (vif.tready === 1'b1) beats++;
       if (!reported) begin
         reported = 1'b1;
-        pmt_tb_log::error(
-            "trigger monitor", $sformatf(
-            "m_axis_trigger_tvalid is %b, the trigger port must stay idle (data 0x%h)", vif.tvalid, vif.tdata
-            ));
+        pmt_tb_log::error("trigger monitor", $sformatf(
+                          "m_axis_trigger_tvalid is %b, the trigger port must stay idle (data 0x%h)",
+                          vif.tvalid,
+                          vif.tdata
+                          ));
       end
     end
     vif.tready <= $urandom_range(99, 0) < ready_percent;

@@ -206,7 +206,9 @@ module tb_pmt_top #(
   a_registers_quiet_in_reset :
   assert property (@(posedge clk) (!reset_n && in_core_reset) |->
       !axil_bus.awready && !axil_bus.wready && !axil_bus.arready && !axil_bus.bvalid && !axil_bus.rvalid)
-  else pmt_tb_log::error_repeated("assertion", "register port ready or response high during the core reset");
+  else
+    pmt_tb_log::error_repeated("assertion",
+                               "register port ready or response high during the core reset");
 
   a_dram_quiet_in_reset :
   assert property (@(posedge clk) (!reset_n && in_core_reset) |->
@@ -217,7 +219,9 @@ module tb_pmt_top #(
   // Specification, DRAM layout and ring protocol), so only reset is checked
   a_dram_ready_low_in_reset :
   assert property (@(posedge clk) (!reset_n && in_core_reset) |-> !dram_bready && !dram_rready)
-  else pmt_tb_log::error_repeated("assertion", "m_axi_dram_bready or rready high during the core reset");
+  else
+    pmt_tb_log::error_repeated("assertion",
+                               "m_axi_dram_bready or rready high during the core reset");
 
   a_host_quiet_in_reset :
   assert property (@(posedge clk) (!reset_n && in_core_reset) |-> !host_bus.awvalid && !host_bus.wvalid)
@@ -275,14 +279,14 @@ module tb_pmt_top #(
     void'($value$plusargs("truncated_count=%d", truncated_count));
     void'($value$plusargs("truncated_info=%d", truncated_info));
 
-    mac_bus.reset_n     = 1'b0;
-    axil_bus.reset_n    = 1'b0;
-    mac_bus.tvalid      = 1'b0;
+    mac_bus.reset_n       = 1'b0;
+    axil_bus.reset_n      = 1'b0;
+    mac_bus.tvalid        = 1'b0;
 
-    env                 = new(mac_bus, axil_bus, host_bus, trigger_bus);
-    env.quiet_limit     = quiet;
-    env.truncated_count = truncated_count;
-    env.truncated_info  = truncated_info;
+    env                   = new(mac_bus, axil_bus, host_bus, trigger_bus);
+    env.quiet_limit       = quiet;
+    env.truncated_count   = truncated_count;
+    env.truncated_info    = truncated_info;
     env.built_coincidence = ENABLE_COINCIDENCE;
     env.built_zero_dm     = ENABLE_ZERO_DM;
     env.setup(seed, heavy != 0);

@@ -7,24 +7,24 @@ module tb_async_fifo;
 
   localparam int WIDTH = 32;
 
-  logic             wr_clk = 1'b0;
-  logic             rd_clk = 1'b0;
-  logic             wr_reset;
-  logic             rd_reset;
-  logic             wr_valid;
-  logic             wr_ready;
-  logic [WIDTH-1:0] wr_data;
-  logic             wr_in_reset;
-  logic             rd_valid;
-  logic             rd_ready;
-  logic [WIDTH-1:0] rd_data;
-  logic             rd_in_reset;
+  logic               wr_clk = 1'b0;
+  logic               rd_clk = 1'b0;
+  logic               wr_reset;
+  logic               rd_reset;
+  logic               wr_valid;
+  logic               wr_ready;
+  logic   [WIDTH-1:0] wr_data;
+  logic               wr_in_reset;
+  logic               rd_valid;
+  logic               rd_ready;
+  logic   [WIDTH-1:0] rd_data;
+  logic               rd_in_reset;
 
-  int errors = 0;
-  int received = 0;
-  int first_after_reset = 0;
-  longint written = 0;
-  longint last_seen = -1;
+  int                 errors = 0;
+  int                 received = 0;
+  int                 first_after_reset = 0;
+  longint             written = 0;
+  longint             last_seen = -1;
 
   always #1.28 wr_clk = ~wr_clk;
   always #1.25 rd_clk = ~rd_clk;

@@ -21,7 +21,7 @@ module tb_ecc_ram;
   logic              scrub_tick;
   logic              scrub_corrected;
   logic              scrub_uncorrectable;
-  logic [DATA_W-1:0] golden[DEPTH];
+  logic [DATA_W-1:0] golden              [DEPTH];
   int                errors = 0;
   int                scrub_fixes = 0;
   int                scrub_doubles = 0;

@@ -11,7 +11,7 @@ module tb_inv_sqrt;
   logic        out_valid;
   logic [15:0] out_mantissa;
   logic [ 4:0] out_shift;
-  logic [31:0] sent[$];
+  logic [31:0] sent         [$];
   int          errors = 0;
   int          checked = 0;
   real         worst = 0.0;

@@ -40,8 +40,8 @@ module tb_secded;
       #1;
       if (corrected !== expect_corrected || uncorrectable !== expect_uncorrectable ||
           (expect_data && decoded !== data)) begin
-        $display("width %0d mismatch %s: data %h decoded %h corrected %b uncorrectable %b",
-                 DATA_W, what, data, decoded, corrected, uncorrectable);
+        $display("width %0d mismatch %s: data %h decoded %h corrected %b uncorrectable %b", DATA_W,
+                 what, data, decoded, corrected, uncorrectable);
         errors++;
       end
     endtask
@@ -62,7 +62,7 @@ module tb_secded;
         for (int k = 0; k < 20; k++) begin
           int first;
           int second;
-          first  = $urandom_range(CODE_W - 1);
+          first = $urandom_range(CODE_W - 1);
           second = (first + 1 + $urandom_range(CODE_W - 2)) % CODE_W;
           received = codeword ^ (CODE_W'(1) << first) ^ (CODE_W'(1) << second);
           check($sformatf("double %0d %0d", first, second), 1'b0, 1'b1, 1'b0);

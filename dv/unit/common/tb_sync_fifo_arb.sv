@@ -16,7 +16,7 @@ module tb_sync_fifo_arb;
   logic [ 2:0] count;
   logic [ 3:0] request;
   logic [ 3:0] grant;
-  int          wins[4];
+  int          wins         [4];
   int          errors = 0;
   int          expected = 0;
   int          sent = 0;

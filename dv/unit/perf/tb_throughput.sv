@@ -12,27 +12,27 @@ module tb_throughput;
   // ---------------------------------------------------------------------------
   // The full-load pace is 0.625 channel-samples per cycle, one spectrum every
   // 1,638.4 cycles. The pace accumulator counts in fifths of a cycle.
-  localparam int PACE_STEP      = 5;
-  localparam int PACE_PERIOD    = 5 * NUM_CHANNELS * 8 / 5;
-  localparam int ROUND_SPECTRA  = BLOCK_SPECTRA * NUM_BEAMS;
+  localparam int PACE_STEP = 5;
+  localparam int PACE_PERIOD = 5 * NUM_CHANNELS * 8 / 5;
+  localparam int ROUND_SPECTRA = BLOCK_SPECTRA * NUM_BEAMS;
   localparam int TARGET_PERMILLE = 700;
-  localparam int INIT_CYCLES    = 30_000;
-  localparam int STALL_LIMIT    = 2_000_000;
+  localparam int INIT_CYCLES = 30_000;
+  localparam int STALL_LIMIT = 2_000_000;
 
   localparam logic [15:0] TABLE_START = 16'hFFF0;
-  localparam logic [15:0] TABLE_SEAL  = 16'hFFF1;
+  localparam logic [15:0] TABLE_SEAL = 16'hFFF1;
 
   // Counter ids read from the unit counter ports
   localparam int MEM_WINDOW_READ_ERROR = 7;
-  localparam int MEM_WINDOW_FLAGGED    = 9;
-  localparam int MEM_WINDOW_BAD_SLOT   = 11;
-  localparam int MEM_WINDOW_GUARD      = 13;
-  localparam int MEM_TILE_GUARD        = 12;
-  localparam int MEM_TIMEOUT_ID0       = 14;
-  localparam int MEM_COUNTERS          = 32;
-  localparam int SB_OVERRUNS           = 2;
-  localparam int SB_INVALID_UNITS      = 1;
-  localparam int SB_COUNTERS           = 16;
+  localparam int MEM_WINDOW_FLAGGED = 9;
+  localparam int MEM_WINDOW_BAD_SLOT = 11;
+  localparam int MEM_WINDOW_GUARD = 13;
+  localparam int MEM_TILE_GUARD = 12;
+  localparam int MEM_TIMEOUT_ID0 = 14;
+  localparam int MEM_COUNTERS = 32;
+  localparam int SB_OVERRUNS = 2;
+  localparam int SB_INVALID_UNITS = 1;
+  localparam int SB_COUNTERS = 16;
 
   // ---------------------------------------------------------------------------
   // Clock and reset
@@ -45,60 +45,60 @@ module tb_throughput;
   // ---------------------------------------------------------------------------
   // Unit connections, as in the top level
   // ---------------------------------------------------------------------------
-  pmt_spectrum_if     spectrum ();
-  pmt_token_if        sb1_token ();
-  pmt_token_if        sb1_done ();
-  pmt_token_if        sb2_token ();
-  pmt_token_if        sb2_done ();
-  pmt_tile_read_if    tile_read ();
+  pmt_spectrum_if spectrum ();
+  pmt_token_if sb1_token ();
+  pmt_token_if sb1_done ();
+  pmt_token_if sb2_token ();
+  pmt_token_if sb2_done ();
+  pmt_tile_read_if tile_read ();
   pmt_series_write_if series_write ();
-  pmt_window_read_if  window_read ();
-  pmt_fine_if         fine ();
-  pmt_table_if        plan_table ();
-  pmt_table_if        delay_table ();
-  pmt_count_if        count_mem ();
-  pmt_count_if        count_sb1 ();
-  pmt_count_if        count_sb2 ();
-  pmt_log_if          log_mem ();
-  pmt_log_if          log_sb1 ();
-  pmt_log_if          log_sb2 ();
-  pmt_scrub_if        scrub_sb1 ();
-  pmt_scrub_if        scrub_sb2 ();
+  pmt_window_read_if window_read ();
+  pmt_fine_if fine ();
+  pmt_table_if plan_table ();
+  pmt_table_if delay_table ();
+  pmt_count_if count_mem ();
+  pmt_count_if count_sb1 ();
+  pmt_count_if count_sb2 ();
+  pmt_log_if log_mem ();
+  pmt_log_if log_sb1 ();
+  pmt_log_if log_sb2 ();
+  pmt_scrub_if scrub_sb1 ();
+  pmt_scrub_if scrub_sb2 ();
 
-  cfg_memory_t cfg_memory;
-  logic        fatal_error;
-  logic        stage2_busy;
-  logic        current_bank;
+  cfg_memory_t                     cfg_memory;
+  logic                            fatal_error;
+  logic                            stage2_busy;
+  logic                            current_bank;
 
-  logic [  DRAM_ID_W-1:0] awid;
-  logic [DRAM_ADDR_W-1:0] awaddr;
-  logic [            7:0] awlen;
-  logic [            2:0] awsize;
-  logic [            1:0] awburst;
-  logic                   awvalid;
-  logic                   awready;
-  logic [DRAM_DATA_W-1:0] wdata;
-  logic [DRAM_DATA_W/8-1:0] wstrb;
-  logic                   wlast;
-  logic                   wvalid;
-  logic                   wready;
-  logic [  DRAM_ID_W-1:0] bid;
-  logic [            1:0] bresp;
-  logic                   bvalid;
-  logic                   bready;
-  logic [  DRAM_ID_W-1:0] arid;
-  logic [DRAM_ADDR_W-1:0] araddr;
-  logic [            7:0] arlen;
-  logic [            2:0] arsize;
-  logic [            1:0] arburst;
-  logic                   arvalid;
-  logic                   arready;
-  logic [  DRAM_ID_W-1:0] rid;
-  logic [DRAM_DATA_W-1:0] rdata;
-  logic [            1:0] rresp;
-  logic                   rlast;
-  logic                   rvalid;
-  logic                   rready;
+  logic        [    DRAM_ID_W-1:0] awid;
+  logic        [  DRAM_ADDR_W-1:0] awaddr;
+  logic        [              7:0] awlen;
+  logic        [              2:0] awsize;
+  logic        [              1:0] awburst;
+  logic                            awvalid;
+  logic                            awready;
+  logic        [  DRAM_DATA_W-1:0] wdata;
+  logic        [DRAM_DATA_W/8-1:0] wstrb;
+  logic                            wlast;
+  logic                            wvalid;
+  logic                            wready;
+  logic        [    DRAM_ID_W-1:0] bid;
+  logic        [              1:0] bresp;
+  logic                            bvalid;
+  logic                            bready;
+  logic        [    DRAM_ID_W-1:0] arid;
+  logic        [  DRAM_ADDR_W-1:0] araddr;
+  logic        [              7:0] arlen;
+  logic        [              2:0] arsize;
+  logic        [              1:0] arburst;
+  logic                            arvalid;
+  logic                            arready;
+  logic        [    DRAM_ID_W-1:0] rid;
+  logic        [  DRAM_DATA_W-1:0] rdata;
+  logic        [              1:0] rresp;
+  logic                            rlast;
+  logic                            rvalid;
+  logic                            rready;
 
   pmt_mem u_mem (
       .clk               (clk),
@@ -216,18 +216,18 @@ module tb_throughput;
   // ---------------------------------------------------------------------------
   // Run settings
   // ---------------------------------------------------------------------------
-  string tables;
-  int    fill_blocks     = 1;
-  int    settle_blocks   = 0;
-  int    measure_blocks  = 4;
-  int    stage2_blocks   = 0;
-  bit    fill_paced      = 1'b0;
-  bit    warm_start      = 1'b1;
-  bit    drain_fill      = 1'b0;
-  int    sink_stall      = 4;
-  int    scrub_interval  = 64;
-  int    first_block     = 1024;
-  int    progress        = 1_000_000;
+  string  tables;
+  int     fill_blocks = 1;
+  int     settle_blocks = 0;
+  int     measure_blocks = 4;
+  int     stage2_blocks = 0;
+  bit     fill_paced = 1'b0;
+  bit     warm_start = 1'b1;
+  bit     drain_fill = 1'b0;
+  int     sink_stall = 4;
+  int     scrub_interval = 64;
+  int     first_block = 1024;
+  int     progress = 1_000_000;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -266,7 +266,9 @@ module tb_throughput;
     file = $fopen(path, "r");
     if (file == 0) fail($sformatf("cannot open %s", path));
     words = 0;
-    while ($fscanf(file, "%h %h", address, data) == 2) begin
+    while ($fscanf(
+        file, "%h %h", address, data
+    ) == 2) begin
       if (name == "plan") begin
         plan_table.write_valid   <= 1'b1;
         plan_table.write_address <= address;
@@ -303,26 +305,26 @@ module tb_throughput;
     bit          epoch_start;
   } spectrum_t;
 
-  spectrum_t pool[$];
-  bit        source_enable;
-  bit        paced;
-  int        pace;
-  int        next_beam;
-  logic [31:0] next_seq;
-  longint    generated;
-  longint    dropped;
-  longint    dropped_paced;
-  int        pool_peak;
-  int        pool_peak_paced;
-  longint    rounds_generated;
-  longint    window_start_spectrum;
-  longint    window_end_spectrum;
-  bit        window_open;
-  bit        window_closed;
-  longint    window_start_cycle;
-  longint    window_end_cycle;
-  longint    last_progress;
-  longint    sb2_finished_rounds;
+  spectrum_t        pool                  [$];
+  bit               source_enable;
+  bit               paced;
+  int               pace;
+  int               next_beam;
+  logic      [31:0] next_seq;
+  longint           generated;
+  longint           dropped;
+  longint           dropped_paced;
+  int               pool_peak;
+  int               pool_peak_paced;
+  longint           rounds_generated;
+  longint           window_start_spectrum;
+  longint           window_end_spectrum;
+  bit               window_open;
+  bit               window_closed;
+  longint           window_start_cycle;
+  longint           window_end_cycle;
+  longint           last_progress;
+  longint           sb2_finished_rounds;
 
   function automatic void offer_spectrum();
     spectrum_t entry;
@@ -397,7 +399,7 @@ module tb_throughput;
 
   always @(posedge clk) begin
     if (reset) begin
-      spectrum.valid  <= 1'b0;
+      spectrum.valid <= 1'b0;
       spectrum_active = 1'b0;
       spectrum_beat   = 0;
     end else begin
@@ -433,7 +435,7 @@ module tb_throughput;
   always @(posedge clk) begin
     if (reset) begin
       fine.ready <= 1'b0;
-      sink_hold  = 0;
+      sink_hold = 0;
     end else begin
       if (sink_hold > 0) begin
         sink_hold--;
@@ -462,8 +464,12 @@ module tb_throughput;
       end
       if (int'(fine.trial) != fine_count / BLOCK_SPECTRA ||
           int'(fine.sample) != fine_count % BLOCK_SPECTRA) begin
-        fail($sformatf("fine sample out of order: trial %0d sample %0d at position %0d",
-                       fine.trial, fine.sample, fine_count));
+        fail($sformatf(
+             "fine sample out of order: trial %0d sample %0d at position %0d",
+             fine.trial,
+             fine.sample,
+             fine_count
+             ));
       end
       fine_count++;
       if (fine.last != (fine_count == NUM_FINE_TRIALS * BLOCK_SPECTRA)) begin
@@ -495,12 +501,12 @@ module tb_throughput;
     else scrub_tick <= scrub_interval > 0 && cycle % longint'(scrub_interval) == 0;
   end
 
-  longint mem_counts[MEM_COUNTERS];
-  longint sb1_counts[SB_COUNTERS];
-  longint sb2_counts[SB_COUNTERS];
+  longint mem_counts       [MEM_COUNTERS];
+  longint sb1_counts       [ SB_COUNTERS];
+  longint sb2_counts       [ SB_COUNTERS];
   longint mem_window_counts[MEM_COUNTERS];
-  longint sb1_window_counts[SB_COUNTERS];
-  longint sb2_window_counts[SB_COUNTERS];
+  longint sb1_window_counts[ SB_COUNTERS];
+  longint sb2_window_counts[ SB_COUNTERS];
   int     logs_shown;
 
   task automatic show_log(input string unit, input log_event_t entry);
@@ -572,9 +578,9 @@ module tb_throughput;
   // (stage 2). The busy port counts only cycles in which the lanes add.
   int     stage1_inside;
   int     stage2_inside;
-  longint stage1_start[$];
-  longint stage2_start[$];
-  longint stage2_first_wait[$];
+  longint stage1_start              [$];
+  longint stage2_start              [$];
+  longint stage2_first_wait         [$];
 
   longint window_cycles;
   longint busy_cycles;
@@ -603,7 +609,7 @@ module tb_throughput;
   longint window_outstanding_sum;
   int     window_outstanding;
   int     window_outstanding_peak;
-  longint window_request_time[$];
+  longint window_request_time       [$];
   bit     window_request_answered;
   longint window_latency_sum;
   longint window_latency_longest;
@@ -612,18 +618,18 @@ module tb_throughput;
   longint tile_request_blocked;
   longint series_beats;
   longint series_held;
-  longint stage1_first_write_wait[$];
+  longint stage1_first_write_wait   [$];
   longint stage1_first_write;
   longint stage1_first_write_count;
   bit     stage1_writing;
 
   // DRAM port
-  longint read_beats_by_id[4];
-  longint read_bursts_by_id[4];
+  longint read_beats_by_id          [4];
+  longint read_bursts_by_id         [4];
   longint write_beats_total;
   longint read_data_stalled;
 
-  bit in_window;
+  bit     in_window;
   assign in_window = window_open && !window_closed;
 
   always @(posedge clk) begin
@@ -730,7 +736,8 @@ module tb_throughput;
           window_request_answered = 1'b0;
         end
       end
-      if (window_outstanding > window_outstanding_peak) window_outstanding_peak = window_outstanding;
+      if (window_outstanding > window_outstanding_peak)
+        window_outstanding_peak = window_outstanding;
       if (in_window) begin
         window_outstanding_sum += longint'(window_outstanding);
         if (window_read.req_valid && !window_read.req_ready) window_request_blocked++;
@@ -764,12 +771,12 @@ module tb_throughput;
     // a few stage-2 beam-blocks fit, it is their share of the full-load pace.
     block_cycles = real'(BLOCK_SPECTRA * PACE_PERIOD) / real'(PACE_STEP);
     if (stage2_blocks > 0) begin
-      span  = real'(window_blocks) * block_cycles;
+      span       = real'(window_blocks) * block_cycles;
       basis      = $sformatf("%0d stage-2 beam-blocks x %0.1f cycles", window_blocks, block_cycles);
       basis_name = "per_block";
     end else begin
-      span  = real'(window_cycles);
-      basis      = $sformatf("%0d elapsed cycles, %0d rounds of input", window_cycles, measure_blocks);
+      span = real'(window_cycles);
+      basis = $sformatf("%0d elapsed cycles, %0d rounds of input", window_cycles, measure_blocks);
       basis_name = "elapsed";
     end
     if (span <= 0.0) span = 1.0;
@@ -780,42 +787,50 @@ module tb_throughput;
     $display("window: cycles %0d to %0d, basis %s", window_start_cycle, window_end_cycle, basis);
     $display("stage 2: busy %0d cycles, occupied %0d, %0d beam-blocks finished in the window",
              busy_cycles, stage2_occupied, window_blocks);
-    $display("stage 2: per beam-block %0d cycles mean, %0d longest (target %0.0f); token to first fine sample %0d mean, %0d longest",
-             stage2_blocks_done > 0 ? stage2_block_cycles / stage2_blocks_done : 0,
-             stage2_block_longest, 0.7 * block_cycles,
-             stage2_blocks_done > 0 ? stage2_first_busy / stage2_blocks_done : 0,
-             stage2_first_busy_longest);
-    $display("stage 2: not adding inside a block %0d cycles in %0d runs (longest %0d), of which sink backpressure %0d",
-             stage2_idle_inside + stage2_sink_stall, stage2_idle_runs, stage2_idle_longest,
-             stage2_sink_stall);
-    $display("stage 1: occupied %0.1f%%, per beam-block %0d cycles mean, %0d longest, overruns %0d (whole run %0d)",
-             stage1_share, stage1_blocks > 0 ? stage1_block_cycles / stage1_blocks : 0,
-             stage1_block_longest, sb1_window_counts[SB_OVERRUNS], sb1_counts[SB_OVERRUNS]);
-    $display("window reads: %0d requests, %0d beats, first beat after %0d cycles mean %0d longest, outstanding %0.1f mean %0d peak, request held %s of cycles",
-             window_requests, window_beats,
-             window_latency_count > 0 ? window_latency_sum / window_latency_count : 0,
-             window_latency_longest,
-             window_cycles > 0 ? real'(window_outstanding_sum) / real'(window_cycles) : 0.0,
-             window_outstanding_peak, percent(window_request_blocked, window_cycles));
-    $display("stage 1: token to first series write %0d mean; tile reads %0d requests, request held %s of cycles; series writes %0d beats, held %0d cycles",
-             stage1_first_write_count > 0 ? stage1_first_write / stage1_first_write_count : 0,
-             tile_requests, percent(tile_request_blocked, window_cycles), series_beats, series_held);
-    $display("dram: read beats id2 %0d id3 %0d (%s of cycles), bursts id2 %0d id3 %0d, write beats %0d (%s), rvalid held %0d",
-             read_beats_by_id[2], read_beats_by_id[3],
-             percent(read_beats_by_id[2] + read_beats_by_id[3], window_cycles),
-             read_bursts_by_id[2], read_bursts_by_id[3], write_beats_total,
-             percent(write_beats_total, window_cycles), read_data_stalled);
-    $display("window counters: mem flagged %0d guard %0d bad slot %0d read error %0d tile guard %0d; sb2 invalid groups %0d; invalid fine samples %0d",
-             mem_window_counts[MEM_WINDOW_FLAGGED], mem_window_counts[MEM_WINDOW_GUARD],
-             mem_window_counts[MEM_WINDOW_BAD_SLOT], mem_window_counts[MEM_WINDOW_READ_ERROR],
-             mem_window_counts[MEM_TILE_GUARD], sb2_window_counts[SB_INVALID_UNITS],
-             window_fine_invalid);
-    $display("spectra: %0d generated, %0d dropped (%0d at full pace), pool peak %0d of %0d (%0d at full pace)",
-             generated, dropped, dropped_paced, pool_peak, POOL_BUFFERS, pool_peak_paced);
+    $display(
+        "stage 2: per beam-block %0d cycles mean, %0d longest (target %0.0f); token to first fine sample %0d mean, %0d longest",
+        stage2_blocks_done > 0 ? stage2_block_cycles / stage2_blocks_done : 0, stage2_block_longest,
+        0.7 * block_cycles, stage2_blocks_done > 0 ? stage2_first_busy / stage2_blocks_done : 0,
+        stage2_first_busy_longest);
+    $display(
+        "stage 2: not adding inside a block %0d cycles in %0d runs (longest %0d), of which sink backpressure %0d",
+        stage2_idle_inside + stage2_sink_stall, stage2_idle_runs, stage2_idle_longest,
+        stage2_sink_stall);
+    $display(
+        "stage 1: occupied %0.1f%%, per beam-block %0d cycles mean, %0d longest, overruns %0d (whole run %0d)",
+        stage1_share, stage1_blocks > 0 ? stage1_block_cycles / stage1_blocks : 0,
+        stage1_block_longest, sb1_window_counts[SB_OVERRUNS], sb1_counts[SB_OVERRUNS]);
+    $display(
+        "window reads: %0d requests, %0d beats, first beat after %0d cycles mean %0d longest, outstanding %0.1f mean %0d peak, request held %s of cycles",
+        window_requests, window_beats,
+        window_latency_count > 0 ? window_latency_sum / window_latency_count : 0,
+        window_latency_longest,
+        window_cycles > 0 ? real'(window_outstanding_sum) / real'(window_cycles) : 0.0,
+        window_outstanding_peak, percent(window_request_blocked, window_cycles));
+    $display(
+        "stage 1: token to first series write %0d mean; tile reads %0d requests, request held %s of cycles; series writes %0d beats, held %0d cycles",
+        stage1_first_write_count > 0 ? stage1_first_write / stage1_first_write_count : 0,
+        tile_requests, percent(tile_request_blocked, window_cycles), series_beats, series_held);
+    $display(
+        "dram: read beats id2 %0d id3 %0d (%s of cycles), bursts id2 %0d id3 %0d, write beats %0d (%s), rvalid held %0d",
+        read_beats_by_id[2], read_beats_by_id[3], percent(
+        read_beats_by_id[2] + read_beats_by_id[3], window_cycles), read_bursts_by_id[2],
+        read_bursts_by_id[3], write_beats_total, percent(write_beats_total, window_cycles),
+        read_data_stalled);
+    $display(
+        "window counters: mem flagged %0d guard %0d bad slot %0d read error %0d tile guard %0d; sb2 invalid groups %0d; invalid fine samples %0d",
+        mem_window_counts[MEM_WINDOW_FLAGGED], mem_window_counts[MEM_WINDOW_GUARD],
+        mem_window_counts[MEM_WINDOW_BAD_SLOT], mem_window_counts[MEM_WINDOW_READ_ERROR],
+        mem_window_counts[MEM_TILE_GUARD], sb2_window_counts[SB_INVALID_UNITS],
+        window_fine_invalid);
+    $display(
+        "spectra: %0d generated, %0d dropped (%0d at full pace), pool peak %0d of %0d (%0d at full pace)",
+        generated, dropped, dropped_paced, pool_peak, POOL_BUFFERS, pool_peak_paced);
 
-    $display("THROUGHPUT stage2_busy=%0.1f%% stage2_occupied=%0.1f%% stage1_occupied=%0.1f%% dropped=%0d pool_peak=%0d/%0d blocks=%0d basis=%s",
-             busy_share, occupied_share, stage1_share, dropped, pool_peak_paced, POOL_BUFFERS,
-             window_blocks, basis_name);
+    $display(
+        "THROUGHPUT stage2_busy=%0.1f%% stage2_occupied=%0.1f%% stage1_occupied=%0.1f%% dropped=%0d pool_peak=%0d/%0d blocks=%0d basis=%s",
+        busy_share, occupied_share, stage1_share, dropped, pool_peak_paced, POOL_BUFFERS,
+        window_blocks, basis_name);
 
     pass    = 1'b1;
     reasons = "";
@@ -832,8 +847,10 @@ module tb_throughput;
       reasons = {reasons, $sformatf("stage-2 occupied %0.1f%% not under 70%%; ", occupied_share)};
     end
     if (stage2_blocks == 0 && window_blocks < longint'(measure_blocks * NUM_BEAMS)) begin
-      pass    = 1'b0;
-      reasons = {reasons, $sformatf("only %0d beam-blocks finished in the window; ", window_blocks)};
+      pass = 1'b0;
+      reasons = {
+        reasons, $sformatf("only %0d beam-blocks finished in the window; ", window_blocks)
+      };
     end
     if (fatal_error) begin
       pass    = 1'b0;
@@ -863,34 +880,34 @@ module tb_throughput;
     if ($test$plusargs("fill_paced")) fill_paced = 1'b1;
     if ($test$plusargs("drain_fill")) drain_fill = 1'b1;
 
-    cfg_memory                     = '0;
-    cfg_memory.input_ring_base     = 40'h00_0000_0000;
-    cfg_memory.subband_ring_base   = 40'h00_1000_0000;
+    cfg_memory = '0;
+    cfg_memory.input_ring_base = 40'h00_0000_0000;
+    cfg_memory.subband_ring_base = 40'h00_1000_0000;
     cfg_memory.subband_ring_blocks = 8'(SUBBAND_RING_BLOCKS);
-    cfg_memory.max_delay_blocks    = 8'(MAX_DELAY_BLOCKS);
-    cfg_memory.response_timeout    = 16'd20000;
+    cfg_memory.max_delay_blocks = 8'(MAX_DELAY_BLOCKS);
+    cfg_memory.response_timeout = 16'd20000;
 
-    current_bank              = 1'b0;
-    plan_table.write_valid    = 1'b0;
-    plan_table.write_address  = '0;
-    plan_table.write_data     = '0;
-    delay_table.write_valid   = 1'b0;
+    current_bank = 1'b0;
+    plan_table.write_valid = 1'b0;
+    plan_table.write_address = '0;
+    plan_table.write_data = '0;
+    delay_table.write_valid = 1'b0;
     delay_table.write_address = '0;
-    delay_table.write_data    = '0;
-    spectrum.beam             = '0;
-    spectrum.seq              = '0;
-    spectrum.epoch_start      = 1'b0;
-    spectrum.bank             = 1'b0;
-    spectrum.last             = 1'b0;
-    spectrum.invalid          = 1'b0;
-    spectrum.data             = '0;
+    delay_table.write_data = '0;
+    spectrum.beam = '0;
+    spectrum.seq = '0;
+    spectrum.epoch_start = 1'b0;
+    spectrum.bank = 1'b0;
+    spectrum.last = 1'b0;
+    spectrum.invalid = 1'b0;
+    spectrum.data = '0;
 
-    source_enable         = 1'b0;
-    paced                 = fill_paced;
-    next_beam             = 0;
-    next_seq              = 32'(first_block * BLOCK_SPECTRA);
+    source_enable = 1'b0;
+    paced = fill_paced;
+    next_beam = 0;
+    next_seq = 32'(first_block * BLOCK_SPECTRA);
     window_start_spectrum = longint'(fill_blocks + settle_blocks) * ROUND_SPECTRA;
-    window_end_spectrum   = window_start_spectrum + longint'(measure_blocks) * ROUND_SPECTRA;
+    window_end_spectrum = window_start_spectrum + longint'(measure_blocks) * ROUND_SPECTRA;
     if (fill_paced) begin
       window_start_spectrum = window_start_spectrum - longint'(settle_blocks) * ROUND_SPECTRA;
       window_end_spectrum   = window_end_spectrum - longint'(settle_blocks) * ROUND_SPECTRA;
@@ -910,8 +927,8 @@ module tb_throughput;
     @(posedge clk);
 
     $display("[%0d] source on: %0d fill rounds%s, %0d settle, %0d measured, %0d spectra per round",
-             cycle, fill_blocks, fill_paced ? " at full pace" : " ahead of the pace", settle_blocks,
-             measure_blocks, ROUND_SPECTRA);
+             cycle, fill_blocks, fill_paced ? " at full pace" : " ahead of the pace",
+             settle_blocks, measure_blocks, ROUND_SPECTRA);
     source_enable = 1'b1;
     last_progress = cycle;
 
@@ -919,12 +936,15 @@ module tb_throughput;
       @(posedge clk);
       if (fatal_error) fail("pmt_mem fatal error");
       if (cycle - last_progress > STALL_LIMIT) begin
-        fail($sformatf("no beam-block finished by stage 2 for %0d cycles (%0d finished)",
-                       STALL_LIMIT, blocks_finished));
+        fail($sformatf(
+             "no beam-block finished by stage 2 for %0d cycles (%0d finished)",
+             STALL_LIMIT,
+             blocks_finished
+             ));
       end
       if (cycle % longint'(progress) == 0) begin
-        $display("[%0d] %0d rounds generated, %0d beam-blocks through stage 2, pool %0d",
-                 cycle, rounds_generated, blocks_finished, pool.size());
+        $display("[%0d] %0d rounds generated, %0d beam-blocks through stage 2, pool %0d", cycle,
+                 rounds_generated, blocks_finished, pool.size());
       end
     end
     report();

@@ -214,7 +214,8 @@ module tb_sb2;
 
   task automatic expect_load(input logic error, input int cost, input string what);
     @(negedge clk);
-    if (delay_table.load_error !== error) fail($sformatf("%s: load_error %0b", what, delay_table.load_error));
+    if (delay_table.load_error !== error)
+      fail($sformatf("%s: load_error %0b", what, delay_table.load_error));
     if (cost >= 0 && delay_table.plan_cost != 32'(cost)) begin
       fail($sformatf("%s: plan_cost %0d, expected %0d", what, delay_table.plan_cost, cost));
     end
@@ -313,8 +314,12 @@ module tb_sb2;
             && int'(dut.u_issue.slot_group[q]) == ecc_group
             && dut.u_issue.slot_arrived[q][ecc_subband]) begin
           // Bank 31 at half 0 holds window position 31, which every trial reads
-          dut.u_sum.g_cache[31].u_cache.u_ram.storage[{2'(q), SUBBAND_W'(ecc_subband), 1'b0}][2] ^= 1'b1;
-          dut.u_sum.g_cache[31].u_cache.u_ram.storage[{2'(q), SUBBAND_W'(ecc_subband), 1'b0}][7] ^= 1'b1;
+          dut.u_sum.g_cache[31].u_cache.u_ram.storage[{
+            2'(q), SUBBAND_W'(ecc_subband), 1'b0
+          }][2] ^= 1'b1;
+          dut.u_sum.g_cache[31].u_cache.u_ram.storage[{
+            2'(q), SUBBAND_W'(ecc_subband), 1'b0
+          }][7] ^= 1'b1;
           ecc_placed = 1'b1;
           $display("double-bit error placed in cache slot %0d subband %0d", q, ecc_subband);
         end
@@ -361,11 +366,12 @@ module tb_sb2;
           || fine.first != (expected_trial[received] == 0 && expected_sample[received] == 0)
           || fine.last != (expected_trial[received] == NUM_FINE_TRIALS - 1
                            && expected_sample[received] == 31)) begin
-        $display("fine %0d: seen beam %0d block %x trial %0d sample %0d value %x first %0b last %0b",
-                 received, fine.beam, fine.block, fine.trial, fine.sample, value, fine.first, fine.last);
-        $display("  expected beam %0d block %x trial %0d sample %0d value %x", expected_beam[received],
-                 expected_block[received], expected_trial[received], expected_sample[received],
-                 expected_value[received]);
+        $display(
+            "fine %0d: seen beam %0d block %x trial %0d sample %0d value %x first %0b last %0b",
+            received, fine.beam, fine.block, fine.trial, fine.sample, value, fine.first, fine.last);
+        $display("  expected beam %0d block %x trial %0d sample %0d value %x",
+                 expected_beam[received], expected_block[received], expected_trial[received],
+                 expected_sample[received], expected_value[received]);
         errors++;
         if (errors > 4) fail("fine sample mismatch");
       end
@@ -534,12 +540,12 @@ module tb_sb2;
     end
     if (scenario != "ecc" && double_errors != 0) fail("double-bit error reported without a fault");
     if (errors != 0) fail($sformatf("%0d mismatches", errors));
-    $display("%0d fine samples and %0d done tokens checked, %0d requests, %0d invalid groups", received,
-             done_received, requests_seen, invalid_groups);
+    $display("%0d fine samples and %0d done tokens checked, %0d requests, %0d invalid groups",
+             received, done_received, requests_seen, invalid_groups);
     $display("lanes busy %0d of %0d cycles", busy_cycles, cycle - start_cycle);
     for (int i = 1; i < block_end_cycle.size(); i++) begin
-      $display("block %0d finished %0d cycles after the previous one (%0d busy cycles per block)", i,
-               block_end_cycle[i] - block_end_cycle[i-1], NUM_SUBBANDS * NUM_FINE_TRIALS);
+      $display("block %0d finished %0d cycles after the previous one (%0d busy cycles per block)",
+               i, block_end_cycle[i] - block_end_cycle[i-1], NUM_SUBBANDS * NUM_FINE_TRIALS);
     end
     $display("TEST PASSED");
     $finish;
