@@ -4,7 +4,13 @@
 
 BUILD     ?= build
 JOBS      ?= $(shell nproc)
-TESTS     ?= $(UNIT_TESTS) $(TOP_TESTS)
+TESTS     ?= $(TOP_TESTS) $(UNIT_TESTS)
+
+# Every target given on one command line shares one pool of JOBS jobs, and
+# the sub-makes below join it
+ifeq ($(MAKELEVEL),0)
+MAKEFLAGS += -j$(JOBS)
+endif
 
 SIZE_reduced    := +define+PMT_SIZE_REDUCED
 SIZE_full       :=
@@ -35,7 +41,7 @@ all: lint test elab
 # Lint
 # -----------------------------------------------------------------------------
 lint:
-	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) \
+	@$(MAKE) --no-print-directory $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) \
 	  lint-format
 
 lint-verilator-%:
@@ -70,16 +76,35 @@ SLANG_WAIVERS := -Wno-useless-cast
 # -----------------------------------------------------------------------------
 # test-NAME builds and runs one test; test runs them all and prints a summary.
 # A test named in KNOWN_ISSUES is run and reported but does not fail the target.
-RUN_ID ?= $(shell date +%s%N)
+RUN_ID := $(or $(RUN_ID),$(shell date +%s%N))
 export RUN_ID
 
+# Tests with the same top, size, file lists and parameters share one binary,
+# built once per run by build-KEY ahead of them. Top-level tests come first
+# because theirs are the longest builds and runs.
+test_size   = $(SIZE_$(or $($(1)_SIZE),reduced))
+test_rtl    = $(or $($(1)_RTL),rtl/pmt_common.f rtl/pmt_common_checkers.f)
+test_inputs = "$($(1)_TOP)" "$(call test_size,$(1))" "$(call test_rtl,$(1))" "$($(1)_FILES)" "$($(1)_PARAMS)"
+
+define test_build
+ifeq ($(filter python:%,$($(1)_TOP)),)
+$(1)_KEY := $(shell printf '%s|' $(call test_inputs,$(1)) | md5sum | cut -c1-16)
+test-$(1): build-$$($(1)_KEY)
+build-$$($(1)_KEY): BUILD_TEST := $(1)
+endif
+endef
+$(foreach test,$(TOP_TESTS) $(UNIT_TESTS),$(eval $(call test_build,$(test))))
+
+build-%:
+	@dv/run_test.sh --build $(BUILD_TEST) $* "$($(BUILD_TEST)_TOP)" "$(call test_size,$(BUILD_TEST))" \
+	  "$(call test_rtl,$(BUILD_TEST))" "$($(BUILD_TEST)_FILES)" "" "" "$($(BUILD_TEST)_PARAMS)"
+
 test-%:
-	@BUILD=$(BUILD)/test/$*; export BUILD; dv/run_test.sh $* "$($*_TOP)" "$(SIZE_$(or $($*_SIZE),reduced))" \
-	  "$(or $($*_RTL),rtl/pmt_common.f rtl/pmt_common_checkers.f)" \
-	  "$($*_FILES)" "$($*_PRE)" "$($*_ARGS)" "$($*_PARAMS)"
+	@BUILD=$(BUILD)/test/$*; export BUILD; dv/run_test.sh $* "$($*_KEY)" "$($*_TOP)" "$(call test_size,$*)" \
+	  "$(call test_rtl,$*)" "$($*_FILES)" "$($*_PRE)" "$($*_ARGS)" "$($*_PARAMS)"
 
 test:
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test-,$(TESTS))
+	@$(MAKE) --no-print-directory -k $(addprefix test-,$(TESTS))
 	@dv/summarize.sh "$(TESTS)" "$(KNOWN_ISSUES)"
 
 # -----------------------------------------------------------------------------
@@ -92,7 +117,7 @@ MUTANTS      := $(shell awk -F'\t' '$$1 ~ /^M[0-9]+$$/ {print $$1}' $(MUTANT_TAB
 
 .PHONY: mutants
 mutants:
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix mutant-,$(MUTANTS))
+	@$(MAKE) --no-print-directory -k $(addprefix mutant-,$(MUTANTS))
 	@dv/mutants/summarize.sh $(MUTANT_TABLE)
 
 mutant-%:
@@ -102,7 +127,7 @@ mutant-%:
 # Elaboration
 # -----------------------------------------------------------------------------
 elab:
-	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix elab-,$(BUILDS))
+	@$(MAKE) --no-print-directory $(addprefix elab-,$(BUILDS))
 
 # Checker modules are simulation-only, so the list is flattened without them
 elab-%:

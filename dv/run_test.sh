@@ -2,25 +2,75 @@
 # =============================================================================
 # run_test.sh : build and run one Verilator testbench
 # =============================================================================
-# Usage: run_test.sh NAME TOP DEFINES "FILE_LISTS" "FILES" "PRE" "ARGS" ["PARAMS"]
-# Leaves PASS or FAIL in build/test/NAME/result, the kind of failure in
-# reason and the build and run seconds in time. Tests with the same build
-# inputs share one binary per run (RUN_ID), built by whichever comes first.
-# TEST_TIMEOUT sets the wall-clock limit of a run in seconds.
+# Usage: run_test.sh [--build] NAME KEY TOP DEFINES "FILE_LISTS" "FILES" "PRE" "ARGS" ["PARAMS"]
+# Tests with the same build inputs (KEY) share one binary per run (RUN_ID).
+# make builds it once with --build ahead of the tests that use it, and a test
+# run on its own builds it first. A run leaves PASS or FAIL in
+# build/test/NAME/result, the kind of failure in reason and the input, build
+# and run seconds in time. TEST_TIMEOUT sets the wall-clock limit of a run.
 set -u
-name=$1 top=$2 defines=$3 lists=$4 files=$5 pre=$6 args=$7 params=${8:-}
+build_only=0
+if [ "$1" = --build ]; then
+  build_only=1
+  shift
+fi
+name=$1 key=$2 top=$3 defines=$4 lists=$5 files=$6 pre=$7 args=$8 params=${9:-}
+run=${RUN_ID:-$$}
+timeout=${TEST_TIMEOUT:-600}
+
+if [ -z "$key" ]; then
+  key=$(printf '%s|' "$top" "$defines" "$lists" "$files" "$params" | md5sum | cut -c1-16)
+fi
+obj=build/obj/$key
+
+# -----------------------------------------------------------------------------
+# Shared binary
+# -----------------------------------------------------------------------------
+# The C++ compile joins the jobserver of the calling make when there is one.
+build() {
+  local flist=() jobs=()
+  for list in $lists; do flist+=(-f "$list"); done
+  [[ "${MAKEFLAGS:-}" == *jobserver* ]] || jobs=(-j "${BUILD_JOBS:-2}")
+  mkdir -p "$obj"
+  (
+    flock 9
+    if [ -f "$obj/built.$run" ] || [ -f "$obj/failed.$run" ]; then
+      exit 0
+    fi
+    rm -f "$obj"/built.* "$obj"/failed.*
+    start=$SECONDS
+    if verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+        --x-assign unique --x-initial unique --verilate-jobs 2 --unroll-count 4096 --unroll-stmts 100000 \
+        $defines $params -Irtl/pkg --top-module "$top" "${flist[@]}" $files \
+        --Mdir "$obj" -o sim > "$obj/build.log" 2>&1 &&
+      make -C "$obj" -f "V$top.mk" "${jobs[@]}" sim >> "$obj/build.log" 2>&1; then
+      touch "$obj/built.$run"
+    else
+      touch "$obj/failed.$run"
+    fi
+    echo $((SECONDS - start)) > "$obj/seconds"
+  ) 9> "$obj.lock"
+}
+
+if [ $build_only -eq 1 ]; then
+  build
+  exit 0
+fi
+
+# -----------------------------------------------------------------------------
+# Test
+# -----------------------------------------------------------------------------
 dir=build/test/$name
 rm -rf "$dir"
 mkdir -p "$dir"
-timeout=${TEST_TIMEOUT:-600}
 started=$SECONDS
+run_started=
 input_seconds=0
 build_seconds=0
 verdict() {
   echo "$1" > "$dir/result"
   echo "${3:-}" > "$dir/reason"
-  echo "input $input_seconds build $build_seconds run $((SECONDS - started - input_seconds - build_seconds))" \
-    > "$dir/time"
+  echo "input $input_seconds build $build_seconds run $((${run_started:+SECONDS - run_started}))" > "$dir/time"
   echo "$name: $1${2:+ ($2)}"
   exit 0
 }
@@ -43,6 +93,7 @@ input_seconds=$((SECONDS - started))
 
 # A Python self-test names its script as python:PATH in place of a top module
 if [[ "$top" == python:* ]]; then
+  run_started=$SECONDS
   timeout "$timeout" python3 "${top#python:}" $args > "$dir/run.log" 2>&1
   status=$?
   [ $status -eq 0 ] || run_failure $status
@@ -50,31 +101,14 @@ if [[ "$top" == python:* ]]; then
   verdict PASS
 fi
 
-# Shared build, keyed by everything that goes into it
-key=$(printf '%s|%s|%s|%s|%s' "$top" "$defines" "$lists" "$files" "$params" | md5sum | cut -c1-16)
-obj=build/obj/$key
-mkdir -p "$obj"
-flist=()
-for list in $lists; do flist+=(-f "$list"); done
-build_start=$SECONDS
-(
-  flock 9
-  if [ ! -f "$obj/built.${RUN_ID:-none}" ] || [ -z "${RUN_ID:-}" ]; then
-    rm -f "$obj"/built.*
-    if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-        --x-assign unique --x-initial unique -j 2 --unroll-count 4096 --unroll-stmts 100000 \
-        $defines $params -Irtl/pkg --top-module "$top" "${flist[@]}" $files \
-        --Mdir "$obj" -o sim > "$obj/build.log" 2>&1; then
-      touch "$obj/built.${RUN_ID:-none}"
-    fi
-  fi
-) 9> "$obj.lock"
-build_seconds=$((SECONDS - build_start))
+build
+build_seconds=$(cat "$obj/seconds" 2>/dev/null || echo 0)
 cp "$obj/build.log" "$dir/build.log"
-if [ ! -f "$obj/built.${RUN_ID:-none}" ]; then
+if [ ! -f "$obj/built.$run" ]; then
   verdict FAIL "build failed, see $dir/build.log" build
 fi
 
+run_started=$SECONDS
 timeout "$timeout" "$obj/sim" +verilator+rand+reset+2 +verilator+seed+7 $args > "$dir/run.log" 2>&1
 status=$?
 [ $status -eq 0 ] || run_failure $status
