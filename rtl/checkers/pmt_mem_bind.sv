@@ -24,6 +24,8 @@ bind pmt_mem pmt_mem_checker u_checker (
     .arvalid(m_axi_dram_arvalid),
     .arready(m_axi_dram_arready),
     .fatal_error(fatal_error),
+    .input_request(burst_valid[0]),
+    .series_request(burst_valid[1]),
     .input_grant(burst_grant[0]),
     .input_quarantined(input_quarantined),
     .series_grant(burst_grant[1]),

@@ -31,6 +31,8 @@ module pmt_mem_checker
     input logic                   fatal_error,
 
     // Issue and quarantine per ID
+    input logic input_request,
+    input logic series_request,
     input logic input_grant,
     input logic input_quarantined,
     input logic series_grant,
@@ -120,6 +122,27 @@ module pmt_mem_checker
   ) && $stable(
       wlast
   ));
+
+  // ---------------------------------------------------------------------------
+  // The write channel is granted round robin per burst
+  // ---------------------------------------------------------------------------
+  logic granted;
+  logic last_series;
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      granted     <= 1'b0;
+      last_series <= 1'b0;
+    end else if (input_grant || series_grant) begin
+      granted     <= 1'b1;
+      last_series <= series_grant;
+    end
+  end
+
+  write_round_robin :
+  assert property (@(posedge clk) disable iff (reset)
+                   granted && input_request && series_request && (input_grant || series_grant)
+                   |-> series_grant != last_series);
 
   // ---------------------------------------------------------------------------
   // A quarantined ID and the fatal state issue nothing new
