@@ -4,7 +4,13 @@
 
 BUILD     ?= build
 JOBS      ?= $(shell nproc)
-TESTS     ?= $(UNIT_TESTS) $(TOP_TESTS)
+TESTS     ?= $(TOP_TESTS) $(UNIT_TESTS)
+
+# Every target given on one command line shares one pool of JOBS jobs, and
+# the sub-makes below join it
+ifeq ($(MAKELEVEL),0)
+MAKEFLAGS += -j$(JOBS)
+endif
 
 SIZE_reduced    := +define+PMT_SIZE_REDUCED
 SIZE_full       :=
@@ -35,7 +41,8 @@ all: lint test elab
 # Lint
 # -----------------------------------------------------------------------------
 lint:
-	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
+	@$(MAKE) --no-print-directory $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) \
+	  lint-format
 
 lint-verilator-%:
 	verilator --lint-only -Wall -Wno-MULTITOP rtl/lint/lint_waivers.vlt \
@@ -44,6 +51,20 @@ lint-verilator-%:
 lint-slang-%:
 	slang --quiet -Wextra -Werror $(SLANG_WAIVERS) -f $(DESIGN_F) -f $(CHECKERS_F) --top $(TOP) \
 	  $(subst -G,-G ,$(PARAMS_$*))
+
+# Every RTL and testbench file must be as verible-verilog-format leaves it with
+# default flags, except the package, which keeps its aligned columns
+FORMAT_FLAGS  :=
+FORMAT_EXEMPT := rtl/pkg/pmt_pkg.sv
+FORMAT_FILES   = $(filter-out $(FORMAT_EXEMPT),$(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh')))
+
+lint-format:
+	@verible-verilog-format --version > /dev/null
+	@unformatted=0; for file in $(FORMAT_FILES); do \
+	  verible-verilog-format $(FORMAT_FLAGS) --verify $$file > /dev/null 2>&1 || \
+	    { echo "not formatted: $$file"; unformatted=$$((unformatted + 1)); }; \
+	done; echo "format: $(words $(FORMAT_FILES)) files checked, $$unformatted not formatted"; \
+	[ $$unformatted -eq 0 ]
 
 # slang waivers, each with its reason
 # useless-cast: width casts keep expressions right at every build size, so at
@@ -55,23 +76,61 @@ SLANG_WAIVERS := -Wno-useless-cast
 # -----------------------------------------------------------------------------
 # test-NAME builds and runs one test; test runs them all and prints a summary.
 # A test named in KNOWN_ISSUES is run and reported but does not fail the target.
-RUN_ID ?= $(shell date +%s%N)
+RUN_ID := $(or $(RUN_ID),$(shell date +%s%N))
 export RUN_ID
 
+# Tests with the same top, size, file lists and parameters share one binary,
+# built once per run by build-KEY ahead of them. Top-level tests come first
+# because theirs are the longest builds and runs.
+test_size   = $(SIZE_$(or $($(1)_SIZE),reduced))
+test_rtl    = $(or $($(1)_RTL),rtl/pmt_common.f rtl/pmt_common_checkers.f)
+test_inputs = "$($(1)_TOP)" "$(call test_size,$(1))" "$(call test_rtl,$(1))" "$($(1)_FILES)" "$($(1)_PARAMS)"
+
+define test_build
+ifeq ($(filter python:%,$($(1)_TOP)),)
+$(1)_KEY := $(shell printf '%s|' $(call test_inputs,$(1)) | md5sum | cut -c1-16)
+test-$(1): build-$$($(1)_KEY)
+build-$$($(1)_KEY): BUILD_TEST := $(1)
+endif
+endef
+$(foreach test,$(TOP_TESTS) $(UNIT_TESTS),$(eval $(call test_build,$(test))))
+
+build-%:
+	@dv/run_test.sh --build $(BUILD_TEST) $* "$($(BUILD_TEST)_TOP)" "$(call test_size,$(BUILD_TEST))" \
+	  "$(call test_rtl,$(BUILD_TEST))" "$($(BUILD_TEST)_FILES)" "" "" "$($(BUILD_TEST)_PARAMS)"
+
 test-%:
-	@BUILD=$(BUILD)/test/$*; export BUILD; dv/run_test.sh $* "$($*_TOP)" "$(SIZE_$(or $($*_SIZE),reduced))" \
-	  "$(or $($*_RTL),rtl/pmt_common.f rtl/pmt_common_checkers.f)" \
-	  "$($*_FILES)" "$($*_PRE)" "$($*_ARGS)" "$($*_PARAMS)"
+	@BUILD=$(BUILD)/test/$*; export BUILD; dv/run_test.sh $* "$($*_KEY)" "$($*_TOP)" "$(call test_size,$*)" \
+	  "$(call test_rtl,$*)" "$($*_FILES)" "$($*_PRE)" "$($*_ARGS)" "$($*_PARAMS)"
 
 test:
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test-,$(TESTS))
+	@$(MAKE) --no-print-directory -k $(addprefix test-,$(TESTS))
 	@dv/summarize.sh "$(TESTS)" "$(KNOWN_ISSUES)"
+
+# -----------------------------------------------------------------------------
+# Mutants
+# -----------------------------------------------------------------------------
+# Each row of the table is planted in its own copy of the tree and run against
+# its test; anything but a kill or a written waiver fails the target.
+MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANTS      := $(shell awk -F'\t' '$$1 ~ /^M[0-9]+$$/ {print $$1}' $(MUTANT_TABLE))
+
+# Survivors that still wait for a sharper test
+KNOWN_ISSUES += M02
+
+.PHONY: mutants
+mutants:
+	@$(MAKE) --no-print-directory -k $(addprefix mutant-,$(MUTANTS))
+	@dv/mutants/summarize.sh $(MUTANT_TABLE) "$(KNOWN_ISSUES)"
+
+mutant-%:
+	@dv/mutants/run_mutant.sh $*
 
 # -----------------------------------------------------------------------------
 # Elaboration
 # -----------------------------------------------------------------------------
 elab:
-	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix elab-,$(BUILDS))
+	@$(MAKE) --no-print-directory $(addprefix elab-,$(BUILDS))
 
 # Checker modules are simulation-only, so the list is flattened without them
 elab-%:

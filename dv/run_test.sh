@@ -2,63 +2,117 @@
 # =============================================================================
 # run_test.sh : build and run one Verilator testbench
 # =============================================================================
-# Usage: run_test.sh NAME TOP DEFINES "FILE_LISTS" "FILES" "PRE" "ARGS" ["PARAMS"]
-# Leaves PASS or FAIL in build/test/NAME/result. Tests with the same build
-# inputs share one binary per run (RUN_ID), built by whichever comes first.
+# Usage: run_test.sh [--build] NAME KEY TOP DEFINES "FILE_LISTS" "FILES" "PRE" "ARGS" ["PARAMS"]
+# Tests with the same build inputs (KEY) share one binary per run (RUN_ID).
+# make builds it once with --build ahead of the tests that use it, and a test
+# run on its own builds it first. A run leaves PASS or FAIL in
+# build/test/NAME/result, the kind of failure in reason and the input, build
+# and run seconds in time. TEST_TIMEOUT sets the wall-clock limit of a run.
 set -u
-name=$1 top=$2 defines=$3 lists=$4 files=$5 pre=$6 args=$7 params=${8:-}
+build_only=0
+if [ "$1" = --build ]; then
+  build_only=1
+  shift
+fi
+name=$1 key=$2 top=$3 defines=$4 lists=$5 files=$6 pre=$7 args=$8 params=${9:-}
+run=${RUN_ID:-$$}
+timeout=${TEST_TIMEOUT:-600}
+
+if [ -z "$key" ]; then
+  key=$(printf '%s|' "$top" "$defines" "$lists" "$files" "$params" | md5sum | cut -c1-16)
+fi
+obj=build/obj/$key
+
+# -----------------------------------------------------------------------------
+# Shared binary
+# -----------------------------------------------------------------------------
+# The C++ compile joins the jobserver of the calling make when there is one.
+build() {
+  local flist=() jobs=()
+  for list in $lists; do flist+=(-f "$list"); done
+  [[ "${MAKEFLAGS:-}" == *jobserver* ]] || jobs=(-j "${BUILD_JOBS:-2}")
+  mkdir -p "$obj"
+  (
+    flock 9
+    if [ -f "$obj/built.$run" ] || [ -f "$obj/failed.$run" ]; then
+      exit 0
+    fi
+    rm -f "$obj"/built.* "$obj"/failed.*
+    start=$SECONDS
+    if verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+        --x-assign unique --x-initial unique --verilate-jobs 2 --unroll-count 4096 --unroll-stmts 100000 \
+        $defines $params -Irtl/pkg --top-module "$top" "${flist[@]}" $files \
+        --Mdir "$obj" -o sim > "$obj/build.log" 2>&1 &&
+      make -C "$obj" -f "V$top.mk" "${jobs[@]}" sim >> "$obj/build.log" 2>&1; then
+      touch "$obj/built.$run"
+    else
+      touch "$obj/failed.$run"
+    fi
+    echo $((SECONDS - start)) > "$obj/seconds"
+  ) 9> "$obj.lock"
+}
+
+if [ $build_only -eq 1 ]; then
+  build
+  exit 0
+fi
+
+# -----------------------------------------------------------------------------
+# Test
+# -----------------------------------------------------------------------------
 dir=build/test/$name
 rm -rf "$dir"
 mkdir -p "$dir"
+started=$SECONDS
+run_started=
+input_seconds=0
+build_seconds=0
 verdict() {
   echo "$1" > "$dir/result"
+  echo "${3:-}" > "$dir/reason"
+  echo "input $input_seconds build $build_seconds run $((${run_started:+SECONDS - run_started}))" > "$dir/time"
   echo "$name: $1${2:+ ($2)}"
   exit 0
 }
 
+# Run failures: time-out, crash on a signal, or an error exit of the test
+run_failure() {
+  case $1 in
+    124 | 137) verdict FAIL "wall-clock time-out after $timeout s, see $dir/run.log" timeout ;;
+    13[0-9] | 1[4-9][0-9]) verdict FAIL "crashed with exit $1, see $dir/run.log" crash ;;
+    *) verdict FAIL "exited with an error, see $dir/run.log" failed ;;
+  esac
+}
+
 if [ -n "$pre" ]; then
   if ! (BUILD="$dir" bash -c "$pre") > "$dir/pre.log" 2>&1; then
-    verdict FAIL "test input generation failed, see $dir/pre.log"
+    verdict FAIL "test input generation failed, see $dir/pre.log" input
   fi
 fi
+input_seconds=$((SECONDS - started))
 
 # A Python self-test names its script as python:PATH in place of a top module
 if [[ "$top" == python:* ]]; then
-  if ! timeout 600 python3 "${top#python:}" $args > "$dir/run.log" 2>&1; then
-    verdict FAIL "script exited with an error, see $dir/run.log"
-  fi
-  grep -q "TEST PASSED" "$dir/run.log" || verdict FAIL "no pass line, see $dir/run.log"
+  run_started=$SECONDS
+  timeout "$timeout" python3 "${top#python:}" $args > "$dir/run.log" 2>&1
+  status=$?
+  [ $status -eq 0 ] || run_failure $status
+  grep -q "TEST PASSED" "$dir/run.log" || verdict FAIL "no pass line, see $dir/run.log" failed
   verdict PASS
 fi
 
-# Shared build, keyed by everything that goes into it
-key=$(printf '%s|%s|%s|%s|%s' "$top" "$defines" "$lists" "$files" "$params" | md5sum | cut -c1-16)
-obj=build/obj/$key
-mkdir -p "$obj"
-flist=()
-for list in $lists; do flist+=(-f "$list"); done
-(
-  flock 9
-  if [ ! -f "$obj/built.${RUN_ID:-none}" ] || [ -z "${RUN_ID:-}" ]; then
-    rm -f "$obj"/built.*
-    if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-        --x-assign unique --x-initial unique -j 2 --unroll-count 4096 --unroll-stmts 100000 \
-        $defines $params -Irtl/pkg --top-module "$top" "${flist[@]}" $files \
-        --Mdir "$obj" -o sim > "$obj/build.log" 2>&1; then
-      touch "$obj/built.${RUN_ID:-none}"
-    fi
-  fi
-) 9> "$obj.lock"
+build
+build_seconds=$(cat "$obj/seconds" 2>/dev/null || echo 0)
 cp "$obj/build.log" "$dir/build.log"
-if [ ! -f "$obj/built.${RUN_ID:-none}" ]; then
-  verdict FAIL "build failed, see $dir/build.log"
+if [ ! -f "$obj/built.$run" ]; then
+  verdict FAIL "build failed, see $dir/build.log" build
 fi
 
-if ! timeout 600 "$obj/sim" +verilator+rand+reset+2 +verilator+seed+7 $args \
-    > "$dir/run.log" 2>&1; then
-  verdict FAIL "simulation exited with an error, see $dir/run.log"
-fi
+run_started=$SECONDS
+timeout "$timeout" "$obj/sim" +verilator+rand+reset+2 +verilator+seed+7 $args > "$dir/run.log" 2>&1
+status=$?
+[ $status -eq 0 ] || run_failure $status
 if grep -q "TEST FAILED" "$dir/run.log" || ! grep -q "TEST PASSED" "$dir/run.log"; then
-  verdict FAIL "no pass line, see $dir/run.log"
+  verdict FAIL "no pass line, see $dir/run.log" failed
 fi
 verdict PASS
