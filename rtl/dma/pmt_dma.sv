@@ -40,6 +40,7 @@ module pmt_dma
 );
 
   localparam int OUTSTANDING_W = $clog2(MAX_OUTSTANDING + 1);
+  localparam int RECORD_COUNT_W = $clog2(RECORD_FIFO_DEPTH + 1);
   localparam int EVENT_W = 3 + BEAM_W;
   localparam int PENDING_ENTRY_W = 30 + BEAM_W;
 
@@ -65,25 +66,53 @@ module pmt_dma
 
   // Occupancies read only by the checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(RECORD_FIFO_DEPTH+1)-1:0] record_count;
-  logic [$clog2(EVENT_QUEUE_DEPTH+1)-1:0] queue_count     [3];
-  logic [  $clog2(LOG_QUEUE_DEPTH+1)-1:0] log_queue_count;
+  logic    [$clog2(RECORD_FIFO_DEPTH+1)-1:0] record_count;
+  logic    [$clog2(EVENT_QUEUE_DEPTH+1)-1:0] queue_count     [3];
+  logic    [  $clog2(LOG_QUEUE_DEPTH+1)-1:0] log_queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // The head record is held in its own register, so the FIFO read mux and the
+  // head decision sit in separate cycles. The FIFO holds one record fewer, and
+  // together they hold RECORD_FIFO_DEPTH records.
+  logic                                      queued_valid;
+  logic                                      queued_pop;
+  record_t                                   queued;
+  logic    [  $clog2(RECORD_FIFO_DEPTH)-1:0] queued_count;
 
   pmt_sync_fifo #(
       .WIDTH(RECORD_W),
-      .DEPTH(RECORD_FIFO_DEPTH)
+      .DEPTH(RECORD_FIFO_DEPTH - 1)
   ) u_records (
       .clk      (clk),
       .reset    (reset),
       .in_valid (record.valid && !reset),
       .in_ready (fifo_in_ready),
       .in_data  (record.record),
-      .out_valid(head_valid),
-      .out_ready(head_pop),
-      .out_data (head),
-      .count    (record_count)
+      .out_valid(queued_valid),
+      .out_ready(queued_pop),
+      .out_data (queued),
+      .count    (queued_count)
   );
+
+  assign queued_pop = queued_valid && (!head_valid || head_pop);
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      head_valid <= 1'b0;
+    end else if (queued_pop) begin
+      head_valid <= 1'b1;
+    end else if (head_pop) begin
+      head_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (queued_pop) begin
+      head <= queued;
+    end
+  end
+
+  assign record_count = RECORD_COUNT_W'(queued_count) + RECORD_COUNT_W'(head_valid);
 
   // ---------------------------------------------------------------------------
   // Head decision

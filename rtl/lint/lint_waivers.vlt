@@ -14,3 +14,6 @@ lint_off -rule PINCONNECTEMPTY
 // at the top, and the trigger port stays idle
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/pmt_offer_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/pmt_top.sv" -match "*m_axis_trigger_tready*"
+
+// The occupancy bound is constant when a FIFO depth is one below a power of two
+lint_off -rule CMPCONST -file "*rtl/checkers/pmt_sync_fifo_checker.sv"
