@@ -13,22 +13,22 @@ mkdir -p "$out/units"
 # Design list, checkers left out
 syn/flatten_filelist.sh "rtl/pmt_$size.f" > "$out/design.f"
 
-# ASAP7 standard cells, slow corner
+# ASAP7 RVT standard cells, slow corner
 : "${FLOW_HOME:?FLOW_HOME must point at OpenROAD-flow-scripts}"
 nldm=$FLOW_HOME/platforms/asap7/lib/NLDM
-# ABC reads its Liberty files once per module, so mapping uses only the simple
-# and buffer groups to keep the run short. Complex AO/OA gates are left out and
-# the cell counts are therefore somewhat above those of the layout flow.
 liberty=""
-for group in SIMPLE_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122; do
+liberty_files=""
+for group in SIMPLE_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 AO_RVT_SS_nldm_211120 OA_RVT_SS_nldm_211120; do
   zcat "$nldm/asap7sc7p5t_$group.lib.gz" > "$out/$group.lib"
   liberty+=" -liberty $out/$group.lib"
+  liberty_files+=" $out/$group.lib"
 done
 seq_lib=$nldm/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 
-# A short ABC script, because the default one spends minutes on each wide SECDED
-# decoder. Cell counts are for comparison between runs, not for sign-off.
-printf 'strash\nifraig\nmap\ntopo\n' > "$out/abc.script"
+# ABC maps for delay against the period less the 15 % margin, then buffers and
+# sizes. Its default script is left out because it spends minutes on each wide
+# SECDED decoder.
+printf 'strash\nifraig\nmap -D 2125\ntopo\nbuffer -p\nupsize -D 2125\ndnsize -D 2125\n' > "$out/abc.script"
 dont_use="-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*"
 
 # -----------------------------------------------------------------------------
@@ -79,10 +79,19 @@ dfflibmap -liberty $seq_lib $dont_use
 abc -script $out/abc.script$liberty $dont_use
 opt_clean -purge
 tee -q -o $out/units/cells_$job.json stat -json -liberty $seq_lib$liberty
+write_verilog -noattr -noexpr $out/units/netlist_$job.v
 YS
 done
 
 ls "$out"/units/job_*.ys | xargs -P "$jobs" -I{} sh -c 'yosys -q -l "${1%.ys}.log" -s "$1" > /dev/null' _ {}
 
+# -----------------------------------------------------------------------------
+# Static timing
+# -----------------------------------------------------------------------------
+PMT_LIBERTY="$seq_lib$liberty_files $out/units/job_rams.lib" PMT_NETLISTS="$(ls "$out"/units/netlist_*.v)" \
+  PMT_SDC=syn/constraints.sdc PMT_OUT="$out/timing_paths.txt" \
+  sta -no_init -no_splash -exit syn/timing.tcl > "$out/timing.log" 2>&1 ||
+  { tail -20 "$out/timing.log" >&2; exit 1; }
+
 python3 syn/synth_report.py "$size" "$out/memories.json" "$out/units/job_alias.json" \
-  "$out"/units/cells_*.json > "$out/report.txt"
+  "$out/timing.log" "$out"/units/cells_*.json > "$out/report.txt"

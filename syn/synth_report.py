@@ -2,7 +2,7 @@
 # =============================================================================
 # synth_report.py : cell, flop and RAM summary of a synthesis run
 # =============================================================================
-"""Usage: synth_report.py SIZE MEMORIES_JSON ALIAS_JSON CELLS_JSON... > report.txt"""
+"""Usage: synth_report.py SIZE MEMORIES_JSON ALIAS_JSON TIMING_LOG CELLS_JSON... > report.txt"""
 
 import json
 import re
@@ -33,7 +33,12 @@ ONE_PORT = [("fakeram7_128x64", 128, 64, 343.985), ("fakeram7_2048x39", 2048, 39
 MACRO_MIN_BITS = 4096
 
 SECTIONS = ["1. Cells by unit", "2. Flops", "3. RAM wrapper instances", "4. RAM by unit",
-            "5. Budget", "6. Macro tiling", "7. Arrays in flops outside the wrappers"]
+            "5. Budget", "6. Macro tiling", "7. Arrays in flops outside the wrappers",
+            "8. Timing by unit", "9. Worst paths by unit"]
+
+# Cells are timed without wires before placement, so every path must keep this
+# share of its period as slack
+MARGIN = 0.15
 
 FLOP = re.compile(r"^(ASYNC_)?DFF|^\$_(S|AL|DFFSR)?DFF")
 LATCH = re.compile(r"^D[HL]Lx|^\$_DLATCH")
@@ -58,13 +63,13 @@ def tiling(width, depth, macros):
 
 
 def main():
-    size, memories_path, alias_path = sys.argv[1:4]
+    size, memories_path, alias_path, timing_path = sys.argv[1:5]
     memories = json.load(open(memories_path))["modules"]
     alias = {clean(k): clean(v) for k, v in json.load(open(alias_path)).items()}
 
     # Statistics of the unit jobs and the top-level job, merged
     stats = {}
-    for cells_path in sys.argv[4:]:
+    for cells_path in sys.argv[5:]:
         for name, body in json.load(open(cells_path))["modules"].items():
             if body.get("num_cells_by_type") or clean(name) not in stats:
                 stats[clean(name)] = body
@@ -99,7 +104,9 @@ def main():
         lines.append("-" * len(title))
 
     lines.append(f"Synthesis of pmt_top, {size} size, Yosys with ASAP7 RVT cells at the slow corner.")
-    lines.append("RAM wrappers (pmt_ram_1r1w, pmt_ram_sp) are black boxes and are not counted as cells.")
+    lines.append("Cells from the SIMPLE, INVBUF, AO, OA and SEQ Liberty groups, without the x1p and xp drive")
+    lines.append("strengths, scan flops and clock gates. RAM wrappers (pmt_ram_1r1w, pmt_ram_sp) are black")
+    lines.append("boxes and are not counted as cells.")
 
     # Cells and flops by unit
     section(SECTIONS[0])
@@ -224,14 +231,93 @@ def main():
         lines.append(f"{path.removeprefix('pmt_top.'):<72}{width:>7}{depth:>8}{bits:>10,}{mark}")
     lines.append(f"{f'{small[0]} smaller arrays':<72}{'':>7}{'':>8}{small[1]:>10,}")
 
+    # Timing, worst paths first within each unit
+    timing_text = open(timing_path).read()
+    paths = defaultdict(list)
+    problems = []
+    fanout = {}
+    reported = None
+    for line in timing_text.splitlines():
+        if line.startswith("REPORT "):
+            reported = line.split()[1].replace("(top_level)", "(top level)")
+            fanout[reported] = 0
+            continue
+        if line.startswith("END_REPORT"):
+            reported = None
+            continue
+        if reported:
+            match = re.match(r"^\s+(\d+)\s+-?\d+\s+-?\d+ [\^v] ", line)
+            if match:
+                fanout[reported] = max(fanout[reported], int(match.group(1)))
+            continue
+        if line.startswith("PATH "):
+            fields = line.split()
+            if len(fields) != 7:
+                problems.append(f"unparsed timing line: {line}")
+                continue
+            unit = fields[1].replace("(top_level)", "(top level)")
+            paths[unit].append((float(fields[2]), float(fields[3]), int(fields[4]), fields[5], fields[6]))
+        elif "not found" in line and "module" in line:
+            problems.append(f"unlinked module: {line}")
+        elif line.startswith("Error") or "Error:" in line:
+            problems.append(f"timing error: {line}")
+    if "DONE" not in timing_text.splitlines():
+        problems.append("the timing run did not finish")
+
+    section(SECTIONS[7])
+    lines.append("OpenSTA, setup at the slow corner with the project's SDC, cells without wires. A path")
+    lines.append(f"meets only with at least {MARGIN:.0%} of its period as slack (375 ps at 2,500 ps, 384 ps at")
+    lines.append("2,560 ps). Paths from reset_n and mac_reset_n are left out, because the reset nets are")
+    lines.append("buffered only in placement. RAM wrappers are timed as registered macros, with read data")
+    lines.append("250 ps after the clock edge and inputs due 250 ps before it. Every path belongs to the unit")
+    lines.append("of its endpoint.")
+    lines.append("Nets are not buffered before placement, so the largest fanout on the worst path is shown.")
+    lines.append(f"{'unit':<24}{'slack ps':>10}{'needed':>8}{'levels':>8}{'fanout':>8}{'cells':>12}{'flops':>10}"
+                 f"{'RAM bits':>14}  status")
+    misses = []
+    for unit in sorted(set(units) | set(paths)):
+        cells = summary(units.get(unit, {}))
+        bits = per_unit.get(unit, 0)
+        if not paths.get(unit):
+            if cells[1] or bits:
+                problems.append(f"no timed path ends in {unit}")
+            lines.append(f"{unit:<24}{'-':>10}{'-':>8}{'-':>8}{'-':>8}{cells[0]:>12,}{cells[1]:>10,}{bits:>14,}"
+                         "  no endpoint")
+            continue
+        slack, period, levels, _, _ = paths[unit][0]
+        needed = MARGIN * period
+        status = "met" if slack >= needed else "MISSED"
+        if status == "MISSED":
+            misses.append(unit)
+        if unit not in fanout:
+            problems.append(f"no full report of the worst path of {unit}")
+        lines.append(f"{unit:<24}{slack:>10.0f}{needed:>8.0f}{levels:>8}{fanout.get(unit, 0):>8}{cells[0]:>12,}"
+                     f"{cells[1]:>10,}{bits:>14,}  {status}")
+
+    section(SECTIONS[8])
+    lines.append("The worst paths that end in each unit, with their logic levels.")
+    for unit in sorted(paths):
+        for slack, period, levels, start, end in paths[unit]:
+            lines.append(f"{unit:<12}{slack:>8.0f} ps{levels:>4} levels  {start}")
+            lines.append(f"{'':<12}{'':>11}{'':>11}  -> {end}")
+    lines.append("")
+    if misses:
+        lines.append(f"Timing MISSED the {MARGIN:.0%} margin in: {', '.join(misses)}")
+    elif problems:
+        lines.append("Timing is incomplete: " + "; ".join(problems[:3]))
+    else:
+        lines.append(f"Timing met the {MARGIN:.0%} margin in every unit.")
+    if problems:
+        sys.stderr.write("synth_report: " + "\n".join(problems[:10]) + "\n")
+
     # Submodules without statistics were not mapped
     unmapped = sorted(t for t in all_cells if "$pmt_top" in t and not is_ram(t))
 
     text = "\n".join(lines) + "\n"
     missing = [title for title in SECTIONS if title not in text]
-    if missing or unmapped or not rams or grand[0] == 0:
+    if missing or unmapped or problems or misses or not rams or grand[0] == 0:
         sys.stderr.write(f"synth_report: missing sections {missing}, unmapped modules {unmapped[:5]},"
-                         " or no cells or RAMs found\n")
+                         f" timing misses {misses}, or no cells or RAMs found\n")
         sys.stdout.write(text)
         sys.exit(1)
     sys.stdout.write(text)

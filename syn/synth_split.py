@@ -6,9 +6,14 @@
 
 The elaborated design has one module per instance. Modules that are identical
 apart from source locations and instance names are mapped once, and
-OUTPUT_PREFIXalias.json names the module mapped in place of each one. Every
-mapped module goes to exactly one job. A job file also holds a black-box copy
-of the ports of each module that its own modules instantiate."""
+OUTPUT_PREFIXalias.json names the module mapped in place of each one, and
+instances refer to that module, so the mapped netlists link as one design.
+Every mapped module goes to exactly one job. A job file also holds a black-box
+copy of the ports of each module that its own modules instantiate.
+
+OUTPUT_PREFIXrams.lib describes each RAM wrapper to static timing as a
+registered macro: read data leaves RAM_DELAY after the clock edge and every
+input is due RAM_DELAY before it."""
 
 import hashlib
 import json
@@ -19,6 +24,11 @@ PORT = re.compile(r"^  wire .*\b(input|output|inout) \d+ ")
 CELL = re.compile(r"^  cell (\S+) ")
 PER_INSTANCE = re.compile(r"^\s*attribute \\(src|hdlname) ")
 AUTO_INDEX = re.compile(r"\$(\d+)(?!\d)")
+PORT_FIELDS = re.compile(r"^  wire (?:width (\d+) )?(input|output) \d+ \\(\S+)$")
+
+# The fakeram7 macros have 218 ps clock to output and 50 ps setup at the slow
+# corner; the rest covers the wrapper's tile select and decode
+RAM_DELAY = 250
 
 
 def read_modules(path):
@@ -77,6 +87,8 @@ def main():
     alias = {}
     for name in sorted(modules):
         alias[name] = representative.setdefault(key(name), name)
+    rams = sorted(n for n in blackbox if n.lstrip("\\").startswith(("pmt_ram_1r1w", "pmt_ram_sp")))
+    write_ram_liberty(f"{prefix}rams.lib", modules, rams)
     with open(f"{prefix}alias.json", "w") as out:
         json.dump({name: rep for name, rep in alias.items() if name != rep}, out, indent=0)
 
@@ -88,6 +100,13 @@ def main():
         job = loads.index(min(loads))
         loads[job] += len(modules[name])
         members[job].append(name)
+
+    # Instances of identical modules point at the one that is mapped
+    for name in mapped:
+        for index, line in enumerate(modules[name]):
+            match = CELL.match(line)
+            if match and match.group(1) in modules:
+                modules[name][index] = line.replace(match.group(1), alias[match.group(1)], 1)
 
     for job in range(jobs):
         own = set(members[job])
@@ -106,6 +125,48 @@ def main():
                 out.write(f"module {name}\n")
                 out.writelines(l for l in modules[name] if PORT.match(l))
                 out.write("end\n")
+
+
+def write_ram_liberty(path, modules, names):
+    timing = {
+        "input": ('setup_rising', 'rise_constraint', 'fall_constraint'),
+        "output": ('rising_edge', 'cell_rise', 'cell_fall'),
+    }
+    text = ["library (pmt_ram_wrappers) {", "  delay_model : table_lookup;", '  time_unit : "1ps";',
+            "  capacitive_load_unit (1, ff);"]
+    widths = set()
+    cells = []
+    for name in names:
+        cells.append(f'  cell ("{name.lstrip(chr(92))}") {{')
+        for line in modules[name]:
+            match = PORT_FIELDS.match(line.rstrip("\n"))
+            if not match:
+                continue
+            width, direction, port = int(match.group(1) or 1), match.group(2), match.group(3)
+            if port == "clk":
+                cells.append("    pin (clk) { direction : input; clock : true; capacitance : 1; }")
+                continue
+            kind, first, second = timing[direction]
+            if width > 1:
+                widths.add(width)
+                group = f"bus ({port}) {{ bus_type : bus_{width};"
+            else:
+                group = f"pin ({port}) {{"
+            cells.append(f"    {group} direction : {direction}; capacitance : 1;")
+            cells.append(f'      timing () {{ related_pin : "clk"; timing_type : {kind};')
+            cells.append(f'        {first} (scalar) {{ values ("{RAM_DELAY}"); }}')
+            cells.append(f'        {second} (scalar) {{ values ("{RAM_DELAY}"); }}')
+            if direction == "output":
+                cells.append('        rise_transition (scalar) { values ("20"); }')
+                cells.append('        fall_transition (scalar) { values ("20"); }')
+            cells.append("      }")
+            cells.append("    }")
+        cells.append("  }")
+    for width in sorted(widths):
+        text.append(f"  type (bus_{width}) {{ base_type : array; data_type : bit; bit_width : {width};"
+                    f" bit_from : {width - 1}; bit_to : 0; downto : true; }}")
+    with open(path, "w") as out:
+        out.write("\n".join(text + cells + ["}"]) + "\n")
 
 
 if __name__ == "__main__":

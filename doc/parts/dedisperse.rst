@@ -128,6 +128,15 @@ subband and trial set. Beat 0 holds samples 0 to 15 and beat 1 samples 16 to
 31 (last set), sample i in bits 16i+15:16i of its beat. The done token of the
 beam-block is sent once every series write of the block has been accepted.
 
+Series beats wait for the series-write interface in a queue of 16 entries of
+305 bits (4,880 bits at full size), which is kept in flops. Its head is offered
+in the cycle after it is written, and the lanes stop issuing rows while fewer
+entries are free than rows are in flight. Behind the RAM wrapper the queue would
+need a read stage and an output register around the same 16 entries, and the
+narrowest register-file macro is 32 words deep. An entry waits only until the
+DRAM write path takes it, so it is not protected by SECDED. The cost is 4,880
+flops and a 16-to-1 read multiplexer.
+
 3.4 Plan table
 ~~~~~~~~~~~~~~
 
@@ -285,6 +294,19 @@ within a trial for t = 0 to 31, one per cycle when accepted. beam, block, bank
 and epoch_start repeat the token. first is set on trial 0 sample 0 and last on
 trial NUM_FINE_TRIALS - 1 sample 31. The done token of the beam-block is sent
 once every window response of the block has arrived.
+
+5.4 Accumulators
+~~~~~~~~~~~~~~~~
+
+The fine sums of a group are formed in two buffers of eight trials by 32
+samples, each a 15-bit sum and an 11-bit count, 13,312 bits at every size. They
+are kept in flops. In every summing cycle the 32 lanes read and write one trial
+row of 832 bits, while the output side reads one sample of the other buffer.
+A one-read one-write RAM would need the read one cycle ahead of each add, 19
+register-file macros per buffer for the row width, and an output path sharing
+the read port. A row lives only from the first subband of its group to its
+output, about 512 cycles, so it is not protected by SECDED. The cost is 13,312
+flops with their adders and read multiplexers.
 
 6. Ports, counters and log
 --------------------------
