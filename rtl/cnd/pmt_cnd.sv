@@ -233,15 +233,35 @@ module pmt_cnd
   assign save_write   = state == STATE_SWAP && swap_save && !swap_index[INDEX_W];
   assign restore_read = state == STATE_SWAP && swap_restore && !swap_index[INDEX_W];
 
+  // The saved word is registered ahead of the SECDED encoder to keep the slot
+  // select and the encoder in separate cycles. The write lands one cycle after
+  // the read of the same address, which returns the old word either way.
+  logic                                 save_pending;
+  logic     [$bits(beam_t)+INDEX_W-1:0] save_address;
+  cluster_t                             save_word;
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      save_pending <= 1'b0;
+    end else begin
+      save_pending <= save_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    save_address <= {table_beam, swap_index[INDEX_W-1:0]};
+    save_word    <= slots[swap_index[INDEX_W-1:0]];
+  end
+
   pmt_ecc_ram #(
       .DATA_W($bits(cluster_t)),
       .DEPTH (TABLE_DEPTH)
   ) u_table_ram (
       .clk                (clk),
       .reset              (reset),
-      .write_enable       (save_write),
-      .write_address      ({table_beam, swap_index[INDEX_W-1:0]}),
-      .write_data         (slots[swap_index[INDEX_W-1:0]]),
+      .write_enable       (save_pending),
+      .write_address      (save_address),
+      .write_data         (save_word),
       .read_enable        (restore_read),
       .read_address       ({swap_beam, swap_index[INDEX_W-1:0]}),
       .read_data          (restore_data),
