@@ -261,17 +261,10 @@ module pmt_nrm
 
   assign consume_pair = {word_index, phase};
 
-  // The bank is chosen after the channel lookup, so the bank bit drives two
-  // muxes instead of one per mask bit
-  logic [1:0] bank_masked[2];
-
   always_comb begin
-    for (int bank = 0; bank < 2; bank++) begin
-      for (int lane = 0; lane < 2; lane++) begin
-        bank_masked[bank][lane] = cfg_search[bank].normalize.channel_mask[{consume_pair, 1'(lane)}];
-      end
+    for (int lane = 0; lane < 2; lane++) begin
+      pair_masked[lane] = cfg_search[token.bank].normalize.channel_mask[{consume_pair, 1'(lane)}];
     end
-    pair_masked = bank_masked[token.bank];
   end
 
   logic                    pair_valid;
