@@ -138,9 +138,9 @@ The table holds 1,024 words of 25 bits (25,600 bits), more than the 4,096 bits
 that the layout flow accepts as an array. It is therefore written as a case
 statement, which synthesis turns into logic rather than memory. Its words are
 smooth in N, so the logic is small: about 2,300 standard cells when
-pmt_nrm_recip_table is mapped alone onto the ASAP7 RVT cells by the flow of
-make synth. A ROM macro would need no SECDED, because the content cannot be
-corrupted, and the platform has none.
+pmt_nrm_recip_table is mapped alone onto the ASAP7 RVT cells with the mapping
+script of make synth. The platform has no ROM macro, and a constant needs no
+SECDED.
 
 4.3 Output sample
 ~~~~~~~~~~~~~~~~~
