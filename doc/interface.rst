@@ -86,6 +86,12 @@ outcome of a reset of one domain alone is given in the next table.
 No port accepts a transfer while the logic behind it is in reset. A transfer in the first cycle after a
 reset ends is accepted normally.
 
+After a core reset every unit clears its SECDED RAMs before it uses them, which takes 8,192 cycles at
+the reduced size and 524,288 cycles at full size (Registers, section 10). STATUS.READY rises when the
+clears have ended. Frames sent earlier are taken and wait inside the block. Table window writes are
+rejected until READY is 1, so software polls READY before it loads the tables. Scrubbing is on from
+reset and starts once READY is 1.
+
 3. Ports
 ========
 

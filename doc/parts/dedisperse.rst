@@ -217,10 +217,43 @@ changes nothing in the bank, sets load_error, and is counted and logged. A
 token whose bank is invalid is processed without a table (sections 3.2 and
 5.3). bank_busy is high while the bank other than active_bank is in use.
 
-A double-bit error in a table word read by the unit invalidates the tile
-(stage 1) or the trial group (stage 2) of that block only. The word keeps its
-error until it is rewritten by a new load, so later blocks that use it are
-invalid as well.
+Every table word that is held in RAM (the entry words of the plan and both
+words of every delay-table entry) is stored in two copies, each with its own
+SECDED check bits. The tile and subband headers of the plan are held in
+flops. A load write and the sweep after reset write both copies. Every read by
+the unit and every scrub step reads both copies of the word, and the outcome
+is given in the table below.
+
+=====================  =====================  =================================
+First copy             Second copy            Outcome
+=====================  =====================  =================================
+no error               no error               first copy used
+single-bit error       no or single-bit       first copy used, corrected
+double-bit error       no or single-bit       second copy used, repair
+no or single-bit       double-bit error       first copy used, repair
+double-bit error       double-bit error       uncorrectable
+=====================  =====================  =================================
+
+A single-bit error in either copy counts as a correction (ECC_CORRECTED) and
+is written back into both copies from the corrected value. A double-bit error
+in exactly one copy is a repair: the value read from the other copy is used,
+so the tile or trial group is computed normally and nothing is lost. The
+value is written back into both copies in the first cycle after the read in
+which no load write is made, which is before the word can be read again. A
+repair counts TABLE_REPAIRS, logs code 0x07 with the bank and address of the
+word, and a repair found by a scrub step is reported on the scrub port as a
+correction, not as an uncorrectable error. A repair is also a correction, so
+ECC_CORRECTED counts it as well. At most one write-back waits at a time. A
+further error found by a read while one waits is still counted, logged and
+served from the good copy, and its word is rewritten at its next read or
+scrub step. The scrubber does not start a step while a write-back waits.
+
+A double-bit error in both copies of a word read by the unit invalidates the
+tile (stage 1) or the trial group (stage 2) of that block only, counts
+ECC_UNCORRECTABLE and logs code 0x04 with memory 0. The word keeps its error
+until it is rewritten by a new load, so later blocks that read it are invalid
+as well. A scrub step that finds it reports an uncorrectable error on the
+scrub port.
 
 5. Stage 2 (pmt_sb2)
 --------------------
@@ -303,6 +336,7 @@ plan_table      holder     pmt_table_if, FDMT plan
 count           source     pmt_count_if, counter increments
 log             source     pmt_log_if, error-log events
 scrub           responder  pmt_scrub_if, scrub pacing and ECC reports
+cleared         out        the RAM sweep after reset has finished
 ==============  =========  ===================================================
 
 The ports of pmt_sb2 are listed in the table below. All are on clk.
@@ -321,6 +355,7 @@ count           source     pmt_count_if, counter increments
 log             source     pmt_log_if, error-log events
 scrub           responder  pmt_scrub_if, scrub pacing and ECC reports
 busy            out        high from a token's acceptance to its last fine sample
+cleared         out        the RAM sweep after reset has finished
 ==============  =========  ===================================================
 
 The counters of both units are listed below. Counters marked per beam count
@@ -338,6 +373,7 @@ Id  Name                        pmt_sb1 / pmt_sb2 counts                        
 6   ECC_UNCORRECTABLE           cycles with a double-bit detection                   no
 7   NO_TABLE                    beam-blocks processed without a valid table          yes
 8   INVALID_READS               read responses with rsp_invalid                      yes
+9   TABLE_REPAIRS               reads and scrub steps that repaired a table word     no
 ==  ==========================  ===================================================  ========
 
 The log codes of both units are listed below. The info field is 32 bits.
@@ -353,17 +389,21 @@ Code   Event               Info
 0x05   no valid table      block number
 0x06   invalid unit        bits 31:24 tile (pmt_sb1) or group (pmt_sb2), bits 23:0
                            low bits of the block number
+0x07   table repaired      bit 16 bank, bits 15:0 table address of the word
 =====  ==================  ============================================================
 
 A reset clears every control state: tokens in flight are lost and both banks
 become invalid. No port accepts or offers a transfer during the reset (ready
 and valid outputs are low while reset is high). After the reset the unit
-writes zero to every word of its RAMs, so that the scrubber never reads a word
-that was not written. The sweep takes 2 x PLAN_DEPTH cycles in pmt_sb1 and
-the larger of 2 x G x S and 8 x S cycles in pmt_sb2. During the sweep no token
-is accepted and every table write is rejected as in section 4. The scrubber
-steps every ECC RAM of the unit on scrub.tick, in cycles in which that RAM is
-idle.
+writes zero to every word of its RAMs (both copies of the table), so that the
+scrubber never reads a word that was not written. The sweep takes 2 x
+PLAN_DEPTH cycles in pmt_sb1 and the larger of 2 x G x S and 8 x S cycles in
+pmt_sb2, counted from the first cycle after the reset. During the sweep no
+token is accepted and every table write that reaches the unit is rejected as
+in section 4. The output ``cleared`` is low in reset and during the sweep and
+high after it, and the register block shows it in STATUS.READY, refusing
+table window writes until then. The scrubber steps every ECC RAM of the unit
+on scrub.tick, in cycles in which that RAM is idle.
 
 7. Table generator
 ------------------

@@ -46,11 +46,15 @@ pmt_box          cfg_search[2]                   search settings, bank chosen by
 pmt_box          fine (pmt_fine_if.sink)         fine samples from stage 2
 pmt_box          box (pmt_box_if.source)         best box per trial and sample
 pmt_box          count, log, scrub               counters, error log, scrub pacing and ECC reports
+pmt_box          cleared (out)                   the RAM clear after reset has ended (section 6)
 pmt_cnd          cfg_search[2]                   search settings, bank chosen by the result's bank bit
 pmt_cnd          box (pmt_box_if.sink)           box results
 pmt_cnd          record (pmt_record_if.source)   candidate records towards pmt_coi or pmt_dma
 pmt_cnd          offer (pmt_offer_if.source)     trigger offers, event marks, end of beam-block
 pmt_cnd          count, log, scrub               counters, error log, scrub pacing and ECC reports
+pmt_cnd          cleared (out)                   the RAM clear after reset has ended (section 6)
+pmt_cnd          block_retired, retired_beam,    end of a beam-block and its bank, to the register
+                 retired_bank (out)              block (section 6)
 ===============  ==============================  =====================================================
 
 Both units read the fields of cfg_detect_t below from the bank that the beam-block carries.
@@ -377,3 +381,13 @@ A reset empties every pipeline and queue, so results, records and offers in flig
 pmt_box forgets the age of every beam, so the first beam-block of each beam after reset is
 processed as an epoch start. pmt_cnd marks every beam's table empty, clears the table-full marks
 and restarts every record_sequence at 0. Neither unit asserts ready while in reset.
+
+After reset both units write every word of their RAMs with zeros, one word per cycle, so that the
+scrubber never reads an unwritten word. pmt_box clears its history (beams x trials x 16 words) and,
+in the same cycles, its statistics, and pmt_cnd clears its saved tables (beams x 16 words). Neither
+unit reads a RAM or takes a result from its input queue until its clear has ended, so its input
+is held once the queue is full. The output ``cleared`` of each unit rises when its clear has ended.
+
+pmt_cnd pulses ``block_retired`` for one cycle with ``retired_beam`` and ``retired_bank`` in the
+cycle in which it pulses ``block_done`` (the end of a beam-block, after its records and offers are
+queued). The register block uses it to unlock the inactive bank after a commit.

@@ -199,7 +199,9 @@ must not be used.
 After reset, pmt_nrm writes every statistics entry of every beam as not seeded
 (NUM_BEAMS x NUM_CHANNELS/2 cycles, one RAM word of two channels per cycle)
 before it takes the first token. Every channel is then seeded by its first
-valid sample.
+valid sample. The spectrum buffer is written with zeros in the first cycles of
+the same sweep, so that the scrubber never reads an unwritten word. The
+output ``cleared`` rises when the sweep has ended.
 
 A token with epoch_start clears the statistics of its beam first. pmt_nrm waits
 until earlier spectra have left the statistics pipeline, writes the beam's

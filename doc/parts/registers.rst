@@ -53,7 +53,7 @@ Offset Name                       Access Reset        Content
 0x0008 BUILD                      RO     size         build sizes and options (table 2.2)
 0x000C SCRATCH                    RW     0x00000000   free for software
 0x0010 STATUS                     RO     note         live status bits (table 2.3)
-0x0014 SCRUB_INTERVAL             RW     0x00000000   cycles between scrub ticks, 0 = scrubbing off
+0x0014 SCRUB_INTERVAL             RW     0x00000400   cycles between scrub ticks, 0 = scrubbing off
 0x0020 IRQ_STATUS                 W1C    0x00000000   interrupt status (section 3)
 0x0024 IRQ_ENABLE                 RW     0x00000000   interrupt enable, same bits
 0x0028 IRQ_PENDING                RO     0x00000000   IRQ_STATUS and IRQ_ENABLE
@@ -147,7 +147,8 @@ Bits   Field        Content
 2.3 STATUS
 ..........
 
-STATUS shows live state, as listed below. Bit 3 resets to 0 and rises when the counter clear ends.
+STATUS shows live state, as listed below. Bits 3 and 8 reset to 0 and rise when the clears after
+reset end (section 10).
 
 ==== ================ ========================================================
 Bit  Field            Content
@@ -160,6 +161,9 @@ Bit  Field            Content
 5    DELAY_BUSY       the inactive delay-table bank is still in use
 6    PLAN_ERROR       pmt_sb1 reports a load error
 7    DELAY_ERROR      pmt_sb2 reports a load error
+8    READY            every unit has cleared its RAMs after reset (section 10)
+9    BANK_BUSY        beam-blocks of the inactive bank are still in flight
+                      (section 4.2)
 ==== ================ ========================================================
 
 2.4 COMMIT_CONTROL
@@ -282,9 +286,16 @@ current from a given block onward. The steps are:
    cycle. In the next cycle ``current_bank`` has flipped, ``commit_pending`` is low, IRQ_STATUS.COMMIT
    is set and the CSR counter COMMIT_DONE counts.
 
-After the flip, the old bank is the inactive bank, but tokens already in flight still use it.
-pmt_sb1 and pmt_sb2 show this on ``bank_busy`` of their table ports until the last of those tokens
-has retired.
+After the flip, the old bank is the inactive bank, but beam-blocks already in flight still use it.
+Every unit takes the beam-blocks of a beam in order, and pmt_cnd is the last unit that reads the
+search settings, so the old bank is free once pmt_cnd has finished one beam-block of the committed
+bank on every beam. STATUS.BANK_BUSY shows this. It is set when a commit is accepted, and each
+beam's mark is set when pmt_cnd retires (``block_retired``) a beam-block of that beam whose bank is
+the committed one. A retirement that comes before the flip counts as well. BANK_BUSY clears in the
+cycle after the last beam's mark is set, and never before the flip. It resets to 0. If the stream
+stops, BANK_BUSY stays set until beam-blocks flow again or the core is reset. In addition, pmt_sb1
+and pmt_sb2 show on ``bank_busy`` of their table ports (PLAN_BUSY and DELAY_BUSY) while a token
+accepted by them uses the inactive bank.
 
 4.3 Rejected writes
 ...................
@@ -294,18 +305,18 @@ IRQ_STATUS.REJECT, counts in CSR counter WRITE_REJECTED (or COMMIT_REJECTED) and
 
 * A write to a register or channel mask word of the current search bank.
 * A write to a register or channel mask word of the inactive search bank, or to either table
-  window, while a commit is pending (the bank is about to become current) or while PLAN_BUSY or
-  DELAY_BUSY is set (the bank is still in use). A window write checks only the busy bit of its own
-  table.
+  window, while a commit is pending (the bank is about to become current) or while BANK_BUSY,
+  PLAN_BUSY or DELAY_BUSY is set (the bank is still in use). A window write checks BANK_BUSY and
+  the busy bit of its own table.
+* A window write while STATUS.READY is 0 (the table RAMs are still being cleared).
 * A window write whose four strobes are not all set.
-* COMMIT_CONTROL with START while a commit is pending, or while PLAN_BUSY or DELAY_BUSY is set.
+* COMMIT_CONTROL with START while a commit is pending, or while BANK_BUSY, PLAN_BUSY or DELAY_BUSY
+  is set.
 
 A write to COMMIT_BLOCK during a pending commit is accepted and changes ``commit_block`` at once,
 so software writes COMMIT_BLOCK only while no commit is pending. Settings of the current bank are
-never changed, so a commit never lands on a half-written bank. Note that ``bank_busy`` comes only
-from pmt_sb1 and pmt_sb2, so the search settings used after stage 2 (pmt_box and pmt_cnd) are
-protected only for the time that tokens take to pass stage 2. Software waits one block period after
-IRQ_STATUS.COMMIT before it edits the new inactive bank.
+never changed, so a commit never lands on a half-written bank. Software edits the new inactive bank
+once BANK_BUSY is clear after IRQ_STATUS.COMMIT.
 
 5. Table loading
 ----------------
@@ -314,7 +325,8 @@ The FDMT plan of pmt_sb1 and the stage-2 delay table of pmt_sb2 are loaded into 
 through 16 KB windows. A write at window offset w (a multiple of 4) with page p writes table word
 address p x 4096 + w / 4, which gives 65,536 words per table. The write leaves on the table port as
 one cycle of ``write_valid`` with ``write_bank`` set to the inactive bank, and the unit takes it in
-that cycle. ``active_bank`` on both table ports equals CURRENT_BANK. The words and their check are
+that cycle. A window write is rejected by the register block (section 4.3) and does not reach the
+unit while STATUS.READY is 0. ``active_bank`` on both table ports equals CURRENT_BANK. The words and their check are
 defined in the part of each unit. A load error reported by the unit is shown in STATUS, sets
 IRQ_STATUS.TABLE_ERROR when it rises, counts and logs. Reads of the windows return 0.
 
@@ -458,8 +470,10 @@ Code Name                  Info word
 With SCRUB_INTERVAL set to n above 0, a scrub tick goes to every scrub port and to the counter RAMs
 once every n cycles. Each tick makes every SECDED RAM check one word in a free cycle and write back a
 corrected one. Single-bit and double-bit reports count by port (section 6.5), and a double-bit report
-sets IRQ_STATUS.ECC and logs. Software turns scrubbing on only after the units have written their
-RAMs once, because an unwritten word can report a double-bit error.
+sets IRQ_STATUS.ECC and logs. Scrubbing is on at reset (n = 1,024). No tick is sent while
+STATUS.READY is 0, and the first tick comes n cycles after READY rises, so the scrubber only reads
+words that have been written. Every unit clears its RAMs after reset for this reason (section 10).
+A write of SCRUB_INTERVAL restarts the interval, and 0 stops the ticks.
 
 MEASURE_CYCLES counts core cycles and MEASURE_BUSY counts cycles in which the stage-2 busy input is
 high, both while MEASURE_CONTROL.RUN is 1. Both saturate at 0xFFFFFFFF, and a write with CLEAR set
@@ -495,6 +509,10 @@ count_<unit>           sink      pmt_count_if                   ing rob nrm mem 
 log_<unit>             sink      pmt_log_if                     same units
 scrub_<unit>           requester pmt_scrub_if                   nrm rob sb1 sb2 box cnd
 fatal_error            in        logic                          fatal error from pmt_mem, level
+rams_cleared           in        logic                          every unit has cleared its RAMs
+block_retired          in        logic                          one cycle: pmt_cnd ended a beam-block
+retired_beam           in        beam_t                         beam of that beam-block
+retired_bank           in        logic                          bank of that beam-block
 stage2_busy            in        logic                          stage 2 busy in this cycle
 dma_interrupt          in        logic                          one cycle: pmt_dma interrupt request
 ring_producer          in        logic [31:0]                   producer index from pmt_dma
@@ -505,6 +523,28 @@ ring_consumer          out       logic [31:0]                   RING_CONSUMER to
 ---------
 
 A core reset returns every register to its reset value, empties the error log, clears any pending
-commit, sets CURRENT_BANK to 0 and starts the counter clear. The configuration outputs show the reset
-values from the first clock edge in reset. The log ports do not raise ``ready`` and the table ports do not
-write during reset. There is no other clock domain in pmt_csr.
+commit, sets CURRENT_BANK to 0, clears BANK_BUSY and starts the counter clear. The configuration
+outputs show the reset values from the first clock edge in reset. The log ports do not raise
+``ready`` and the table ports do not write during reset. There is no other clock domain in pmt_csr.
+
+Every unit clears its SECDED RAMs after a core reset, one word per cycle, and takes no input until
+its clear has ended, so that no word is read before it is written. The clears run in parallel from
+the first cycle after reset and last the number of cycles given below. The counter clear also takes
+one cycle more for every increment made meanwhile (section 6.3).
+
+========== =========================================== ======================= ========= =========
+Unit       RAMs                                        Cycles                  Reduced   Full
+========== =========================================== ======================= ========= =========
+pmt_csr    counter banks                               32 x beams              128       1,024
+pmt_nrm    statistics, spectrum buffer                 beams x channels / 2    512       16,384
+pmt_sb1    plan table (two copies), tiles, work        2 x PLAN_DEPTH          6,144     24,576
+pmt_sb2    delay table (two copies), window cache      larger of 2GS and 8S    256       8,192
+pmt_box    history, statistics                         beams x trials x 16     8,192     524,288
+pmt_cnd    saved cluster tables                        beams x 16              64        512
+========== =========================================== ======================= ========= =========
+
+At the throughput size the pmt_box clear takes 65,536 cycles. STATUS.READY rises at most four
+cycles after the longest clear has ended (``rams_cleared`` high and the counter clear done), and it
+stays high until the next core reset. Traffic may start at once after
+reset: the units hold their inputs until they are ready. Table window writes are rejected until
+READY is 1 (section 4.3).
