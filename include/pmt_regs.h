@@ -119,6 +119,8 @@
 #define PMT_STATUS_DELAY_BUSY                  0x00000020u
 #define PMT_STATUS_PLAN_ERROR                  0x00000040u
 #define PMT_STATUS_DELAY_ERROR                 0x00000080u
+#define PMT_STATUS_READY                       0x00000100u
+#define PMT_STATUS_BANK_BUSY                   0x00000200u
 #define PMT_IRQ_RECORDS                        0x00000001u
 #define PMT_IRQ_LOG                            0x00000002u
 #define PMT_IRQ_LOG_OVERFLOW                   0x00000004u

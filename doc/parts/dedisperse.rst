@@ -238,9 +238,11 @@ A single-bit error in either copy counts as a correction (ECC_CORRECTED) and
 is written back into both copies from the corrected value. A double-bit error
 in exactly one copy is a repair: the value read from the other copy is used,
 so the tile or trial group is computed normally and nothing is lost. The
-value is written back into both copies in the first cycle after the read in
-which no load write is made, which is before the word can be read again. A
-repair counts TABLE_REPAIRS, logs code 0x07 with the bank and address of the
+value is written back into both copies in the second cycle after the read, or
+later while load writes take the RAM write port. A read of the same word
+before the write-back finds the error again and is served, counted and logged
+again, but the units read a table word only once per tile or trial group, so
+the write-back is always made before the next use. A repair counts TABLE_REPAIRS, logs code 0x07 with the bank and address of the
 word, and a repair found by a scrub step is reported on the scrub port as a
 correction, not as an uncorrectable error. A repair is also a correction, so
 ECC_CORRECTED counts it as well. At most one write-back waits at a time. A

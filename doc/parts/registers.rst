@@ -473,7 +473,6 @@ corrected one. Single-bit and double-bit reports count by port (section 6.5), an
 sets IRQ_STATUS.ECC and logs. Scrubbing is on at reset (n = 1,024). No tick is sent while
 STATUS.READY is 0, and the first tick comes n cycles after READY rises, so the scrubber only reads
 words that have been written. Every unit clears its RAMs after reset for this reason (section 10).
-A write of SCRUB_INTERVAL restarts the interval, and 0 stops the ticks.
 
 MEASURE_CYCLES counts core cycles and MEASURE_BUSY counts cycles in which the stage-2 busy input is
 high, both while MEASURE_CONTROL.RUN is 1. Both saturate at 0xFFFFFFFF, and a write with CLEAR set

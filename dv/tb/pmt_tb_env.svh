@@ -106,8 +106,9 @@ class pmt_tb_env;
     @(posedge mac_vif.clk);
     mac_vif.reset_n <= 1'b0;
     mac.reset_begin();
-    pmt_tb_log::note("env", $sformatf(
-                     "MAC reset, %0d frames done, %0d frames cut so far", mac.frames_done, mac.frames_cut));
+    pmt_tb_log::note(
+        "env", $sformatf(
+        "MAC reset, %0d frames done, %0d frames cut so far", mac.frames_done, mac.frames_cut));
     hold_cycles(cycles);
     @(posedge mac_vif.clk);
     mac_vif.reset_n <= 1'b1;
@@ -124,17 +125,18 @@ class pmt_tb_env;
     software.pause();
     @(posedge axil_vif.clk);
     axil_vif.reset_n <= 1'b0;
-    pmt_tb_log::note("env", $sformatf(
-                     "core reset in frame %0d after %0d of its beats", mac.frames_done, mac.frame_beats));
+    pmt_tb_log::note(
+        "env", $sformatf(
+        "core reset in frame %0d after %0d of its beats", mac.frames_done, mac.frame_beats));
     hold_cycles(cycles);
     @(posedge axil_vif.clk);
     axil_vif.reset_n <= 1'b1;
     software.forget();
     registers.read(REG_ID, id, resp, 1'b1);
     if (resp !== RESP_OKAY || id !== CHIP_ID) begin
-      pmt_tb_log::error("env", $sformatf(
-                        "ID read presented in the first cycle after the core reset gave 0x%h (%b)", id, resp
-                        ));
+      pmt_tb_log::error(
+          "env", $sformatf(
+          "ID read presented in the first cycle after the core reset gave 0x%h (%b)", id, resp));
     end else begin
       pmt_tb_log::note("env", "ID read in the first cycle after the core reset returned PMTF");
     end
@@ -191,7 +193,8 @@ class pmt_tb_env;
     registers.read_okay(REG_ID, id);
     if (id !== CHIP_ID) pmt_tb_log::error("env", $sformatf("ID reads 0x%h", id));
     registers.read_okay(REG_BUILD, build);
-    if (build !== want) pmt_tb_log::error("env", $sformatf("BUILD reads 0x%h, expected 0x%h", build, want));
+    if (build !== want)
+      pmt_tb_log::error("env", $sformatf("BUILD reads 0x%h, expected 0x%h", build, want));
   endtask
 
   // Loads one test case. The stream is held until the configuration is
@@ -212,13 +215,22 @@ class pmt_tb_env;
                      records,
                      expected_counters.size()
                      ));
-    // The delay-table RAMs are cleared after a core reset, and table writes
-    // are refused until that ends (2 x PLAN_DEPTH cycles, Datapath
-    // Specification, dedispersion reset)
-    repeat (2 * 12 * pmt_pkg::NUM_CHANNELS + 64) @(posedge axil_vif.clk);
+    // Table writes are refused until the RAM clears after a core reset have
+    // ended (Interface Specification, registers, reset)
+    wait_ready();
     apply_registers({folder, "/registers.txt"});
     software.enabled = 1'b1;
     mac.hold         = 1'b0;
+  endtask
+
+  task automatic wait_ready();
+    logic [31:0] status;
+
+    registers.read_okay(REG_STATUS, status);
+    while (!status[STATUS_READY_BIT]) begin
+      repeat (100) @(posedge axil_vif.clk);
+      registers.read_okay(REG_STATUS, status);
+    end
   endtask
 
   // Waits until frame `frame` (from 0) has had `beats` beats accepted
@@ -238,8 +250,9 @@ class pmt_tb_env;
     int unsigned     seen = scoreboard.received_total;
 
     while (!mac.done()) @(posedge axil_vif.clk);
-    pmt_tb_log::note("env", $sformatf(
-                     "%s: every beat sent, %0d records still expected", phase, scoreboard.outstanding()));
+    pmt_tb_log::note(
+        "env", $sformatf(
+        "%s: every beat sent, %0d records still expected", phase, scoreboard.outstanding()));
     while (scoreboard.outstanding() > 0 && quiet < quiet_limit) begin
       repeat (1000) @(posedge axil_vif.clk);
       if (scoreboard.received_total != seen) begin
@@ -276,7 +289,9 @@ class pmt_tb_env;
     while ($fgets(
         line, fd
     ) != 0) begin
-      if ($sscanf(line, "%d %d %d %d", counter.unit, counter.id, counter.beam, counter.value) != 4) begin
+      if ($sscanf(
+              line, "%d %d %d %d", counter.unit, counter.id, counter.beam, counter.value
+          ) != 4) begin
         pmt_tb_log::error("env", $sformatf("bad line in %s: %s", path, line));
         continue;
       end
@@ -333,22 +348,25 @@ class pmt_tb_env;
       waited += 5000;
     end
     compare_counters(phase, 1'b1, differing);
-    $display("%s: %0d model counters compared, %0d differ", phase, expected_counters.size(), differing);
+    $display("%s: %0d model counters compared, %0d differ", phase, expected_counters.size(),
+             differing);
 
     read_counter(UNIT_ING, ING_TRUNCATED, 0, value, resp);
     $display("%s: ingest counted %0d truncated frames", phase, value);
     if (truncated_count >= 0 && value !== 32'(truncated_count)) begin
-      pmt_tb_log::error("env", $sformatf(
-                        "%s: ingest counted %0d truncated frames, expected %0d", phase, value, truncated_count
-                        ));
+      pmt_tb_log::error(
+          "env", $sformatf(
+          "%s: ingest counted %0d truncated frames, expected %0d", phase, value, truncated_count));
     end
     truncated_logged = 0;
     dump_log();
     if (truncated_info >= 0 && truncated_logged != 1) begin
-      pmt_tb_log::error(
-          "env", $sformatf(
-          "%s: %0d TRUNCATED log entries with info %0d, expected one", phase, truncated_logged, truncated_info
-          ));
+      pmt_tb_log::error("env", $sformatf(
+                        "%s: %0d TRUNCATED log entries with info %0d, expected one",
+                        phase,
+                        truncated_logged,
+                        truncated_info
+                        ));
     end
   endtask
 
@@ -380,7 +398,8 @@ class pmt_tb_env;
       if (head[31] !== 1'b1) break;
       registers.read_okay(REG_LOG_INFO, info);
       registers.write_okay(REG_LOG_POP, 32'h1);
-      $display("log: unit %0d code 0x%02h beam %0d info 0x%08h", head[19:16], head[15:8], head[7:0], info);
+      $display("log: unit %0d code 0x%02h beam %0d info 0x%08h", head[19:16], head[15:8],
+               head[7:0], info);
       if (head[19:16] == 4'(UNIT_ING) && head[15:8] == ING_TRUNCATED && info == truncated_info) begin
         truncated_logged++;
       end
@@ -391,13 +410,15 @@ class pmt_tb_env;
   // Summary
   // ---------------------------------------------------------------------------
   function void report();
-    $display("mac: %0d beats accepted, %0d frames, %0d cut by a MAC reset, %0d accepted in the core reset",
-             mac.beats_accepted, mac.frames_done, mac.frames_cut, mac_monitor.beats_in_core_reset);
-    $display("mac: longest wait for TREADY after a reset %0d mac_clk cycles", mac_monitor.longest_release);
+    $display(
+        "mac: %0d beats accepted, %0d frames, %0d cut by a MAC reset, %0d accepted in the core reset",
+        mac.beats_accepted, mac.frames_done, mac.frames_cut, mac_monitor.beats_in_core_reset);
+    $display("mac: longest wait for TREADY after a reset %0d mac_clk cycles",
+             mac_monitor.longest_release);
     $display("host: %0d bursts, at most %0d outstanding", host.bursts_done, host.most_outstanding);
-    $display("software: %0d polls, %0d interrupts, %0d records read, largest backlog %0d", software.polls,
-             software.interrupts, software.records_read, software.largest_backlog);
-    $display("registers: %0d writes, %0d reads, %0d ended by reset", registers.writes, registers.reads,
-             registers.aborted);
+    $display("software: %0d polls, %0d interrupts, %0d records read, largest backlog %0d",
+             software.polls, software.interrupts, software.records_read, software.largest_backlog);
+    $display("registers: %0d writes, %0d reads, %0d ended by reset", registers.writes,
+             registers.reads, registers.aborted);
   endfunction
 endclass

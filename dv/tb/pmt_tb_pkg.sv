@@ -11,6 +11,7 @@ package pmt_tb_pkg;
   localparam logic [15:0] REG_ID = 16'h0000;
   localparam logic [15:0] REG_BUILD = 16'h0008;
   localparam logic [15:0] REG_STATUS = 16'h0010;
+  localparam int STATUS_READY_BIT = 8;
   localparam logic [15:0] REG_IRQ_STATUS = 16'h0020;
   localparam logic [15:0] REG_IRQ_ENABLE = 16'h0024;
   localparam logic [15:0] REG_COMMIT_CONTROL = 16'h0030;

@@ -5,14 +5,15 @@
 module pmt_box
   import pmt_pkg::*;
 (
-    input logic                  clk,
-    input logic                  reset,
-    input pmt_pkg::cfg_search_t  cfg_search[2],
-          pmt_fine_if.sink       fine,
-          pmt_box_if.source      box,
-          pmt_count_if.source    count,
-          pmt_log_if.source      log,
-          pmt_scrub_if.responder scrub
+    input  logic                  clk,
+    input  logic                  reset,
+    input  pmt_pkg::cfg_search_t  cfg_search[2],
+           pmt_fine_if.sink       fine,
+           pmt_box_if.source      box,
+           pmt_count_if.source    count,
+           pmt_log_if.source      log,
+           pmt_scrub_if.responder scrub,
+    output logic                  cleared
 );
 
   localparam int SNR_LATENCY = 9;
@@ -261,7 +262,8 @@ module pmt_box
       .lost_trial               (lost_trial),
       .scrub_tick               (scrub.tick),
       .ecc_corrected            (ecc_corrected),
-      .ecc_uncorrectable        (ecc_uncorrectable)
+      .ecc_uncorrectable        (ecc_uncorrectable),
+      .cleared                  (cleared)
   );
 
   assign scrub.corrected     = ecc_corrected;

@@ -61,7 +61,8 @@ module pmt_box_history
     // Scrub pacing and ECC reports
     input  logic scrub_tick,
     output logic ecc_corrected,
-    output logic ecc_uncorrectable
+    output logic ecc_uncorrectable,
+    output logic cleared
 );
 
   localparam int WORD_SAMPLES = 4;
@@ -93,26 +94,31 @@ module pmt_box_history
   logic               request_newer_half;
   logic               complete;
 
-  assign issuing    = busy && !issue_index[4];
+  logic               fetching;
+  logic               clearing;
+
+  assign busy       = fetching || clearing;
+  assign cleared    = !clearing;
+  assign issuing    = fetching && !issue_index[4];
   assign read_index = issue_index[3:0];
   assign read_half  = read_index[3] ? !request_newer_half : request_newer_half;
   assign half_used  = read_index[3] ? (request_age == 2'd2) : (request_age != 2'd0);
 
   always_ff @(posedge clk) begin
     if (reset) begin
-      busy        <= 1'b0;
+      fetching    <= 1'b0;
       ready       <= 1'b0;
       issue_index <= '0;
     end else begin
       if (start) begin
-        busy        <= 1'b1;
+        fetching    <= 1'b1;
         issue_index <= '0;
       end else if (issuing) begin
         issue_index <= issue_index + 1'b1;
       end
       if (complete) begin
-        busy  <= 1'b0;
-        ready <= 1'b1;
+        fetching <= 1'b0;
+        ready    <= 1'b1;
       end else if (release_trial) begin
         ready <= 1'b0;
       end
@@ -139,6 +145,26 @@ module pmt_box_history
   assign ready_newer_half = request_newer_half;
 
   // ---------------------------------------------------------------------------
+  // Clear after reset, statistics in the first words of the history sweep
+  // ---------------------------------------------------------------------------
+  logic [HISTORY_ADDR_W-1:0] clear_address;
+  logic                      statistics_clear;
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      clearing      <= 1'b1;
+      clear_address <= '0;
+    end else if (clearing) begin
+      clear_address <= clear_address + 1'b1;
+      if (clear_address == '1) begin
+        clearing <= 1'b0;
+      end
+    end
+  end
+
+  assign statistics_clear = clearing && clear_address < HISTORY_ADDR_W'(STATISTICS_DEPTH);
+
+  // ---------------------------------------------------------------------------
   // Memories
   // ---------------------------------------------------------------------------
   logic [HISTORY_DATA_W-1:0] history_read_data;
@@ -160,11 +186,11 @@ module pmt_box_history
   ) u_history_ram (
       .clk(clk),
       .reset(reset),
-      .write_enable(history_write),
-      .write_address({
+      .write_enable(history_write || clearing),
+      .write_address(clearing ? clear_address : {
         history_write_beam, history_write_trial, history_write_half, history_write_word
       }),
-      .write_data(history_write_data),
+      .write_data(clearing ? '0 : history_write_data),
       .read_enable(issuing && half_used),
       .read_address({request_beam, request_trial, read_half, ~read_index[2:0]}),
       .read_data(history_read_data),
@@ -185,18 +211,19 @@ module pmt_box_history
       .DATA_W(STATISTICS_DATA_W),
       .DEPTH (STATISTICS_DEPTH)
   ) u_statistics_ram (
-      .clk                (clk),
-      .reset              (reset),
-      .write_enable       (statistics_write),
-      .write_address      ({statistics_write_beam, statistics_write_trial}),
-      .write_data         ({statistics_write_mean, statistics_write_variance}),
-      .read_enable        (issuing && read_index == '0 && request_age != 2'd0),
-      .read_address       ({request_beam, request_trial}),
-      .read_data          (statistics_read_data),
-      .read_corrected     (statistics_read_corrected),
-      .read_uncorrectable (statistics_read_uncorrectable),
-      .scrub_tick         (scrub_tick),
-      .scrub_corrected    (statistics_scrub_corrected),
+      .clk(clk),
+      .reset(reset),
+      .write_enable(statistics_write || statistics_clear),
+      .write_address      (statistics_clear ? STATISTICS_ADDR_W'(clear_address) :
+                                              {statistics_write_beam, statistics_write_trial}),
+      .write_data(statistics_clear ? '0 : {statistics_write_mean, statistics_write_variance}),
+      .read_enable(issuing && read_index == '0 && request_age != 2'd0),
+      .read_address({request_beam, request_trial}),
+      .read_data(statistics_read_data),
+      .read_corrected(statistics_read_corrected),
+      .read_uncorrectable(statistics_read_uncorrectable),
+      .scrub_tick(scrub_tick),
+      .scrub_corrected(statistics_scrub_corrected),
       .scrub_uncorrectable(statistics_scrub_uncorrectable)
   );
 

@@ -51,3 +51,18 @@ bind pmt_rr_arb pmt_rr_arb_checker #(
     .request(request),
     .grant  (grant)
 );
+
+bind pmt_ecc_ram_mirror pmt_ecc_ram_mirror_checker #(
+    .DEPTH(DEPTH)
+) u_checker (
+    .clk          (clk),
+    .reset        (reset),
+    .write_enable (write_enable),
+    .write_address(write_address),
+    .read_enable  (read_enable),
+    .read_address (read_address),
+    .scrub_read   (scrub_read),
+    .fix_valid    (fix_valid),
+    .fix_write    (fix_write),
+    .fix_address  (fix_address)
+);

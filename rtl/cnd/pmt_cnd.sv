@@ -13,7 +13,13 @@ module pmt_cnd
           pmt_offer_if.source    offer,
           pmt_count_if.source    count,
           pmt_log_if.source      log,
-          pmt_scrub_if.responder scrub
+          pmt_scrub_if.responder scrub,
+
+    // RAM clear and beam-block retirement, to the register block
+    output logic  cleared,
+    output logic  block_retired,
+    output beam_t retired_beam,
+    output logic  retired_bank
 );
 
   localparam int INDEX_W = $clog2(OPEN_CLUSTERS);
@@ -61,6 +67,8 @@ module pmt_cnd
   result_t result_in;
   result_t head;
   logic    head_valid;
+  logic    queue_valid;
+  logic    clearing;
   logic    input_ready;
   logic    pop;
   logic [1:0] input_count;
@@ -89,13 +97,14 @@ module pmt_cnd
       .in_valid (box.valid && !reset),
       .in_ready (input_ready),
       .in_data  (result_in),
-      .out_valid(head_valid),
+      .out_valid(queue_valid),
       .out_ready(pop),
       .out_data (head),
       .count    (input_count)
   );
 
-  assign box.ready = input_ready && !reset;
+  assign box.ready  = input_ready && !reset;
+  assign head_valid = queue_valid && !clearing;
 
   // ---------------------------------------------------------------------------
   // Control state
@@ -233,15 +242,32 @@ module pmt_cnd
   assign save_write   = state == STATE_SWAP && swap_save && !swap_index[INDEX_W];
   assign restore_read = state == STATE_SWAP && swap_restore && !swap_index[INDEX_W];
 
+  // Clear after reset; no result is taken before it ends
+  logic [$clog2(TABLE_DEPTH)-1:0] clear_address;
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      clearing      <= 1'b1;
+      clear_address <= '0;
+    end else if (clearing) begin
+      clear_address <= clear_address + 1'b1;
+      if (clear_address == '1) begin
+        clearing <= 1'b0;
+      end
+    end
+  end
+
+  assign cleared = !clearing;
+
   pmt_ecc_ram #(
       .DATA_W($bits(cluster_t)),
       .DEPTH (TABLE_DEPTH)
   ) u_table_ram (
       .clk                (clk),
       .reset              (reset),
-      .write_enable       (save_write),
-      .write_address      ({table_beam, swap_index[INDEX_W-1:0]}),
-      .write_data         (slots[swap_index[INDEX_W-1:0]]),
+      .write_enable       (save_write || clearing),
+      .write_address      (clearing ? clear_address : {table_beam, swap_index[INDEX_W-1:0]}),
+      .write_data         (clearing ? '0 : slots[swap_index[INDEX_W-1:0]]),
       .read_enable        (restore_read),
       .read_address       ({swap_beam, swap_index[INDEX_W-1:0]}),
       .read_data          (restore_data),
@@ -537,9 +563,11 @@ module pmt_cnd
     if (reset) begin
       offer.mark_valid <= 1'b0;
       offer.block_done <= 1'b0;
+      block_retired    <= 1'b0;
     end else begin
       offer.mark_valid <= event_valid;
       offer.block_done <= state == STATE_FINISH && !flush;
+      block_retired    <= state == STATE_FINISH && !flush;
     end
   end
 
@@ -547,6 +575,8 @@ module pmt_cnd
     offer.mark <= '{beam: table_beam, seq: event_entry.peak_seq, trial: event_entry.trial};
     offer.done_beam <= table_beam;
     offer.done_block <= close_block;
+    retired_beam <= table_beam;
+    retired_bank <= close_bank;
   end
 
   // ---------------------------------------------------------------------------

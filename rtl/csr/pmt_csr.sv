@@ -43,6 +43,9 @@ module pmt_csr
     output logic                                   commit_new_epoch,
     output logic                                   current_bank,
     input  logic                                   commit_passed,
+    input  logic                                   block_retired,
+    input  beam_t                                  retired_beam,
+    input  logic                                   retired_bank,
     // Table loading
            pmt_table_if.loader                     plan_table,
            pmt_table_if.loader                     delay_table,
@@ -76,6 +79,7 @@ module pmt_csr
            pmt_scrub_if.requester                  scrub_box,
            pmt_scrub_if.requester                  scrub_cnd,
     // Status and host ring
+    input  logic                                   rams_cleared,
     input  logic                                   fatal_error,
     input  logic                                   stage2_busy,
     input  logic                                   dma_interrupt,
@@ -289,6 +293,7 @@ module pmt_csr
   logic [CSR_ADDR_W-1:0] rejected_address;
   logic                  commit_rejected;
   logic                  commit_applied;
+  logic                  rams_ready;
 
   pmt_csr_regs #(
       .ENABLE_COINCIDENCE(ENABLE_COINCIDENCE),
@@ -316,6 +321,9 @@ module pmt_csr
       .current_bank        (current_bank),
       .commit_passed       (commit_passed),
       .commit_applied      (commit_applied),
+      .block_retired       (block_retired),
+      .retired_beam        (retired_beam),
+      .retired_bank        (retired_bank),
       .plan_write_valid    (plan_table.write_valid),
       .plan_write_address  (plan_table.write_address),
       .plan_write_data     (plan_table.write_data),
@@ -351,6 +359,8 @@ module pmt_csr
       .counter_read_value  (counter_read_value),
       .counter_read_error  (counter_read_error),
       .counters_ready      (counters_ready),
+      .rams_cleared        (rams_cleared),
+      .rams_ready          (rams_ready),
       .counter_lost        (counter_lost),
       .log_pop             (log_pop),
       .log_head_valid      (log_head_valid),
@@ -377,6 +387,7 @@ module pmt_csr
       .measure_busy           (measure_busy),
       .scrub_interval         (scrub_interval),
       .scrub_tick             (scrub_tick),
+      .rams_ready             (rams_ready),
       .write_rejected         (write_rejected),
       .rejected_address       (rejected_address),
       .commit_rejected        (commit_rejected),

@@ -24,6 +24,7 @@ module pmt_csr_events
     output logic   [          31:0] measure_cycles,
     output logic   [          31:0] measure_busy,
     input  logic   [          31:0] scrub_interval,
+    input  logic                    rams_ready,
     output logic                    scrub_tick,
     // Event sources
     input  logic                    write_rejected,
@@ -86,7 +87,7 @@ module pmt_csr_events
     if (reset) begin
       scrub_count <= '0;
       scrub_tick  <= 1'b0;
-    end else if (scrub_interval == 32'h0) begin
+    end else if (scrub_interval == 32'h0 || !rams_ready) begin
       scrub_count <= '0;
       scrub_tick  <= 1'b0;
     end else if (scrub_count >= scrub_interval - 1'b1) begin

@@ -145,6 +145,8 @@ package pmt_csr_map_pkg;
   localparam logic [31:0] PMT_STATUS_DELAY_BUSY = 32'h0000_0020;
   localparam logic [31:0] PMT_STATUS_PLAN_ERROR = 32'h0000_0040;
   localparam logic [31:0] PMT_STATUS_DELAY_ERROR = 32'h0000_0080;
+  localparam logic [31:0] PMT_STATUS_READY = 32'h0000_0100;
+  localparam logic [31:0] PMT_STATUS_BANK_BUSY = 32'h0000_0200;
 
   localparam logic [31:0] PMT_IRQ_RECORDS = 32'h0000_0001;
   localparam logic [31:0] PMT_IRQ_LOG = 32'h0000_0002;
@@ -279,7 +281,7 @@ package pmt_csr_map_pkg;
   // ---------------------------------------------------------------------------
   // Reset values
   // ---------------------------------------------------------------------------
-  localparam logic [31:0] RESET_SCRUB_INTERVAL = 32'd0;
+  localparam logic [31:0] RESET_SCRUB_INTERVAL = 32'd1024;
   localparam logic [15:0] RESET_MAX_JUMP = 16'd128;
   localparam logic [31:0] RESET_BEAM_TIMEOUT = NUM_BEAMS * NUM_CHANNELS * 32;
   localparam logic [3:0] RESET_RESYNC_BEAMS = 4'd2;

@@ -36,6 +36,9 @@ module pmt_csr_regs
     output logic                               current_bank,
     input  logic                               commit_passed,
     output logic                               commit_applied,
+    input  logic                               block_retired,
+    input  beam_t                              retired_beam,
+    input  logic                               retired_bank,
     // Table loading
     output logic                               plan_write_valid,
     output logic         [               15:0] plan_write_address,
@@ -75,6 +78,8 @@ module pmt_csr_regs
     input  logic         [               31:0] counter_read_value,
     input  logic                               counter_read_error,
     input  logic                               counters_ready,
+    input  logic                               rams_cleared,
+    output logic                               rams_ready,
     input  logic         [               31:0] counter_lost,
     // Error log
     output logic                               log_pop,
@@ -145,8 +150,12 @@ module pmt_csr_regs
   logic [31:0] binding_view;
   logic [31:0] log_head_view;
 
+  logic        bank_locked;
+
   assign status_view = {
-    24'h0,
+    22'h0,
+    bank_locked,
+    rams_ready,
     delay_load_error,
     plan_load_error,
     delay_bank_busy,
@@ -307,11 +316,13 @@ module pmt_csr_regs
   logic write_reject;
 
   assign do_write = access_valid && access_write;
-  assign banks_busy = plan_bank_busy || delay_bank_busy;
+  assign banks_busy = bank_locked || plan_bank_busy || delay_bank_busy;
   assign search_reject = search_bank == current_bank || commit_pending || banks_busy;
   assign mask_reject = mask_bank == current_bank || commit_pending || banks_busy;
-  assign plan_reject = access_strobe != 4'hF || commit_pending || plan_bank_busy;
-  assign delay_reject = access_strobe != 4'hF || commit_pending || delay_bank_busy;
+  assign plan_reject = access_strobe != 4'hF || commit_pending || bank_locked || plan_bank_busy
+                       || !rams_ready;
+  assign delay_reject = access_strobe != 4'hF || commit_pending || bank_locked || delay_bank_busy
+                        || !rams_ready;
   assign commit_start = do_write && access_address == PMT_REG_COMMIT_CONTROL && command[0];
   assign commit_reject = commit_start && (commit_pending || banks_busy);
 
@@ -554,6 +565,44 @@ module pmt_csr_regs
         commit_pending   <= 1'b1;
         commit_new_epoch <= command[1];
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lock of the old bank until every beam has retired a committed beam-block
+  // ---------------------------------------------------------------------------
+  logic [NUM_BEAMS-1:0] retired_marks;
+  logic                 target_bank;
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      retired_marks <= '1;
+      target_bank   <= 1'b0;
+      bank_locked   <= 1'b0;
+    end else begin
+      if (commit_start && !commit_reject) begin
+        retired_marks <= '0;
+        target_bank   <= !current_bank;
+        bank_locked   <= 1'b1;
+      end else begin
+        if (block_retired && retired_bank == target_bank) begin
+          retired_marks[retired_beam] <= 1'b1;
+        end
+        if ((&retired_marks) && !commit_pending) begin
+          bank_locked <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // RAM clears after reset
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      rams_ready <= 1'b0;
+    end else if (rams_cleared && counters_ready) begin
+      rams_ready <= 1'b1;
     end
   end
 

@@ -7,14 +7,15 @@ module pmt_nrm
 #(
     parameter bit ENABLE_ZERO_DM = 1'b1
 ) (
-    input logic                  clk,
-    input logic                  reset,
-    input cfg_search_t           cfg_search[2],
-          pmt_slot_if.sink       slot,
-          pmt_spectrum_if.source spectrum,
-          pmt_count_if.source    count,
-          pmt_log_if.source      log,
-          pmt_scrub_if.responder scrub
+    input  logic                  clk,
+    input  logic                  reset,
+    input  cfg_search_t           cfg_search[2],
+           pmt_slot_if.sink       slot,
+           pmt_spectrum_if.source spectrum,
+           pmt_count_if.source    count,
+           pmt_log_if.source      log,
+           pmt_scrub_if.responder scrub,
+    output logic                  cleared
 );
 
   localparam int WORDS = NUM_CHANNELS / 8;
@@ -70,6 +71,7 @@ module pmt_nrm
   assign slot.ready  = (state == STATE_IDLE) && !half_busy[next_fill_half];
   assign accept      = slot.valid && slot.ready;
   assign sweep_write = (state == STATE_INIT) || (state == STATE_CLEAR);
+  assign cleared     = state != STATE_INIT;
 
   always_ff @(posedge clk) begin
     if (reset) begin
@@ -557,6 +559,10 @@ module pmt_nrm
   logic            buffer_read_corrected;
   logic            buffer_scrub_corrected;
   logic            buffer_scrub_uncorrectable;
+  logic            buffer_clear;
+
+  // Zeros into the buffer during the first words of the statistics sweep
+  assign buffer_clear = state == STATE_INIT && 32'(sweep_address) < 2 * BEATS;
 
   pmt_ecc_ram #(
       .DATA_W(256),
@@ -564,9 +570,9 @@ module pmt_nrm
   ) u_buffer (
       .clk                (clk),
       .reset              (reset),
-      .write_enable       (buffer_write),
-      .write_address      (buffer_write_address),
-      .write_data         (beat_next),
+      .write_enable       (buffer_write || buffer_clear),
+      .write_address      (buffer_clear ? (BEAT_W + 1)'(sweep_address) : buffer_write_address),
+      .write_data         (buffer_clear ? '0 : beat_next),
       .read_enable        (buffer_read),
       .read_address       (buffer_read_address),
       .read_data          (buffer_read_data),

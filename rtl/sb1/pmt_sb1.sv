@@ -6,14 +6,15 @@ module pmt_sb1 (
     input logic clk,
     input logic reset,
 
-    pmt_token_if.sink          token,
-    pmt_tile_read_if.client    tile_read,
-    pmt_series_write_if.client series_write,
-    pmt_token_if.source        done,
-    pmt_table_if.holder        plan_table,
-    pmt_count_if.source        count,
-    pmt_log_if.source          log,
-    pmt_scrub_if.responder     scrub
+           pmt_token_if.sink          token,
+           pmt_tile_read_if.client    tile_read,
+           pmt_series_write_if.client series_write,
+           pmt_token_if.source        done,
+           pmt_table_if.holder        plan_table,
+           pmt_count_if.source        count,
+           pmt_log_if.source          log,
+           pmt_scrub_if.responder     scrub,
+    output logic                      cleared
 );
   import pmt_pkg::*;
   import pmt_sb_pkg::*;
@@ -26,6 +27,8 @@ module pmt_sb1 (
 
   logic              initializing;
   logic [INIT_W-1:0] init_address;
+
+  assign cleared = !initializing;
 
   always_ff @(posedge clk) begin
     if (reset) begin
@@ -54,6 +57,8 @@ module pmt_sb1 (
   plan_entry_t                       entry_data;
   logic                              entry_uncorrectable;
   logic                              entry_corrected;
+  logic                              repair_pulse;
+  logic            [           31:0] repair_info;
   logic                              reject_pulse;
   logic            [           31:0] reject_info;
   logic                              load_error_pulse;
@@ -80,6 +85,8 @@ module pmt_sb1 (
       .entry_data         (entry_data),
       .entry_uncorrectable(entry_uncorrectable),
       .entry_corrected    (entry_corrected),
+      .repair_pulse       (repair_pulse),
+      .repair_info        (repair_info),
       .reject_pulse       (reject_pulse),
       .reject_info        (reject_info),
       .load_error_pulse   (load_error_pulse),
@@ -315,6 +322,7 @@ module pmt_sb1 (
     count_beam[COUNT_NO_TABLE] = tile_token.beam;
     count_pulse[COUNT_INVALID_READS] = invalid_read_pulse;
     count_beam[COUNT_INVALID_READS] = invalid_read_beam;
+    count_pulse[COUNT_TABLE_REPAIRS] = repair_pulse;
   end
 
   always_comb begin
@@ -335,6 +343,9 @@ module pmt_sb1 (
     log_pulse[LOG_NO_TABLE]     = block_last_row && tile_no_plan;
     log_pulse[LOG_INVALID_UNIT] = tile_done && tile_bad;
     log_info[LOG_INVALID_UNIT]  = {8'(tile_index), tile_token.block[23:0]};
+    log_pulse[LOG_REPAIRED]     = repair_pulse;
+    log_beam[LOG_REPAIRED]      = '0;
+    log_info[LOG_REPAIRED]      = repair_info;
   end
 
   logic unused_token_bits;

@@ -37,6 +37,9 @@ module pmt_sb1_table (
     output logic        load_error_pulse,
     output logic [31:0] load_error_info,
 
+    output logic        repair_pulse,
+    output logic [31:0] repair_info,
+
     input  logic scrub_tick,
     output logic scrub_corrected,
     output logic scrub_uncorrectable
@@ -210,19 +213,24 @@ module pmt_sb1_table (
   end
 
   // ---------------------------------------------------------------------------
-  // Entry words
+  // Entry words, two copies
   // ---------------------------------------------------------------------------
   logic                  ram_write;
   logic [RAM_ADDR_W-1:0] ram_write_address;
   logic [RAM_ADDR_W-1:0] ram_read_address;
   logic [          31:0] ram_read_data;
+  logic                  entry_repaired;
+  logic                  scrub_repaired;
+  logic [RAM_ADDR_W-1:0] check_address;
+  logic                  check_bank;
+  logic [RAM_ADDR_W-1:0] check_word;
 
   assign ram_write = header_write && is_entry;
   assign ram_write_address = bank ? RAM_ADDR_W'(PLAN_DEPTH) + RAM_ADDR_W'(address) : RAM_ADDR_W'(address);
   assign ram_read_address  = entry_bank ? RAM_ADDR_W'(PLAN_DEPTH) + RAM_ADDR_W'(entry_address) :
                                           RAM_ADDR_W'(entry_address);
 
-  pmt_ecc_ram #(
+  pmt_ecc_ram_mirror #(
       .DATA_W(32),
       .DEPTH (RAM_DEPTH)
   ) u_entries (
@@ -235,13 +243,22 @@ module pmt_sb1_table (
       .read_address       (ram_read_address),
       .read_data          (ram_read_data),
       .read_corrected     (entry_corrected),
+      .read_repaired      (entry_repaired),
       .read_uncorrectable (entry_uncorrectable),
       .scrub_tick         (scrub_tick),
       .scrub_corrected    (scrub_corrected),
-      .scrub_uncorrectable(scrub_uncorrectable)
+      .scrub_repaired     (scrub_repaired),
+      .scrub_uncorrectable(scrub_uncorrectable),
+      .check_address      (check_address)
   );
 
-  assign entry_data = plan_entry_t'(ram_read_data);
+  assign entry_data   = plan_entry_t'(ram_read_data);
+
+  // Repair report: bank and table address of the word
+  assign check_bank   = check_address >= RAM_ADDR_W'(PLAN_DEPTH);
+  assign check_word   = check_bank ? check_address - RAM_ADDR_W'(PLAN_DEPTH) : check_address;
+  assign repair_pulse = entry_repaired || scrub_repaired;
+  assign repair_info  = {15'd0, check_bank, 16'(check_word)};
 
   logic unused_entry_bits;
   assign unused_entry_bits = ^{entry_word.reserved, entry_word.offset, entry_word.b, entry_word.a};

@@ -153,7 +153,8 @@ package pmt_sb_pkg;
   localparam int COUNT_ECC_UNCORRECTABLE = 6;
   localparam int COUNT_NO_TABLE = 7;
   localparam int COUNT_INVALID_READS = 8;
-  localparam int COUNTERS = 9;
+  localparam int COUNT_TABLE_REPAIRS = 9;
+  localparam int COUNTERS = 10;
 
   // Log code is index + 1
   localparam int LOG_OVERRUN = 0;
@@ -162,7 +163,8 @@ package pmt_sb_pkg;
   localparam int LOG_DOUBLE_ERROR = 3;
   localparam int LOG_NO_TABLE = 4;
   localparam int LOG_INVALID_UNIT = 5;
-  localparam int LOG_CODES = 6;
+  localparam int LOG_REPAIRED = 6;
+  localparam int LOG_CODES = 7;
 
   localparam logic [3:0] MEMORY_TABLE = 4'd0;
   localparam logic [3:0] MEMORY_TILE = 4'd1;

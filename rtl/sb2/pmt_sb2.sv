@@ -17,7 +17,9 @@ module pmt_sb2 (
     pmt_log_if.source         log,
     pmt_scrub_if.responder    scrub,
 
-    output logic busy
+    output logic busy,
+
+    output logic cleared
 );
   import pmt_pkg::*;
   import pmt_sb_pkg::*;
@@ -32,6 +34,8 @@ module pmt_sb2 (
   logic [INIT_W-1:0] init_address;
   logic              init_table;
   logic              init_cache;
+
+  assign cleared = !initializing;
 
   always_ff @(posedge clk) begin
     if (reset) begin
@@ -62,6 +66,8 @@ module pmt_sb2 (
   logic [             31:0] table_second;
   logic                     table_uncorrectable;
   logic                     table_corrected;
+  logic                     repair_pulse;
+  logic [             31:0] repair_info;
   logic                     reject_pulse;
   logic [             31:0] reject_info;
   logic                     load_error_pulse;
@@ -92,6 +98,8 @@ module pmt_sb2 (
       .reject_info        (reject_info),
       .load_error_pulse   (load_error_pulse),
       .load_error_info    (load_error_info),
+      .repair_pulse       (repair_pulse),
+      .repair_info        (repair_info),
       .scrub_tick         (scrub.tick),
       .scrub_corrected    (scrub_fixed[0]),
       .scrub_uncorrectable(scrub_double[0])
@@ -272,6 +280,7 @@ module pmt_sb2 (
     count_beam[COUNT_NO_TABLE]           = no_table_beam;
     count_pulse[COUNT_INVALID_READS]     = invalid_read_pulse;
     count_beam[COUNT_INVALID_READS]      = invalid_read_beam;
+    count_pulse[COUNT_TABLE_REPAIRS]     = repair_pulse;
   end
 
   always_comb begin
@@ -297,6 +306,8 @@ module pmt_sb2 (
     log_pulse[LOG_INVALID_UNIT] = group_done && group_bad;
     log_beam[LOG_INVALID_UNIT] = group_token.beam;
     log_info[LOG_INVALID_UNIT] = {8'(group_index), group_token.block[23:0]};
+    log_pulse[LOG_REPAIRED] = repair_pulse;
+    log_info[LOG_REPAIRED] = repair_info;
   end
 
   pmt_sb_events #(

@@ -24,20 +24,22 @@ module pmt_sb2_table (
     input  logic                                 read,
     input  logic                                 read_bank,
     input  logic [pmt_sb_pkg::DELAY_ENTRY_W-1:0] read_entry,
-    output logic [31:0]                          read_first,
-    output logic [31:0]                          read_second,
+    output logic [                         31:0] read_first,
+    output logic [                         31:0] read_second,
     output logic                                 read_uncorrectable,
     output logic                                 read_corrected,
 
     // Reset sweep
-    input logic                                   init_write,
-    input logic [pmt_sb_pkg::DELAY_ENTRY_W:0]     init_address,
+    input logic                               init_write,
+    input logic [pmt_sb_pkg::DELAY_ENTRY_W:0] init_address,
 
     // Events
     output logic        reject_pulse,
     output logic [31:0] reject_info,
     output logic        load_error_pulse,
     output logic [31:0] load_error_info,
+    output logic        repair_pulse,
+    output logic [31:0] repair_info,
 
     input  logic scrub_tick,
     output logic scrub_corrected,
@@ -64,18 +66,18 @@ module pmt_sb2_table (
   logic [12:0] depth_allowed;
   logic        word_error;
 
-  assign write_valid   = delay_table.write_valid;
-  assign bank          = delay_table.write_bank;
-  assign address       = delay_table.write_address;
-  assign data          = delay_table.write_data;
+  assign write_valid = delay_table.write_valid;
+  assign bank = delay_table.write_bank;
+  assign address = delay_table.write_address;
+  assign data = delay_table.write_data;
   assign rejected      = write_valid && ((bank == delay_table.active_bank) || in_use[bank] || blocked
                                          || (accept_valid && accept_bank == bank));
-  assign is_start      = address == TABLE_START;
-  assign is_seal       = address == TABLE_SEAL;
-  assign is_word       = address < 16'(DELAY_DEPTH);
-  assign depth_needed  = 12'(data[26:16]) + 12'd15;
+  assign is_start = address == TABLE_START;
+  assign is_seal = address == TABLE_SEAL;
+  assign is_word = address < 16'(DELAY_DEPTH);
+  assign depth_needed = 12'(data[26:16]) + 12'd15;
   assign depth_allowed = {cfg_memory.max_delay_blocks, 5'd0};
-  assign word_error    = !is_word || (!address[0] && 13'(depth_needed) > depth_allowed);
+  assign word_error = !is_word || (!address[0] && 13'(depth_needed) > depth_allowed);
 
   // ---------------------------------------------------------------------------
   // Load state per bank
@@ -140,23 +142,27 @@ module pmt_sb2_table (
   assign delay_table.bank_busy = in_use[!delay_table.active_bank];
 
   // ---------------------------------------------------------------------------
-  // Storage: first and second word of every group and subband
+  // Storage: first and second word of every group and subband, two copies each
   // ---------------------------------------------------------------------------
   logic                  store;
   logic [RAM_ADDR_W-1:0] store_address;
   logic [RAM_ADDR_W-1:0] read_address;
-  logic [1:0]            errors;
-  logic [1:0]            fixes;
-  logic [1:0]            scrub_fixed;
-  logic [1:0]            scrub_double;
-  logic [31:0]           store_data;
+  logic [           1:0] errors;
+  logic [           1:0] fixes;
+  logic [           1:0] repairs;
+  logic [           1:0] scrub_fixed;
+  logic [           1:0] scrub_double;
+  logic [           1:0] scrub_repairs;
+  logic [           1:0] word_repaired;
+  logic [RAM_ADDR_W-1:0] check_address [2];
+  logic [          31:0] store_data;
 
   assign store         = init_write || (write_valid && !rejected && loading[bank] && is_word);
   assign store_address = init_write ? init_address : {bank, address[DELAY_ENTRY_W:1]};
   assign store_data    = init_write ? '0 : data;
   assign read_address  = {read_bank, read_entry};
 
-  pmt_ecc_ram #(
+  pmt_ecc_ram_mirror #(
       .DATA_W(32),
       .DEPTH (RAM_DEPTH)
   ) u_first (
@@ -169,13 +175,16 @@ module pmt_sb2_table (
       .read_address       (read_address),
       .read_data          (read_first),
       .read_corrected     (fixes[0]),
+      .read_repaired      (repairs[0]),
       .read_uncorrectable (errors[0]),
       .scrub_tick         (scrub_tick),
       .scrub_corrected    (scrub_fixed[0]),
-      .scrub_uncorrectable(scrub_double[0])
+      .scrub_repaired     (scrub_repairs[0]),
+      .scrub_uncorrectable(scrub_double[0]),
+      .check_address      (check_address[0])
   );
 
-  pmt_ecc_ram #(
+  pmt_ecc_ram_mirror #(
       .DATA_W(32),
       .DEPTH (RAM_DEPTH)
   ) u_second (
@@ -188,15 +197,30 @@ module pmt_sb2_table (
       .read_address       (read_address),
       .read_data          (read_second),
       .read_corrected     (fixes[1]),
+      .read_repaired      (repairs[1]),
       .read_uncorrectable (errors[1]),
       .scrub_tick         (scrub_tick),
       .scrub_corrected    (scrub_fixed[1]),
-      .scrub_uncorrectable(scrub_double[1])
+      .scrub_repaired     (scrub_repairs[1]),
+      .scrub_uncorrectable(scrub_double[1]),
+      .check_address      (check_address[1])
   );
 
   assign read_uncorrectable  = |errors;
   assign read_corrected      = |fixes;
   assign scrub_corrected     = |scrub_fixed;
   assign scrub_uncorrectable = |scrub_double;
+
+  // Repair report: bank and table address of the first word repaired
+  logic                  repair_second;
+  logic [RAM_ADDR_W-1:0] repair_entry;
+
+  assign word_repaired = repairs | scrub_repairs;
+  assign repair_pulse = |word_repaired;
+  assign repair_second = !word_repaired[0];
+  assign repair_entry = repair_second ? check_address[1] : check_address[0];
+  assign repair_info = {
+    15'd0, repair_entry[RAM_ADDR_W-1], 16'({repair_entry[RAM_ADDR_W-2:0], repair_second})
+  };
 
 endmodule

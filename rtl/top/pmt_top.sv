@@ -195,6 +195,19 @@ module pmt_top
       .log              (log_ing)
   );
 
+  // RAM clears after reset and beam-block retirement
+  logic  nrm_cleared;
+  logic  sb1_cleared;
+  logic  sb2_cleared;
+  logic  box_cleared;
+  logic  cnd_cleared;
+  logic  rams_cleared;
+  logic  block_retired;
+  beam_t retired_beam;
+  logic  retired_bank;
+
+  assign rams_cleared = nrm_cleared && sb1_cleared && sb2_cleared && box_cleared && cnd_cleared;
+
   pmt_rob u_rob (
       .clk             (clk),
       .reset           (reset),
@@ -221,7 +234,8 @@ module pmt_top
       .spectrum  (spectrum),
       .count     (count_nrm),
       .log       (log_nrm),
-      .scrub     (scrub_nrm)
+      .scrub     (scrub_nrm),
+      .cleared   (nrm_cleared)
   );
 
   // ---------------------------------------------------------------------------
@@ -283,7 +297,8 @@ module pmt_top
       .plan_table  (plan_table),
       .count       (count_sb1),
       .log         (log_sb1),
-      .scrub       (scrub_sb1)
+      .scrub       (scrub_sb1),
+      .cleared     (sb1_cleared)
   );
 
   pmt_sb2 u_sb2 (
@@ -298,7 +313,8 @@ module pmt_top
       .count      (count_sb2),
       .log        (log_sb2),
       .scrub      (scrub_sb2),
-      .busy       (stage2_busy)
+      .busy       (stage2_busy),
+      .cleared    (sb2_cleared)
   );
 
   // ---------------------------------------------------------------------------
@@ -312,19 +328,24 @@ module pmt_top
       .box       (box),
       .count     (count_box),
       .log       (log_box),
-      .scrub     (scrub_box)
+      .scrub     (scrub_box),
+      .cleared   (box_cleared)
   );
 
   pmt_cnd u_cnd (
-      .clk       (clk),
-      .reset     (reset),
-      .cfg_search(cfg_search),
-      .box       (box),
-      .record    (records),
-      .offer     (offers),
-      .count     (count_cnd),
-      .log       (log_cnd),
-      .scrub     (scrub_cnd)
+      .clk          (clk),
+      .reset        (reset),
+      .cfg_search   (cfg_search),
+      .box          (box),
+      .record       (records),
+      .offer        (offers),
+      .count        (count_cnd),
+      .log          (log_cnd),
+      .scrub        (scrub_cnd),
+      .cleared      (cnd_cleared),
+      .block_retired(block_retired),
+      .retired_beam (retired_beam),
+      .retired_bank (retired_bank)
   );
 
   // ---------------------------------------------------------------------------
@@ -406,6 +427,9 @@ module pmt_top
       .commit_new_epoch(commit_new_epoch),
       .current_bank    (current_bank),
       .commit_passed   (commit_passed),
+      .block_retired   (block_retired),
+      .retired_beam    (retired_beam),
+      .retired_bank    (retired_bank),
       .plan_table      (plan_table),
       .delay_table     (delay_table),
       .count_ing       (count_ing),
@@ -434,6 +458,7 @@ module pmt_top
       .scrub_sb2       (scrub_sb2),
       .scrub_box       (scrub_box),
       .scrub_cnd       (scrub_cnd),
+      .rams_cleared    (rams_cleared),
       .fatal_error     (fatal_error),
       .stage2_busy     (stage2_busy),
       .dma_interrupt   (dma_interrupt),

@@ -19,6 +19,8 @@ module tb_box;
   pmt_log_if log ();
   pmt_scrub_if scrub ();
 
+  logic cleared;
+
   pmt_box dut (
       .clk       (clk),
       .reset     (reset),
@@ -27,7 +29,8 @@ module tb_box;
       .box       (box),
       .count     (count),
       .log       (log),
-      .scrub     (scrub)
+      .scrub     (scrub),
+      .cleared   (cleared)
   );
 
   // ---------------------------------------------------------------------------
@@ -307,6 +310,9 @@ module tb_box;
     reset = 1'b1;
     repeat (4) @(negedge clk);
     reset <= 1'b0;
+    // The RAM clear after reset holds the input, so the rate is measured after it
+    @(negedge clk);
+    while (!cleared) @(negedge clk);
     handle = $fopen({directory, "/stim.txt"}, "r");
     if (handle == 0) fail("no stim.txt");
     while ($fgets(

@@ -14,3 +14,9 @@ common_sync_fifo_arb_TOP  := tb_sync_fifo_arb
 common_sync_fifo_arb_FILES := dv/unit/common/tb_sync_fifo_arb.sv
 common_inv_sqrt_TOP       := tb_inv_sqrt
 common_inv_sqrt_FILES     := dv/unit/common/tb_inv_sqrt.sv
+
+# Two-copy ECC RAM of the delay tables
+UNIT_TESTS += common_ecc_ram_mirror
+
+common_ecc_ram_mirror_TOP   := tb_ecc_ram_mirror
+common_ecc_ram_mirror_FILES := dv/unit/common/tb_ecc_ram_mirror.sv

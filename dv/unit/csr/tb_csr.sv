@@ -53,7 +53,7 @@ module tb_csr;
         '{16'h0004, RO, 32'h00010000, 32'h0},
         '{16'h0008, RO, 32'h03100804, 32'h0},
         '{16'h000C, RW, 32'h00000000, 32'hFFFFFFFF},
-        '{16'h0014, RW, 32'h00000000, 32'hFFFFFFFF},
+        '{16'h0014, RW, 32'h00000400, 32'hFFFFFFFF},
         '{16'h0020, W1C, 32'h00000000, 32'h0},
         '{16'h0024, RW, 32'h00000000, 32'h000000FF},
         '{16'h0028, RO, 32'h00000000, 32'h0},
@@ -154,6 +154,10 @@ module tb_csr;
   logic                commit_new_epoch;
   logic                current_bank;
   logic                commit_passed;
+  logic                block_retired;
+  beam_t               retired_beam;
+  logic                retired_bank;
+  logic                rams_cleared;
   logic                fatal_error;
   logic                stage2_busy;
   logic                dma_interrupt;
@@ -200,6 +204,9 @@ module tb_csr;
       .commit_new_epoch(commit_new_epoch),
       .current_bank    (current_bank),
       .commit_passed   (commit_passed),
+      .block_retired   (block_retired),
+      .retired_beam    (retired_beam),
+      .retired_bank    (retired_bank),
       .plan_table      (plan_table.loader),
       .delay_table     (delay_table.loader),
       .count_ing       (count_port[0].sink),
@@ -228,6 +235,7 @@ module tb_csr;
       .scrub_sb2       (scrub_port[3].requester),
       .scrub_box       (scrub_port[4].requester),
       .scrub_cnd       (scrub_port[5].requester),
+      .rams_cleared    (rams_cleared),
       .fatal_error     (fatal_error),
       .stage2_busy     (stage2_busy),
       .dma_interrupt   (dma_interrupt),
@@ -391,6 +399,10 @@ module tb_csr;
     s_axil_arvalid = 1'b0;
     s_axil_rready  = 1'b0;
     commit_passed  = 1'b0;
+    block_retired  = 1'b0;
+    retired_beam   = '0;
+    retired_bank   = 1'b0;
+    rams_cleared   = 1'b1;
     fatal_error    = 1'b0;
     stage2_busy    = 1'b0;
     dma_interrupt  = 1'b0;
@@ -474,7 +486,7 @@ module tb_csr;
       end
     end
     read_value(STATUS, value);
-    if (value !== 32'h0000_0008) fail($sformatf("STATUS after clear %h", value));
+    if (value !== 32'h0000_0108) fail($sformatf("STATUS after clear %h", value));
     read_expect(PLAN_COST, 32'h0001_2345);
     read_expect(DELAY_COST, 32'h0006_789A);
 
@@ -628,6 +640,15 @@ module tb_csr;
   // ---------------------------------------------------------------------------
   // Test: banks, commit and rejected writes
   // ---------------------------------------------------------------------------
+  task automatic retire(input int beam, input logic bank);
+    @(negedge clk);
+    block_retired = 1'b1;
+    retired_beam  = beam_t'(beam);
+    retired_bank  = bank;
+    @(negedge clk);
+    block_retired = 1'b0;
+  endtask
+
   task automatic test_commit();
     logic [31:0] value;
     logic [31:0] rejected_writes;
@@ -671,6 +692,22 @@ module tb_csr;
     read_value(IRQ_STATUS, value);
     if (value[4] !== 1'b1) fail("COMMIT interrupt not set");
 
+    // Bank 0 stays locked until every beam has retired a beam-block of bank 1
+    read_value(STATUS, value);
+    if (value[9] !== 1'b1) fail("STATUS.BANK_BUSY low after the flip");
+    write_expect(BANK0 + 16'h8, 32'h0000_0333, SLVERR);
+    write_expect(MASK0, 32'h1, SLVERR);
+    write_expect(COMMIT_CONTROL, 32'h1, SLVERR);
+    retire(0, 1'b0);
+    for (int beam = 0; beam < NUM_BEAMS - 1; beam++) retire(beam, 1'b1);
+    read_value(STATUS, value);
+    if (value[9] !== 1'b1) fail("STATUS.BANK_BUSY low before the last beam retired");
+    write_expect(PLAN_WINDOW + 16'h10, 32'h5, SLVERR);
+    retire(NUM_BEAMS - 1, 1'b1);
+    repeat (2) @(negedge clk);
+    read_value(STATUS, value);
+    if (value[9] !== 1'b0) fail("STATUS.BANK_BUSY still set after every beam retired");
+
     // Bank 1 is now current, bank 0 takes writes unless a table bank is busy
     write_expect(BANK1 + 16'h4, 32'h0, SLVERR);
     plan_busy = 1'b1;
@@ -683,21 +720,28 @@ module tb_csr;
     write_expect(BANK0 + 16'h8, 32'h0000_0222, OKAY);
     read_expect(BANK0 + 16'h8, 32'h0000_0222);
 
-    // A commit without a new epoch back to bank 0
+    // A commit without a new epoch back to bank 0; retirements of bank 0
+    // before the flip count, so the lock ends with the flip
     write_expect(COMMIT_CONTROL, 32'h1, OKAY);
     if (commit_new_epoch !== 1'b0) fail("NEW_EPOCH not taken from the write");
+    for (int beam = 0; beam < NUM_BEAMS; beam++) retire(beam, 1'b0);
+    read_value(STATUS, value);
+    if (value[9] !== 1'b1) fail("STATUS.BANK_BUSY low before the flip");
     repeat (3) @(negedge clk);
     commit_passed = 1'b1;
     @(negedge clk);
     commit_passed = 1'b0;
     if (current_bank !== 1'b0) fail("second commit did not land");
+    repeat (2) @(negedge clk);
+    read_value(STATUS, value);
+    if (value[9] !== 1'b0) fail("STATUS.BANK_BUSY set after a flip with every beam retired");
 
-    // Rejections counted: seven writes (one channel mask word earlier) and two commits
+    // Rejections counted: ten writes (one channel mask word earlier) and three commits
     read_counter(11, 0, 0, rejected_writes);
-    if (rejected_writes !== 32'd7)
-      fail($sformatf("WRITE_REJECTED %0d, expected 7", rejected_writes));
+    if (rejected_writes !== 32'd10)
+      fail($sformatf("WRITE_REJECTED %0d, expected 10", rejected_writes));
     read_counter(11, 1, 0, value);
-    if (value !== 32'd2) fail($sformatf("COMMIT_REJECTED %0d, expected 2", value));
+    if (value !== 32'd3) fail($sformatf("COMMIT_REJECTED %0d, expected 3", value));
     read_counter(11, 19, 0, value);
     if (value !== 32'd2) fail($sformatf("COMMIT_DONE %0d, expected 2", value));
   endtask
@@ -839,6 +883,39 @@ module tb_csr;
     end
     if (period != 10 || ticks < 9) fail($sformatf("scrub period %0d ticks %0d", period, ticks));
     write_expect(SCRUB_INTERVAL, 32'd0, OKAY);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test: READY after the RAM clears, window refusal and scrub hold
+  // ---------------------------------------------------------------------------
+  task automatic test_ready();
+    logic [31:0] value;
+    int ticks = 0;
+    rams_cleared = 1'b0;
+    apply_reset();
+    wait_counters_ready();
+    read_value(STATUS, value);
+    if (value[8] !== 1'b0) fail("STATUS.READY set before the units have cleared");
+    write_expect(SCRUB_INTERVAL, 32'd4, OKAY);
+    write_expect(PLAN_WINDOW + 16'h8, 32'h1, SLVERR);
+    write_expect(DELAY_WINDOW + 16'h8, 32'h1, SLVERR);
+    for (int cycle = 0; cycle < 100; cycle++) begin
+      @(negedge clk);
+      if (scrub_tick[0]) ticks++;
+    end
+    if (ticks != 0) fail($sformatf("%0d scrub ticks before READY", ticks));
+    rams_cleared = 1'b1;
+    repeat (2) @(negedge clk);
+    read_value(STATUS, value);
+    if (value[8] !== 1'b1) fail("STATUS.READY low after the units have cleared");
+    for (int cycle = 0; cycle < 100; cycle++) begin
+      @(negedge clk);
+      if (scrub_tick[0]) ticks++;
+    end
+    if (ticks < 20) fail($sformatf("%0d scrub ticks after READY", ticks));
+    write_expect(PLAN_WINDOW + 16'h8, 32'h1, OKAY);
+    read_counter(11, 0, 0, value);
+    if (value !== 32'd2) fail($sformatf("WRITE_REJECTED %0d before READY, expected 2", value));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1278,6 +1355,7 @@ module tb_csr;
         test_register_map();
         max_delay = 3;
         test_reset_mid_access();
+        test_ready();
       end
       "counters": test_counters();
       "log": test_log();

@@ -208,11 +208,14 @@ def main(scenario, out):
         tokens = tokens[:1]
     elif scenario == "widest":
         tokens = tokens[:3]
-    elif scenario == "ecc":
+    elif scenario in ("ecc", "ecc_both"):
+        # One bad copy is repaired and costs nothing; two bad copies lose the tile every block
         tokens = tokens[:3]
-        corrupt_subband = 5
         first = dict(plan_words)[0x40 + 5] & 0xFFFF
         extra["corrupt"] = f"{first:x}"
+        extra["corrupt_copies"] = 2 if scenario == "ecc_both" else 1
+        if scenario == "ecc_both":
+            corrupt_subband = 5
     checked = tokens
     no_plan = ()
     if scenario == "reset":

@@ -11,6 +11,7 @@ module tb_sb1;
 
   logic clk = 1'b0;
   logic reset;
+  logic cleared;
 
   always #1 clk = ~clk;
 
@@ -33,7 +34,8 @@ module tb_sb1;
       .plan_table  (plan_table),
       .count       (count),
       .log         (log),
-      .scrub       (scrub)
+      .scrub       (scrub),
+      .cleared     (cleared)
   );
 
   // ---------------------------------------------------------------------------
@@ -57,6 +59,7 @@ module tb_sb1;
   logic  [         255:0] expected_data   [$];
   int                     plan_cost;
   int                     corrupt_address;
+  int                     corrupt_copies;
   int                     reset_after;
   int                     reload_after;
   int                     errors = 0;
@@ -141,6 +144,7 @@ module tb_sb1;
     $fclose(file);
 
     corrupt_address = -1;
+    corrupt_copies  = 0;
     reset_after     = 0;
     reload_after    = 0;
     file            = $fopen({directory, "/meta.txt"}, "r");
@@ -149,12 +153,13 @@ module tb_sb1;
         file, "%s %s", key, value
     ) == 2) begin
       if (key == "corrupt") corrupt_address = value.atohex();
+      if (key == "corrupt_copies") corrupt_copies = value.atoi();
       if (key == "reset_after") reset_after = value.atoi();
       if (key == "reload_after") reload_after = value.atoi();
     end
     $fclose(file);
-    $display("inputs: %0d plan words, %0d tokens, %0d beats", plan_address.size(), token_beam.size(),
-             expected_data.size());
+    $display("inputs: %0d plan words, %0d tokens, %0d beats", plan_address.size(),
+             token_beam.size(), expected_data.size());
   endtask
 
   // ---------------------------------------------------------------------------
@@ -187,7 +192,8 @@ module tb_sb1;
 
   task automatic expect_load(input logic error, input int cost, input string what);
     @(negedge clk);
-    if (plan_table.load_error !== error) fail($sformatf("%s: load_error %0b", what, plan_table.load_error));
+    if (plan_table.load_error !== error)
+      fail($sformatf("%s: load_error %0b", what, plan_table.load_error));
     if (cost >= 0 && plan_table.plan_cost != 32'(cost)) begin
       fail($sformatf("%s: plan_cost %0d, expected %0d", what, plan_table.plan_cost, cost));
     end
@@ -263,6 +269,7 @@ module tb_sb1;
   int double_errors = 0;
   int rejects = 0;
   int overruns = 0;
+  int repairs = 0;
   int log_events[int];
   bit checking = 1'b1;
   bit scrub_enable = 1'b1;
@@ -295,9 +302,9 @@ module tb_sb1;
                  series_write.beam, series_write.block, series_write.subband, series_write.trial,
                  series_write.last);
         $display("  data %x", series_write.data);
-        $display("  expected beam %0d block %x subband %0d trial %0d beat %0d", expected_beam[received],
-                 expected_block[received], expected_subband[received], expected_trial[received],
-                 expected_beat[received]);
+        $display("  expected beam %0d block %x subband %0d trial %0d beat %0d",
+                 expected_beam[received], expected_block[received], expected_subband[received],
+                 expected_trial[received], expected_beat[received]);
         $display("  data %x", expected_data[received]);
         errors++;
         if (errors > 4) fail("series mismatch");
@@ -317,13 +324,15 @@ module tb_sb1;
       if (count.counter == COUNTER_ID_W'(COUNT_ECC_UNCORRECTABLE)) double_errors++;
       if (count.counter == COUNTER_ID_W'(COUNT_TABLE_REJECTS)) rejects++;
       if (count.counter == COUNTER_ID_W'(COUNT_OVERRUNS)) overruns++;
+      if (count.counter == COUNTER_ID_W'(COUNT_TABLE_REPAIRS)) repairs++;
     end
     if (!reset && log.valid && log.ready) begin
       log_events[int'(log.event_entry.code)]++;
     end
+    if (!reset && token_in.ready && !cleared) fail("token taken before the RAM sweep ended");
     if (!reset && dut.block_last_row) begin
-      $display("block %x of beam %0d: %0d compute cycles for a plan cost of %0d", dut.tile_token.block,
-               dut.tile_token.beam, dut.block_cycles, plan_cost);
+      $display("block %x of beam %0d: %0d compute cycles for a plan cost of %0d",
+               dut.tile_token.block, dut.tile_token.beam, dut.block_cycles, plan_cost);
     end
   end
 
@@ -411,9 +420,14 @@ module tb_sb1;
     plan_table.active_bank = 1'b0;
 
     if (corrupt_address >= 0) begin
-      dut.u_table.u_entries.u_ram.storage[corrupt_address][3] ^= 1'b1;
-      dut.u_table.u_entries.u_ram.storage[corrupt_address][9] ^= 1'b1;
-      $display("double-bit error placed in plan word %x", corrupt_address);
+      dut.u_table.u_entries.g_copy[0].u_ram.storage[corrupt_address][3] ^= 1'b1;
+      dut.u_table.u_entries.g_copy[0].u_ram.storage[corrupt_address][9] ^= 1'b1;
+      if (corrupt_copies > 1) begin
+        dut.u_table.u_entries.g_copy[1].u_ram.storage[corrupt_address][5] ^= 1'b1;
+        dut.u_table.u_entries.g_copy[1].u_ram.storage[corrupt_address][20] ^= 1'b1;
+      end
+      $display("double-bit error placed in %0d copies of plan word %x", corrupt_copies,
+               corrupt_address);
     end
 
     if (scenario == "reset") begin
@@ -474,17 +488,30 @@ module tb_sb1;
       if (!log_events.exists(5)) fail("no missing-table event logged");
     end
     if (scenario == "invalid" && invalid_units == 0) fail("no invalid tile counted");
-    if ((scenario == "overrun") != (overruns != 0) || (scenario == "overrun" && !log_events.exists(1))) begin
+    if ((scenario == "overrun") != (overruns != 0) || (scenario == "overrun" && !log_events.exists(
+            1
+        ))) begin
       fail($sformatf("%0d overruns counted", overruns));
     end
-    if (scenario == "ecc" && (double_errors == 0 || !log_events.exists(4))) begin
-      fail("double-bit error not reported");
+    if (scenario == "ecc") begin
+      // Repaired at the first read, so the later blocks read a clean word
+      if (repairs != 1 || !log_events.exists(7)) fail($sformatf("%0d repairs counted", repairs));
+      if (double_errors != 0) fail("uncorrectable error reported for a repaired word");
+      if (dut.u_table.u_entries.g_copy[0].u_ram.storage[corrupt_address]
+          != dut.u_table.u_entries.g_copy[1].u_ram.storage[corrupt_address]) begin
+        fail("plan word not rewritten from the second copy");
+      end
     end
-    if (scenario != "ecc" && double_errors != 0) fail("double-bit error reported without a fault");
+    if (scenario == "ecc_both") begin
+      if (double_errors == 0 || !log_events.exists(4)) fail("double-bit error not reported");
+      if (repairs != 0) fail("word repaired although both copies are bad");
+    end
+    if (scenario != "ecc_both" && double_errors != 0)
+      fail("double-bit error reported without a fault");
     if (errors != 0) fail($sformatf("%0d mismatches", errors));
     if (received != expected_data.size()) fail("beat count");
-    $display("%0d beats and %0d done tokens checked, %0d invalid tiles, %0d double-bit reports", received,
-             done_received, invalid_units, double_errors);
+    $display("%0d beats and %0d done tokens checked, %0d invalid tiles, %0d double-bit reports",
+             received, done_received, invalid_units, double_errors);
     $display("TEST PASSED");
     $finish;
   end

@@ -45,3 +45,12 @@ sb1_overrun_FILES := $(SB1_FILES)
 sb1_overrun_RTL   := $(SB1_RTL)
 sb1_overrun_PRE   := python3 dv/unit/sb1/sb1_cases.py overrun $(BUILD)/test/sb1_overrun
 sb1_overrun_ARGS  := +dir=build/test/sb1_overrun +scenario=overrun
+
+# Double-bit error in both copies of one plan word
+UNIT_TESTS += sb1_ecc_both
+
+sb1_ecc_both_TOP   := tb_sb1
+sb1_ecc_both_FILES := $(SB1_FILES)
+sb1_ecc_both_RTL   := $(SB1_RTL)
+sb1_ecc_both_PRE   := python3 dv/unit/sb1/sb1_cases.py ecc_both $(BUILD)/test/sb1_ecc_both
+sb1_ecc_both_ARGS  := +dir=build/test/sb1_ecc_both +scenario=ecc_both

@@ -141,6 +141,12 @@ def main(scenario, out):
         extra["ecc"] = f"0 {(b0 + 1) & BLOCK_MASK:x} 5 3"
     elif scenario == "tables":
         tokens = [(1, b0, 1, 1)] + tokens[:3]
+    elif scenario in ("table_ecc", "table_ecc_both"):
+        # First word of group 5, subband 3: one bad copy is repaired, two lose the group every block
+        extra["table_corrupt"] = f"{5 * SUBBANDS + 3:x} {2 if scenario == 'table_ecc_both' else 1}"
+        if scenario == "table_ecc_both":
+            for beam, block, _, _ in tokens:
+                bad_groups.add((beam, block, 5))
     checked_from = 0
     no_table = set()
     if scenario == "reset":

@@ -9,6 +9,7 @@ module tb_sb2;
   localparam int WATCHDOG = 1_000_000;
 
   logic clk = 1'b0;
+  logic cleared;
   logic reset;
   logic busy;
   cfg_memory_t cfg_memory;
@@ -36,7 +37,8 @@ module tb_sb2;
       .count      (count),
       .log        (log),
       .scrub      (scrub),
-      .busy       (busy)
+      .busy       (busy),
+      .cleared    (cleared)
   );
 
   // ---------------------------------------------------------------------------
@@ -44,20 +46,20 @@ module tb_sb2;
   // ---------------------------------------------------------------------------
   string        directory;
   string        scenario;
-  int           token_beam        [$];
-  logic  [26:0] token_block       [$];
-  int           token_bank        [$];
-  int           token_epoch       [$];
-  logic  [31:0] epoch_seq         [int];
-  logic  [15:0] table_address     [$];
-  logic  [31:0] table_data        [$];
-  bit           poison            [string];
-  bit           bad_beats         [string];
-  int           expected_beam     [$];
-  logic  [26:0] expected_block    [$];
-  int           expected_trial    [$];
-  int           expected_sample   [$];
-  logic  [26:0] expected_value    [$];
+  int           token_beam               [$];
+  logic  [26:0] token_block              [$];
+  int           token_bank               [$];
+  int           token_epoch              [$];
+  logic  [31:0] epoch_seq                [int];
+  logic  [15:0] table_address            [$];
+  logic  [31:0] table_data               [$];
+  bit           poison                   [string];
+  bit           bad_beats                [string];
+  int           expected_beam            [$];
+  logic  [26:0] expected_block           [$];
+  int           expected_trial           [$];
+  int           expected_sample          [$];
+  logic  [26:0] expected_value           [$];
   int           deepest;
   int           max_delay;
   int           expected_invalid;
@@ -68,6 +70,8 @@ module tb_sb2;
   logic  [26:0] ecc_block;
   int           ecc_group;
   int           ecc_subband;
+  int           table_corrupt_entry = -1;
+  int           table_corrupt_copies = 0;
   int           errors = 0;
 
   function automatic string ring_key(input int beam, input int subband, input int trial,
@@ -147,6 +151,8 @@ module tb_sb2;
       if (key == "ecc") begin
         void'($fscanf(file, "%d %h %d %d", ecc_beam, ecc_block, ecc_group, ecc_subband));
         ecc_enable = 1'b1;
+      end else if (key == "table_corrupt") begin
+        void'($fscanf(file, "%h %d", table_corrupt_entry, table_corrupt_copies));
       end else if (key == "reset_after") begin
         void'($fscanf(file, "%d", reset_after));
       end else if (key == "reload_after") begin
@@ -214,7 +220,8 @@ module tb_sb2;
 
   task automatic expect_load(input logic error, input int cost, input string what);
     @(negedge clk);
-    if (delay_table.load_error !== error) fail($sformatf("%s: load_error %0b", what, delay_table.load_error));
+    if (delay_table.load_error !== error)
+      fail($sformatf("%s: load_error %0b", what, delay_table.load_error));
     if (cost >= 0 && delay_table.plan_cost != 32'(cost)) begin
       fail($sformatf("%s: plan_cost %0d, expected %0d", what, delay_table.plan_cost, cost));
     end
@@ -313,8 +320,12 @@ module tb_sb2;
             && int'(dut.u_issue.slot_group[q]) == ecc_group
             && dut.u_issue.slot_arrived[q][ecc_subband]) begin
           // Bank 31 at half 0 holds window position 31, which every trial reads
-          dut.u_sum.g_cache[31].u_cache.u_ram.storage[{2'(q), SUBBAND_W'(ecc_subband), 1'b0}][2] ^= 1'b1;
-          dut.u_sum.g_cache[31].u_cache.u_ram.storage[{2'(q), SUBBAND_W'(ecc_subband), 1'b0}][7] ^= 1'b1;
+          dut.u_sum.g_cache[31].u_cache.u_ram.storage[{
+            2'(q), SUBBAND_W'(ecc_subband), 1'b0
+          }][2] ^= 1'b1;
+          dut.u_sum.g_cache[31].u_cache.u_ram.storage[{
+            2'(q), SUBBAND_W'(ecc_subband), 1'b0
+          }][7] ^= 1'b1;
           ecc_placed = 1'b1;
           $display("double-bit error placed in cache slot %0d subband %0d", q, ecc_subband);
         end
@@ -330,6 +341,7 @@ module tb_sb2;
   int     invalid_groups = 0;
   int     double_errors = 0;
   int     rejects = 0;
+  int     repairs = 0;
   int     log_events         [int];
   longint busy_cycles = 0;
   longint block_end_cycle    [$];
@@ -361,11 +373,12 @@ module tb_sb2;
           || fine.first != (expected_trial[received] == 0 && expected_sample[received] == 0)
           || fine.last != (expected_trial[received] == NUM_FINE_TRIALS - 1
                            && expected_sample[received] == 31)) begin
-        $display("fine %0d: seen beam %0d block %x trial %0d sample %0d value %x first %0b last %0b",
-                 received, fine.beam, fine.block, fine.trial, fine.sample, value, fine.first, fine.last);
-        $display("  expected beam %0d block %x trial %0d sample %0d value %x", expected_beam[received],
-                 expected_block[received], expected_trial[received], expected_sample[received],
-                 expected_value[received]);
+        $display(
+            "fine %0d: seen beam %0d block %x trial %0d sample %0d value %x first %0b last %0b",
+            received, fine.beam, fine.block, fine.trial, fine.sample, value, fine.first, fine.last);
+        $display("  expected beam %0d block %x trial %0d sample %0d value %x",
+                 expected_beam[received], expected_block[received], expected_trial[received],
+                 expected_sample[received], expected_value[received]);
         errors++;
         if (errors > 4) fail("fine sample mismatch");
       end
@@ -382,6 +395,7 @@ module tb_sb2;
       if (count.counter == COUNTER_ID_W'(COUNT_INVALID_UNITS)) invalid_groups++;
       if (count.counter == COUNTER_ID_W'(COUNT_ECC_UNCORRECTABLE)) double_errors++;
       if (count.counter == COUNTER_ID_W'(COUNT_TABLE_REJECTS)) rejects++;
+      if (count.counter == COUNTER_ID_W'(COUNT_TABLE_REPAIRS)) repairs++;
     end
     if (!reset && log.valid && log.ready) begin
       log_events[int'(log.event_entry.code)]++;
@@ -471,6 +485,17 @@ module tb_sb2;
     delay_table.active_bank = 1'b0;
     start_cycle = cycle;
 
+    if (table_corrupt_entry >= 0) begin
+      dut.u_table.u_first.g_copy[0].u_ram.storage[table_corrupt_entry][4] ^= 1'b1;
+      dut.u_table.u_first.g_copy[0].u_ram.storage[table_corrupt_entry][30] ^= 1'b1;
+      if (table_corrupt_copies > 1) begin
+        dut.u_table.u_first.g_copy[1].u_ram.storage[table_corrupt_entry][8] ^= 1'b1;
+        dut.u_table.u_first.g_copy[1].u_ram.storage[table_corrupt_entry][17] ^= 1'b1;
+      end
+      $display("double-bit error placed in %0d copies of delay entry %0d", table_corrupt_copies,
+               table_corrupt_entry);
+    end
+
     if (scenario == "reset") begin
       // Reset in mid-traffic, with a token offered in the first cycle after it
       checking = 1'b0;
@@ -532,14 +557,29 @@ module tb_sb2;
     if (scenario == "ecc" && (!ecc_placed || double_errors == 0 || !log_events.exists(4))) begin
       fail("double-bit error not placed or not reported");
     end
-    if (scenario != "ecc" && double_errors != 0) fail("double-bit error reported without a fault");
+    if (scenario == "table_ecc") begin
+      // Repaired at the first read, so the later blocks read a clean word
+      if (repairs != 1 || !log_events.exists(7)) fail($sformatf("%0d repairs counted", repairs));
+      if (dut.u_table.u_first.g_copy[0].u_ram.storage[table_corrupt_entry]
+          != dut.u_table.u_first.g_copy[1].u_ram.storage[table_corrupt_entry]) begin
+        fail("delay word not rewritten from the second copy");
+      end
+    end
+    if (scenario == "table_ecc_both") begin
+      if (double_errors == 0 || !log_events.exists(4)) fail("double-bit error not reported");
+      if (repairs != 0) fail("word repaired although both copies are bad");
+    end
+    if (scenario != "ecc" && scenario != "table_ecc_both" && double_errors != 0) begin
+      fail("double-bit error reported without a fault");
+    end
+    if (!cleared) fail("sweep flag low after the run");
     if (errors != 0) fail($sformatf("%0d mismatches", errors));
-    $display("%0d fine samples and %0d done tokens checked, %0d requests, %0d invalid groups", received,
-             done_received, requests_seen, invalid_groups);
+    $display("%0d fine samples and %0d done tokens checked, %0d requests, %0d invalid groups",
+             received, done_received, requests_seen, invalid_groups);
     $display("lanes busy %0d of %0d cycles", busy_cycles, cycle - start_cycle);
     for (int i = 1; i < block_end_cycle.size(); i++) begin
-      $display("block %0d finished %0d cycles after the previous one (%0d busy cycles per block)", i,
-               block_end_cycle[i] - block_end_cycle[i-1], NUM_SUBBANDS * NUM_FINE_TRIALS);
+      $display("block %0d finished %0d cycles after the previous one (%0d busy cycles per block)",
+               i, block_end_cycle[i] - block_end_cycle[i-1], NUM_SUBBANDS * NUM_FINE_TRIALS);
     end
     $display("TEST PASSED");
     $finish;

@@ -47,3 +47,18 @@ sb2_throughput_RTL   := $(SB2_RTL)
 sb2_throughput_SIZE  := throughput
 sb2_throughput_PRE   := PMT_SIZE=full python3 dv/unit/sb2/sb2_cases.py throughput $(BUILD)/test/sb2_throughput
 sb2_throughput_ARGS  := +dir=build/test/sb2_throughput +scenario=throughput
+
+# Double-bit error in one copy and in both copies of a delay-table word
+UNIT_TESTS += sb2_table_ecc sb2_table_ecc_both
+
+sb2_table_ecc_TOP        := tb_sb2
+sb2_table_ecc_FILES      := $(SB2_FILES)
+sb2_table_ecc_RTL        := $(SB2_RTL)
+sb2_table_ecc_PRE        := python3 dv/unit/sb2/sb2_cases.py table_ecc $(BUILD)/test/sb2_table_ecc
+sb2_table_ecc_ARGS       := +dir=build/test/sb2_table_ecc +scenario=table_ecc
+
+sb2_table_ecc_both_TOP   := tb_sb2
+sb2_table_ecc_both_FILES := $(SB2_FILES)
+sb2_table_ecc_both_RTL   := $(SB2_RTL)
+sb2_table_ecc_both_PRE   := python3 dv/unit/sb2/sb2_cases.py table_ecc_both $(BUILD)/test/sb2_table_ecc_both
+sb2_table_ecc_both_ARGS  := +dir=build/test/sb2_table_ecc_both +scenario=table_ecc_both
