@@ -215,13 +215,22 @@ class pmt_tb_env;
                      records,
                      expected_counters.size()
                      ));
-    // The delay-table RAMs are cleared after a core reset, and table writes
-    // are refused until that ends (2 x PLAN_DEPTH cycles, Datapath
-    // Specification, dedispersion reset)
-    repeat (2 * 12 * pmt_pkg::NUM_CHANNELS + 64) @(posedge axil_vif.clk);
+    // Table writes are refused until the RAM clears after a core reset have
+    // ended (Interface Specification, registers, reset)
+    wait_ready();
     apply_registers({folder, "/registers.txt"});
     software.enabled = 1'b1;
     mac.hold         = 1'b0;
+  endtask
+
+  task automatic wait_ready();
+    logic [31:0] status;
+
+    registers.read_okay(REG_STATUS, status);
+    while (!status[STATUS_READY_BIT]) begin
+      repeat (100) @(posedge axil_vif.clk);
+      registers.read_okay(REG_STATUS, status);
+    end
   endtask
 
   // Waits until frame `frame` (from 0) has had `beats` beats accepted

@@ -201,6 +201,19 @@ module pmt_top
   logic [NUM_BEAMS-1:0] rob_beam_ahead;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // RAM clears after reset and beam-block retirement
+  logic  nrm_cleared;
+  logic  sb1_cleared;
+  logic  sb2_cleared;
+  logic  box_cleared;
+  logic  cnd_cleared;
+  logic  rams_cleared;
+  logic  block_retired;
+  beam_t retired_beam;
+  logic  retired_bank;
+
+  assign rams_cleared = nrm_cleared && sb1_cleared && sb2_cleared && box_cleared && cnd_cleared;
+
   pmt_rob u_rob (
       .clk             (clk),
       .reset           (reset),
@@ -229,7 +242,8 @@ module pmt_top
       .spectrum  (spectrum),
       .count     (count_nrm),
       .log       (log_nrm),
-      .scrub     (scrub_nrm)
+      .scrub     (scrub_nrm),
+      .cleared   (nrm_cleared)
   );
 
   // ---------------------------------------------------------------------------
@@ -291,7 +305,8 @@ module pmt_top
       .plan_table  (plan_table),
       .count       (count_sb1),
       .log         (log_sb1),
-      .scrub       (scrub_sb1)
+      .scrub       (scrub_sb1),
+      .cleared     (sb1_cleared)
   );
 
   pmt_sb2 u_sb2 (
@@ -306,7 +321,8 @@ module pmt_top
       .count      (count_sb2),
       .log        (log_sb2),
       .scrub      (scrub_sb2),
-      .busy       (stage2_busy)
+      .busy       (stage2_busy),
+      .cleared    (sb2_cleared)
   );
 
   // ---------------------------------------------------------------------------
@@ -320,19 +336,24 @@ module pmt_top
       .box       (box),
       .count     (count_box),
       .log       (log_box),
-      .scrub     (scrub_box)
+      .scrub     (scrub_box),
+      .cleared   (box_cleared)
   );
 
   pmt_cnd u_cnd (
-      .clk       (clk),
-      .reset     (reset),
-      .cfg_search(cfg_search),
-      .box       (box),
-      .record    (records),
-      .offer     (offers),
-      .count     (count_cnd),
-      .log       (log_cnd),
-      .scrub     (scrub_cnd)
+      .clk          (clk),
+      .reset        (reset),
+      .cfg_search   (cfg_search),
+      .box          (box),
+      .record       (records),
+      .offer        (offers),
+      .count        (count_cnd),
+      .log          (log_cnd),
+      .scrub        (scrub_cnd),
+      .cleared      (cnd_cleared),
+      .block_retired(block_retired),
+      .retired_beam (retired_beam),
+      .retired_bank (retired_bank)
   );
 
   // ---------------------------------------------------------------------------
@@ -414,6 +435,9 @@ module pmt_top
       .commit_new_epoch(commit_new_epoch),
       .current_bank    (current_bank),
       .commit_passed   (commit_passed),
+      .block_retired   (block_retired),
+      .retired_beam    (retired_beam),
+      .retired_bank    (retired_bank),
       .plan_table      (plan_table),
       .delay_table     (delay_table),
       .count_ing       (count_ing),
@@ -442,6 +466,7 @@ module pmt_top
       .scrub_sb2       (scrub_sb2),
       .scrub_box       (scrub_box),
       .scrub_cnd       (scrub_cnd),
+      .rams_cleared    (rams_cleared),
       .fatal_error     (fatal_error),
       .stage2_busy     (stage2_busy),
       .dma_interrupt   (dma_interrupt),
