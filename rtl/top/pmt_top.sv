@@ -202,15 +202,15 @@ module pmt_top
   /* verilator lint_on UNUSEDSIGNAL */
 
   // RAM clears after reset and beam-block retirement
-  logic  nrm_cleared;
-  logic  sb1_cleared;
-  logic  sb2_cleared;
-  logic  box_cleared;
-  logic  cnd_cleared;
-  logic  rams_cleared;
-  logic  block_retired;
+  logic nrm_cleared;
+  logic sb1_cleared;
+  logic sb2_cleared;
+  logic box_cleared;
+  logic cnd_cleared;
+  logic rams_cleared;
+  logic block_retired;
   beam_t retired_beam;
-  logic  retired_bank;
+  logic retired_bank;
 
   assign rams_cleared = nrm_cleared && sb1_cleared && sb2_cleared && box_cleared && cnd_cleared;
 
