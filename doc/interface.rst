@@ -50,9 +50,9 @@ Three sizes are built. They are selected by a define and differ only in the numb
      - 2,046
 
 Two parameters of pmt_top leave features out. ENABLE_COINCIDENCE (default 1) keeps the coincidence veto and
-the trigger port, and ENABLE_ZERO_DM (default 1) keeps the zero-DM filter of normalization. The coincidence
-unit is not built in this release. Records go from clustering straight to the host ring in every build, and
-the trigger port stays idle (TVALID low).
+the trigger port (section 9), and ENABLE_ZERO_DM (default 1) keeps the zero-DM filter of normalization.
+Without the coincidence unit, records go from clustering straight to the host ring and the trigger port
+stays idle (TVALID low).
 
 2. Clocks and resets
 ====================
@@ -200,7 +200,7 @@ AXI4-Stream protocol specifications.
    * - m_axis_trigger_tvalid
      - out
      - 1
-     - Low in this release
+     - Beat valid, low in reset and in the build without the coincidence unit
    * - m_axis_trigger_tready
      - in
      - 1
@@ -208,7 +208,7 @@ AXI4-Stream protocol specifications.
    * - m_axis_trigger_tdata
      - out
      - 64
-     - Trigger message beat
+     - Trigger message beat (section 9.6)
    * - m_axis_trigger_tlast
      - out
      - 1
@@ -282,7 +282,7 @@ below, and the field meanings in the Datapath Specification section on clusterin
    * - 23
      - flags
      - Bit 0 continuation, 1 vetoed, 2 triggered, 3 saturated S/N, 4 cluster table was full, 5 drops before
-       this record
+       this record, 6 coincidence count unknown
    * - 24-25
      - coincidence_count
      - Beams with events in the peak's bin (0 without the coincidence unit)
@@ -316,7 +316,12 @@ below, and the field meanings in the Datapath Specification section on clusterin
 
 .. include:: parts/host_ring.rst
 
-9. Registers
-============
+9. Coincidence veto and trigger
+===============================
+
+.. include:: parts/coincidence.rst
+
+10. Registers
+=============
 
 .. include:: parts/registers.rst

@@ -37,7 +37,7 @@ Bytes  Bits  Field                Content
 ====== ===== ==================== ======================================================
 
 pmt_dma passes every field through unchanged except ``drop_count`` and flag bit 5, which it
-writes itself. The flag bits are listed below. Bits 0 to 4 are set by the units before pmt_dma and
+writes itself. The flag bits are listed below. Bits 0 to 4 and 6 are set by the units before pmt_dma and
 are described in their parts.
 
 ==== ============= ========================================================
@@ -49,7 +49,8 @@ Bit  Name          Meaning
 3    SATURATED     the S/N saturated
 4    TABLE_FULL    the beam's cluster table was full since its last record
 5    DROPS         drop_count is not zero
-6-7  --            0
+6    COUNT_UNKNOWN the coincidence count could not be read
+7    --            0
 ==== ============= ========================================================
 
 Bytes 0 to 15 travel in the first beat of the burst and bytes 16 to 31 in the second, with byte

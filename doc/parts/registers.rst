@@ -79,7 +79,8 @@ Offset Name                       Access Reset        Content
 0x00D4 MEM_RESPONSE_TIMEOUT       RW     0x00004000   bits 15:0: DRAM response timeout in core cycles
 0x0100 OUT_VETO_BEAMS             RW     size         bits 7:0: veto when more beams than this see an event
 0x0104 OUT_DECIDE_DEADLINE        RW     size         coincidence decision deadline in core cycles
-0x0108 OUT_TRIGGER_HOLDOFF        RW     0x00000010   bits 15:0: trigger holdoff per beam
+0x0108 OUT_TRIGGER_HOLDOFF        RW     0x00000010   bits 15:0: trigger holdoff per beam, in spectra
+0x010C OUT_COINCIDENCE_BINS       RW     0x00000400   bits 1:0 time_shift, bits 11:8 trial_shift (cell size)
 0x0120 RING_BASE_LOW              RW     0x00000000   host ring base bits 31:5, bits 4:0 read 0
 0x0124 RING_BASE_HIGH             RW     0x00000000   host ring base bits 63:32
 0x0128 RING_ENTRIES               RW     0x00000000   ring size in records, 0 = ring off
@@ -401,6 +402,8 @@ Id    Name                  Counts
 11-17 ECC_UNCORRECTABLE     double-bit detections by scrub port, same order
 18    COUNTER_RESTARTED     counter words restarted after a double-bit error
 19    COMMIT_DONE           commits applied
+20    ECC_CORRECTED_COI     single-bit corrections by the scrub port of pmt_coi
+21    ECC_UNCORRECTABLE_COI double-bit detections by the scrub port of pmt_coi
 ===== ===================== =====================================================================
 
 7. Error log
@@ -448,7 +451,7 @@ Code Name                  Info word
 0x01 WRITE_REJECTED        byte address of the rejected write
 0x02 COMMIT_REJECTED       COMMIT_BLOCK at the time of the rejected commit
 0x03 TABLE_LOAD_ERROR      0 for the plan table, 1 for the delay table
-0x04 ECC_UNCORRECTABLE     bit mask of scrub ports: bit 0 nrm to bit 5 cnd, bit 6 csr
+0x04 ECC_UNCORRECTABLE     bit mask of scrub ports: bit 0 nrm to bit 5 cnd, bit 6 csr, bit 7 coi
 0x05 COUNTER_RESTARTED     COUNTER_INDEX form (unit, id, beam) of the restarted word
 ==== ===================== ======================================================
 
@@ -493,7 +496,7 @@ plan_table             loader    pmt_table_if                   FDMT plan table 
 delay_table            loader    pmt_table_if                   delay table of pmt_sb2
 count_<unit>           sink      pmt_count_if                   ing rob nrm mem sb1 sb2 box cnd coi dma
 log_<unit>             sink      pmt_log_if                     same units
-scrub_<unit>           requester pmt_scrub_if                   nrm rob sb1 sb2 box cnd
+scrub_<unit>           requester pmt_scrub_if                   nrm rob sb1 sb2 box cnd coi
 fatal_error            in        logic                          fatal error from pmt_mem, level
 stage2_busy            in        logic                          stage 2 busy in this cycle
 dma_interrupt          in        logic                          one cycle: pmt_dma interrupt request

@@ -1,0 +1,307 @@
+.. =============================================================================
+.. coincidence.rst : coincidence veto and trigger messages of pmt_coi
+.. =============================================================================
+
+Coincidence veto and trigger (pmt_coi)
+======================================
+
+pmt_coi sits between clustering (pmt_cnd) and the host ring (pmt_dma). It counts, for small cells
+of time and trial over the last four blocks, how many beams saw an above-threshold event. It holds
+the records of each beam-block until enough beams have finished that block, then reads the count
+of each record's peak cell, vetoes the record when the count is too high, and sends a trigger
+message to the beamformer for every offered cluster that passes the veto and the per-beam holdoff.
+Every record still goes to the host ring, vetoed or not. The unit never stalls the search, and the
+trigger port never stalls the unit.
+
+The unit is built when pmt_top has ENABLE_COINCIDENCE = 1 (section 9).
+
+1. Ports
+--------
+
+The ports of pmt_coi are listed below. All run on the core clock with the active-high synchronous
+reset.
+
+===================== =========================== ==================================================
+Port                  Type                        Use
+===================== =========================== ==================================================
+cfg_output            cfg_output_t                veto_beams, decide_deadline, trigger_holdoff, bins
+beam_lost             logic [NUM_BEAMS-1:0]       from pmt_rob: the beam is declared lost
+beam_ahead            logic [NUM_BEAMS-1:0]       from pmt_rob: the beam runs more than a window ahead
+record_in             pmt_record_if.sink          records from pmt_cnd
+offer                 pmt_offer_if.sink           offers, event marks and block_done from pmt_cnd
+record_out            pmt_record_if.source        records towards pmt_dma
+m_axis_trigger_*      flat AXI4-Stream manager    trigger messages (section 6)
+count, log, scrub     unit interfaces             counters, error log, scrub pacing and ECC reports
+===================== =========================== ==================================================
+
+Records and offers are taken in every cycle outside reset and the map clear (section 8). Because
+pmt_cnd pushes a record and its offer into its two output queues in the same cycle, they arrive in
+the same cycle, and the offer carries nothing that the record lacks. pmt_coi therefore builds the
+trigger message from the record, whose TRIGGERED flag marks an offer, and checks each offer against
+its record with an assertion. pmt_dma also takes a record in every cycle, so no record waits at the
+output.
+
+2. Event map
+------------
+
+2.1 Cells
+~~~~~~~~~
+
+The map has 4 block slots x 8 time bins x 64 trial bins = 2,048 words (MAP_WORDS), at every build
+size. Two fields of the OUT_COINCIDENCE_BINS register set the cell size:
+
+- time_shift n (0 to 3): a time bin is 2^(n+2) spectra (4, 8, 16 or 32), so a block has 8 >> n bins,
+- trial_shift m (0 to 15): a trial bin is 2^m' trials, where m' = max(m, log2(NUM_FINE_TRIALS) - 6),
+  which is 4 at full size and 1 at reduced size.
+
+For a spectrum sequence s and a fine trial t, the block is B = s >> 5 and the cell address is
+
+::
+
+  slot       = B mod 4
+  time_bin   = (s mod 32) >> (n + 2)          0 to 7
+  trial_bin  = (t >> m') mod 64               0 to 63
+  address    = 512 slot + 64 time_bin + trial_bin
+
+Each word holds a beam mask (bit b for beam b), the block number B it belongs to (27 bits) and a
+DAMAGED bit. A word whose block differs from the block looked up holds nothing for that block.
+Slots are therefore never cleared while running: a word is taken over by the first event of a newer
+block that lands on it. The 27-bit block tag wraps after 2^27 blocks (6.5 days), so a word that no
+event touches for exactly a multiple of that time is read as current. This is accepted.
+
+2.2 Entering an event mark
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every event mark (beam b, sequence s, trial t) from pmt_cnd is entered in the cycle order of
+arrival, except a mark of a beam whose beam_ahead bit is set in the cycle of arrival, which is
+discarded. The word W at the mark's address is read and replaced as follows.
+
+================================================ ==============================================
+Word read                                        Word written
+================================================ ==============================================
+double-bit error                                 DAMAGED 1, block B, mask with bit b only
+block W = B                                      W with bit b set (DAMAGED kept)
+block W older than B (d(B, W) > 0)               DAMAGED 0, block B, mask with bit b only
+block W newer than B (d(B, W) < 0)               not written, the mark is discarded
+================================================ ==============================================
+
+Block numbers compare in serial arithmetic over 27 bits. A single-bit error is corrected before
+use. Marks never wait, and the map takes one per cycle.
+
+3. Decision
+-----------
+
+3.1 Beam-blocks
+~~~~~~~~~~~~~~~
+
+pmt_cnd handles one beam-block at a time. The records that arrive after a block_done (or after
+reset) and up to the next block_done all belong to the beam-block (done_beam, done_block) of that
+next block_done. They include the records released at an epoch start of that beam. pmt_coi keeps
+them in a record queue of HOLD_DEPTH = 64 x NUM_BEAMS entries (2,048 at full size, 256 at reduced
+size), and queues one descriptor per beam-block in a beam-block queue of 2 x NUM_BEAMS entries. A
+beam-block with no record still gets a descriptor.
+
+For each beam c, pmt_coi keeps the block of the last block_done of c since reset. Beam c has reached
+block B when it has had a block_done since reset and that block is B or up to 15 blocks newer
+(0 <= d(last, B) <= 15 in serial arithmetic over 27 bits). The limit keeps a jump of the stream to an
+older block from counting as reached.
+
+3.2 Decision rule
+~~~~~~~~~~~~~~~~~
+
+Beam-blocks are decided one at a time, in the order of their block_done. The beam-block (b, B) at the
+head of the queue is decided in the first cycle in which one of these holds, and the first rule
+that holds names the reason:
+
+1. every beam c has beam_lost[c] set, or beam_ahead[c] set, or has reached B (COMPLETE),
+2. an earlier beam-block of block B, or of a block up to 15 blocks newer than B, was decided by
+   rule 1, 3 or 4 (LATE),
+3. decide_deadline cycles or more have passed since the block_done of (b, B) (DEADLINE),
+4. the record queue has fewer than 64 free entries, or the beam-block queue fewer than 2 (FORCED).
+
+Rule 2 decides at once a beam-block that finishes after its block was decided. Rule 3 measures the
+deadline from the beam-block's own block_done. Because beam-blocks are decided in order, the first
+beam-block of a block reaches the head no later than the others, so its deadline also ends the wait
+for the rest of that block through rule 2. A beam-block that waits holds every later beam-block,
+of every beam, behind it. The deadline should not exceed two block periods, so that the cells of a
+waiting block are not taken over by newer blocks (section 3.3).
+
+Once decided, the records of the beam-block are decided one per cycle in their order of arrival,
+after one cycle for the beam-block itself, and they leave towards pmt_dma in that order. Records
+therefore stay in peak-time order per beam.
+
+3.3 Veto of a record
+~~~~~~~~~~~~~~~~~~~~
+
+For each record, the word W at the cell of (peak_seq, peak_trial) is read. The read sees every mark
+that arrived before the record's decision. With P = peak_seq >> 5, the outcome is the first row of the
+next table that applies.
+
+=============================================== ================== =================== ==========
+Word read                                       coincidence_count  COUNT_UNKNOWN flag  Counter
+=============================================== ================== =================== ==========
+double-bit error, or block W = P and DAMAGED 1  0                  1                   map_errors
+block W newer than P (d(W, P) > 0)              0                  1                   map_stale
+block W = P                                     beams in the mask  0                   --
+block W older than P                            0                  0                   --
+=============================================== ================== =================== ==========
+
+The record is vetoed, with flag VETOED set, when COUNT_UNKNOWN is 0 and coincidence_count is greater
+than veto_beams. A record with COUNT_UNKNOWN set is never vetoed and never triggers, so a damaged
+cell cannot let a vetoable event trigger.
+
+3.4 Trigger
+~~~~~~~~~~~
+
+A record that arrives with TRIGGERED set (clustering found its peak S/N at or above the
+trigger_threshold of its bank) is a trigger candidate. Each beam b keeps the peak_seq of the last
+message queued for it, and no such peak after reset. For a candidate of beam b with peak p, the
+steps are taken in this order:
+
+1. vetoed or COUNT_UNKNOWN: no message;
+2. held off, when beam b has a last peak q and 0 <= d(p, q) < trigger_holdoff (in spectra): no
+   message, counted in held_off;
+3. otherwise the message takes the next message sequence number, then:
+
+   - the message queue holds four messages: the message is dropped, counted in dropped,
+   - otherwise it is queued, and q becomes p.
+
+The record leaves with TRIGGERED set only when its message was queued, and with TRIGGERED clear in
+every other case. A dropped message does not start a holdoff. trigger_holdoff = 0 turns the holdoff
+off. The message sequence number counts every message that reached step 3 since reset, modulo
+2^16, so a gap in the numbers seen by the beamformer shows dropped messages.
+
+3.5 Record fields
+~~~~~~~~~~~~~~~~~
+
+pmt_coi changes only coincidence_count and flag bits 1 (VETOED), 2 (TRIGGERED) and 6
+(COUNT_UNKNOWN) of a record, and passes every other field unchanged. Every record goes on to pmt_dma,
+except one lost to a double-bit error in the record queue (section 7).
+
+4. Registers
+------------
+
+The unit reads the settings below from the OUT registers. They apply at once; a change while
+records wait for a decision applies to the decisions made after it.
+
+==================== ============================ ============================================
+Register             Field                        Use
+==================== ============================ ============================================
+OUT_VETO_BEAMS       veto_beams                   a record is vetoed above this many beams
+OUT_DECIDE_DEADLINE  decide_deadline              rule 3 of section 3.2, in core cycles
+OUT_TRIGGER_HOLDOFF  trigger_holdoff              holdoff per beam, in spectra
+OUT_COINCIDENCE_BINS time_shift, trial_shift      cell size, section 2.1
+==================== ============================ ============================================
+
+5. Timing
+---------
+
+A record is decided within 8 cycles of the decision of its beam-block when no mark arrives
+meanwhile, because marks take the map read port first. Its message, when queued into an empty
+queue, shows TVALID at most 4 cycles after that. The path from the packet that completes a pulse to
+TVALID is dominated by the wait for the block after the peak's block and for every beam to finish
+it, which is at most two block periods plus the processing time of one beam-block.
+
+6. Trigger message
+------------------
+
+A message is four 64-bit beats on the trigger stream, the last with TLAST. Beats follow the AMBA
+AXI4-Stream protocol: TVALID stays high, and TDATA and TLAST stay unchanged, until the beat is
+taken. There is no TKEEP, and every byte is valid. The beats are laid out below. Sequences are
+spectrum sequence numbers, and every time is at the band's low edge unless stated.
+
+==== ======= ==================== ==============================================================
+Beat Bits    Field                Content
+==== ======= ==================== ==============================================================
+0    15:0    message_sequence     message sequence number (section 3.4)
+0    23:16   beam                 beam
+0    31:24   format               0x01
+0    63:32   peak_seq             spectrum sequence of the peak
+1    15:0    peak_trial           fine trial of the peak
+1    31:16   snr                  peak S/N, signed, 7 fraction bits
+1    39:32   width_index          boxcar width index of the peak (0 = 1 sample)
+1    47:40   flags                flags of the record as it leaves (TRIGGERED set)
+1    63:48   coincidence_count    beams in the peak cell
+2    31:0    start_seq            first spectrum of the cluster
+2    63:32   end_seq              last spectrum of the cluster
+3    31:0    dump_start_seq       start_seq - 2 x trial_last, modulo 2^32
+3    47:32   sweep                2 x peak_trial, modulo 2^16
+3    63:48   record_sequence      record_sequence of the record, to find it in the host ring
+==== ======= ==================== ==============================================================
+
+With the delay tables of the table generator, fine trial j sweeps 2j samples across the band, so
+the pulse reaches the top of the band sweep spectra before peak_seq, and a voltage dump from
+dump_start_seq to end_seq covers the whole cluster at every frequency. The block of the peak is
+peak_seq >> 5.
+
+Messages leave in the order of their records. The queue holds four messages, and a full queue drops
+new messages (section 3.4), so backpressure on TREADY never reaches the search.
+
+7. Errors, counters and log
+---------------------------
+
+The map and the record queue are SECDED RAMs with a scrub port. Single-bit errors are corrected and
+reported on the scrub port. Double-bit errors are handled as follows and are reported on the scrub
+port as well.
+
+- Map read for a mark: the word is rewritten as DAMAGED (section 2.2) and a map_mark entry is
+  logged.
+- Map read for a record: the record gets COUNT_UNKNOWN (section 3.3) and a map_read entry is logged.
+- Record queue: the record is not sent, its trigger is not sent, it counts in records_lost under the
+  beam of its beam-block, and a record_lost entry is logged.
+
+The counters of pmt_coi (unit 9) are listed below, each per beam.
+
+==  =================  ==========================================================================
+Id  Counter            Counts
+==  =================  ==========================================================================
+0   records_vetoed     records that left with VETOED set
+1   triggers_sent      messages whose last beat was taken on the trigger stream
+2   triggers_held_off  candidates held off (section 3.4 step 2)
+3   triggers_dropped   messages dropped on a full queue
+4   map_errors         records with COUNT_UNKNOWN from a double-bit error or a DAMAGED word
+5   map_stale          records with COUNT_UNKNOWN because their cell was taken by a newer block
+6   records_lost       records lost to a double-bit error in the record queue
+7   blocks_late        beam-blocks decided by rule 2 (LATE)
+8   blocks_deadline    beam-blocks decided by rule 3 (DEADLINE)
+9   blocks_forced      beam-blocks decided by rule 4 (FORCED)
+==  =================  ==========================================================================
+
+The log codes are listed next. The beam field holds the beam, bits 15:0 of the info field hold bits
+15:0 of the block, and bits 31:16 are given in the table. A log entry waits in a queue of four
+entries. An entry that finds that queue full is not logged, because marks never wait, but its
+counter and scrub report still count.
+
+====  =================  ===============================================================
+Code  Name               Info bits 31:16
+====  =================  ===============================================================
+0x01  map_read           map address of the record's cell
+0x02  map_mark           map address of the mark's cell
+0x03  record_lost        0
+====  =================  ===============================================================
+
+For map_read and map_mark the block is that of the record's peak or of the mark, and for
+record_lost the block of the beam-block.
+
+8. Reset
+--------
+
+A core reset empties both queues, the message queue and every pipeline, forgets the last block of
+every beam, the decided block and every holdoff, and restarts the message sequence at 0. Records,
+offers and messages in flight are lost. The core reset is also ARESETn of the trigger stream, so
+TVALID is low from the first cycle of reset, even in the middle of a message. The receiver is reset
+with the core, so it discards a message cut short this way. After reset the stream starts with
+beat 0 of a new message.
+
+After reset, pmt_coi writes every word of the map and of the record queue once, one word of each per
+cycle, which takes 2,048 cycles (MAP_WORDS). Records and offers are not taken until then. No mark or
+block_done can arrive in that time, because pmt_cnd cannot finish a beam-block within 2,048 cycles
+of reset, and an assertion checks it.
+
+9. Build without the coincidence unit
+-------------------------------------
+
+With ENABLE_COINCIDENCE = 0, records go from pmt_cnd to pmt_dma unchanged, with coincidence_count 0
+and TRIGGERED as set by clustering. Offers are taken and dropped, marks and block_done are ignored,
+the trigger port keeps TVALID low, and the counters and log of unit 9 never count. BUILD bit 24
+reads 0, and OUT_COINCIDENCE_BINS still reads and writes.
