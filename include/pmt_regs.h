@@ -50,6 +50,7 @@
 #define PMT_REG_OUT_VETO_BEAMS                 0x0100u
 #define PMT_REG_OUT_DECIDE_DEADLINE            0x0104u
 #define PMT_REG_OUT_TRIGGER_HOLDOFF            0x0108u
+#define PMT_REG_OUT_COINCIDENCE_BINS           0x010Cu
 #define PMT_REG_RING_BASE_LOW                  0x0120u
 #define PMT_REG_RING_BASE_HIGH                 0x0124u
 #define PMT_REG_RING_ENTRIES                   0x0128u
@@ -146,6 +147,9 @@
 #define PMT_MEM_RESPONSE_TIMEOUT_MASK          0x0000FFFFu
 #define PMT_OUT_VETO_BEAMS_MASK                0x000000FFu
 #define PMT_OUT_TRIGGER_HOLDOFF_MASK           0x0000FFFFu
+#define PMT_OUT_TIME_SHIFT_MASK                0x00000003u
+#define PMT_OUT_TRIAL_SHIFT_MASK               0x00000F00u
+#define PMT_OUT_TRIAL_SHIFT_SHIFT              8u
 #define PMT_RING_BASE_LOW_MASK                 0xFFFFFFE0u
 #define PMT_RING_COALESCE_COUNT_MASK           0x0000FFFFu
 #define PMT_COUNTER_BEAM_MASK                  0x000000FFu
@@ -209,6 +213,8 @@
 #define PMT_CSR_COUNT_ECC_UNCORRECTABLE        11u
 #define PMT_CSR_COUNT_COUNTER_RESTARTED        18u
 #define PMT_CSR_COUNT_COMMIT_DONE              19u
+#define PMT_CSR_COUNT_ECC_CORRECTED_COI        20u
+#define PMT_CSR_COUNT_ECC_UNCORRECTABLE_COI    21u
 
 /* Register block's own log codes */
 #define PMT_CSR_LOG_WRITE_REJECTED             0x01u
@@ -216,6 +222,21 @@
 #define PMT_CSR_LOG_TABLE_LOAD_ERROR           0x03u
 #define PMT_CSR_LOG_ECC_UNCORRECTABLE          0x04u
 #define PMT_CSR_LOG_COUNTER_RESTARTED          0x05u
+
+/* Coincidence counter ids (per beam) and log codes */
+#define PMT_COI_COUNT_RECORDS_VETOED           0u
+#define PMT_COI_COUNT_TRIGGERS_SENT            1u
+#define PMT_COI_COUNT_TRIGGERS_HELD_OFF        2u
+#define PMT_COI_COUNT_TRIGGERS_DROPPED         3u
+#define PMT_COI_COUNT_MAP_ERRORS               4u
+#define PMT_COI_COUNT_MAP_STALE                5u
+#define PMT_COI_COUNT_RECORDS_LOST             6u
+#define PMT_COI_COUNT_BLOCKS_LATE              7u
+#define PMT_COI_COUNT_BLOCKS_DEADLINE          8u
+#define PMT_COI_COUNT_BLOCKS_FORCED            9u
+#define PMT_COI_LOG_MAP_READ                   0x01u
+#define PMT_COI_LOG_MAP_MARK                   0x02u
+#define PMT_COI_LOG_RECORD_LOST                0x03u
 
 /* Host ring counter ids (per beam) and log codes */
 #define PMT_DMA_COUNT_RECORDS_WRITTEN          0u

@@ -8,5 +8,6 @@
 -f rtl/box/pmt_box.f
 -f rtl/cnd/pmt_cnd.f
 -f rtl/csr/pmt_csr.f
+-f rtl/coi/pmt_coi.f
 -f rtl/dma/pmt_dma.f
 rtl/top/pmt_top.sv

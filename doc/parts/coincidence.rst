@@ -63,11 +63,13 @@ For a spectrum sequence s and a fine trial t, the block is B = s >> 5 and the ce
   trial_bin  = (t >> m') mod 64               0 to 63
   address    = 512 slot + 64 time_bin + trial_bin
 
-Each word holds a beam mask (bit b for beam b), the block number B it belongs to (27 bits) and a
-DAMAGED bit. A word whose block differs from the block looked up holds nothing for that block.
-Slots are therefore never cleared while running: a word is taken over by the first event of a newer
-block that lands on it. The 27-bit block tag wraps after 2^27 blocks (6.5 days), so a word that no
-event touches for exactly a multiple of that time is read as current. This is accepted.
+Each word holds a beam mask (bit b for beam b), the block number B it belongs to (27 bits), a
+USED bit and a DAMAGED bit. A word with USED clear, or whose block differs from the block looked up,
+holds nothing for that block. Slots are therefore never cleared while running: a word is taken over
+by the first event of a newer block that lands on it. Block numbers compare in serial arithmetic
+over 27 bits, so a word that no event has touched for 2^26 blocks (3.3 days) or more can look newer
+than a new block. Such a word makes a mark be discarded or a record get COUNT_UNKNOWN (sections 2.2
+and 3.3) until an event of a block that looks newer takes it over. This is accepted.
 
 2.2 Entering an event mark
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -77,16 +79,17 @@ arrival, except a mark of a beam whose beam_ahead bit is set in the cycle of arr
 discarded. The word W at the mark's address is read and replaced as follows.
 
 ================================================ ==============================================
-Word read                                        Word written
+Word read (first row that applies)               Word written
 ================================================ ==============================================
-double-bit error                                 DAMAGED 1, block B, mask with bit b only
+double-bit error                                 USED 1, DAMAGED 1, block B, mask with bit b only
+USED 0                                           USED 1, DAMAGED 0, block B, mask with bit b only
 block W = B                                      W with bit b set (DAMAGED kept)
-block W older than B (d(B, W) > 0)               DAMAGED 0, block B, mask with bit b only
+block W older than B (d(B, W) > 0)               USED 1, DAMAGED 0, block B, mask with bit b only
 block W newer than B (d(B, W) < 0)               not written, the mark is discarded
 ================================================ ==============================================
 
-Block numbers compare in serial arithmetic over 27 bits. A single-bit error is corrected before
-use. Marks never wait, and the map takes one per cycle.
+A single-bit error is corrected before use. Marks never wait, and the map takes one per cycle.
+The clear after reset (section 8) writes every word with USED 0.
 
 3. Decision
 -----------
@@ -114,12 +117,13 @@ head of the queue is decided in the first cycle in which one of these holds, and
 that holds names the reason:
 
 1. every beam c has beam_lost[c] set, or beam_ahead[c] set, or has reached B (COMPLETE),
-2. an earlier beam-block of block B, or of a block up to 15 blocks newer than B, was decided by
-   rule 1, 3 or 4 (LATE),
+2. the beam-block decided most recently by rule 1, 3 or 4 has block B or a block up to 15 blocks
+   newer than B (LATE),
 3. decide_deadline cycles or more have passed since the block_done of (b, B) (DEADLINE),
 4. the record queue has fewer than 64 free entries, or the beam-block queue fewer than 2 (FORCED).
 
-Rule 2 decides at once a beam-block that finishes after its block was decided. Rule 3 measures the
+The rules are evaluated on registered state, so a beam-block is decided two cycles after a rule
+first holds. Rule 2 decides at once a beam-block that finishes after its block was decided. Rule 3 measures the
 deadline from the beam-block's own block_done. Because beam-blocks are decided in order, the first
 beam-block of a block reaches the head no later than the others, so its deadline also ends the wait
 for the rest of that block through rule 2. A beam-block that waits holds every later beam-block,
@@ -134,13 +138,14 @@ therefore stay in peak-time order per beam.
 ~~~~~~~~~~~~~~~~~~~~
 
 For each record, the word W at the cell of (peak_seq, peak_trial) is read. The read sees every mark
-that arrived before the record's decision. With P = peak_seq >> 5, the outcome is the first row of the
-next table that applies.
+that arrived at pmt_coi before the cycle in which the cell is read. With P = peak_seq >> 5, the
+outcome is the first row of the next table that applies.
 
 =============================================== ================== =================== ==========
 Word read                                       coincidence_count  COUNT_UNKNOWN flag  Counter
 =============================================== ================== =================== ==========
 double-bit error, or block W = P and DAMAGED 1  0                  1                   map_errors
+USED 0                                          0                  0                   --
 block W newer than P (d(W, P) > 0)              0                  1                   map_stale
 block W = P                                     beams in the mask  0                   --
 block W older than P                            0                  0                   --
@@ -196,11 +201,16 @@ OUT_COINCIDENCE_BINS time_shift, trial_shift      cell size, section 2.1
 5. Timing
 ---------
 
-A record is decided within 8 cycles of the decision of its beam-block when no mark arrives
-meanwhile, because marks take the map read port first. Its message, when queued into an empty
-queue, shows TVALID at most 4 cycles after that. The path from the packet that completes a pulse to
-TVALID is dominated by the wait for the block after the peak's block and for every beam to finish
-it, which is at most two block periods plus the processing time of one beam-block.
+After the beam-block is decided, its item takes one cycle and its records follow one per cycle.
+Each record is read from the record queue, its cell is read from the map in a cycle in which no mark
+takes the map's read port, and it is judged four cycles later. Its record then goes to pmt_dma and
+its message into the message queue in the same cycle, and TVALID rises in the next cycle when the
+queue was empty. The first record's message therefore shows TVALID 10 cycles after the block_done
+that completes rule 1 for its block, plus one cycle for each earlier record of its beam-block and
+for each cycle in which a mark holds the read port.
+
+The trigger latency from the packet that completes a pulse is dominated by the wait for the block
+after the peak's block, in which the cluster closes, and for every beam to finish that block.
 
 6. Trigger message
 ------------------
@@ -269,8 +279,9 @@ Id  Counter            Counts
 
 The log codes are listed next. The beam field holds the beam, bits 15:0 of the info field hold bits
 15:0 of the block, and bits 31:16 are given in the table. A log entry waits in a queue of four
-entries. An entry that finds that queue full is not logged, because marks never wait, but its
-counter and scrub report still count.
+entries. When a map_mark entry and a decision's entry meet, the map_mark entry is queued first and
+the other waits in a one-entry register. An entry that finds the queue full, or the register taken,
+is not logged, because marks never wait, but its counter and scrub report still count.
 
 ====  =================  ===============================================================
 Code  Name               Info bits 31:16

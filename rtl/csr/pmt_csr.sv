@@ -75,6 +75,7 @@ module pmt_csr
            pmt_scrub_if.requester                  scrub_sb2,
            pmt_scrub_if.requester                  scrub_box,
            pmt_scrub_if.requester                  scrub_cnd,
+           pmt_scrub_if.requester                  scrub_coi,
     // Status and host ring
     input  logic                                   fatal_error,
     input  logic                                   stage2_busy,
@@ -85,7 +86,7 @@ module pmt_csr
 
   localparam int UNIT_PORTS = COUNTER_UNITS - 1;
   localparam int SCRUB_UNITS = SCRUB_PORTS - 1;
-  localparam int CSR_EVENTS = 20;
+  localparam int CSR_EVENTS = 22;
   localparam int OWN_KINDS = 6;
   localparam int LOG_DEPTH = 32;
   localparam int LOG_COUNT_W = $clog2(LOG_DEPTH + 1);
@@ -182,6 +183,7 @@ module pmt_csr
   assign scrub_sb2.tick = scrub_tick;
   assign scrub_box.tick = scrub_tick;
   assign scrub_cnd.tick = scrub_tick;
+  assign scrub_coi.tick = scrub_tick;
   assign scrub_corrected = '{
           scrub_nrm.corrected,
           scrub_rob.corrected,
@@ -391,6 +393,8 @@ module pmt_csr
       .log_dropped            (log_dropped),
       .scrub_corrected        (scrub_corrected),
       .scrub_uncorrectable    (scrub_uncorrectable),
+      .coi_corrected          (scrub_coi.corrected),
+      .coi_uncorrectable      (scrub_coi.uncorrectable),
       .own_scrub_corrected    (own_scrub_corrected),
       .own_scrub_uncorrectable(own_scrub_uncorrectable),
       .counter_restarted      (counter_restarted),

@@ -7,7 +7,7 @@ module pmt_csr_counters
   import pmt_csr_map_pkg::*;
 #(
     localparam int UNIT_PORTS = COUNTER_UNITS - 1,
-    localparam int CSR_EVENTS = 20
+    localparam int CSR_EVENTS = 22
 ) (
     input  logic                        clk,
     input  logic                        reset,

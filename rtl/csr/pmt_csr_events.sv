@@ -7,7 +7,7 @@ module pmt_csr_events
   import pmt_csr_map_pkg::*;
 #(
     localparam int SCRUB_UNITS = SCRUB_PORTS - 1,
-    localparam int CSR_EVENTS = 20,
+    localparam int CSR_EVENTS = 22,
     localparam int OWN_KINDS = 6,
     localparam int IRQ_BITS = 8
 ) (
@@ -40,6 +40,8 @@ module pmt_csr_events
     input  logic                    log_dropped,
     input  logic                    scrub_corrected        [SCRUB_UNITS],
     input  logic                    scrub_uncorrectable    [SCRUB_UNITS],
+    input  logic                    coi_corrected,
+    input  logic                    coi_uncorrectable,
     input  logic   [           3:0] own_scrub_corrected,
     input  logic   [           3:0] own_scrub_uncorrectable,
     input  logic   [           3:0] counter_restarted,
@@ -59,6 +61,8 @@ module pmt_csr_events
   localparam int ID_ECC_UNCORRECTABLE = int'(PMT_CSR_COUNT_ECC_UNCORRECTABLE);
   localparam int ID_COUNTER_RESTARTED = int'(PMT_CSR_COUNT_COUNTER_RESTARTED);
   localparam int ID_COMMIT_DONE = int'(PMT_CSR_COUNT_COMMIT_DONE);
+  localparam int ID_ECC_CORRECTED_COI = int'(PMT_CSR_COUNT_ECC_CORRECTED_COI);
+  localparam int ID_ECC_UNCORRECTABLE_COI = int'(PMT_CSR_COUNT_ECC_UNCORRECTABLE_COI);
 
   // ---------------------------------------------------------------------------
   // Measurement
@@ -105,7 +109,7 @@ module pmt_csr_events
   logic       delay_error_seen;
   logic       plan_error_rise;
   logic       delay_error_rise;
-  logic [6:0] uncorrectable_mask;
+  logic [7:0] uncorrectable_mask;
 
   assign plan_error_rise  = plan_load_error && !plan_error_seen;
   assign delay_error_rise = delay_load_error && !delay_error_seen;
@@ -124,7 +128,8 @@ module pmt_csr_events
     for (int port = 0; port < SCRUB_UNITS; port++) begin
       uncorrectable_mask[port] = scrub_uncorrectable[port];
     end
-    uncorrectable_mask[SCRUB_UNITS] = own_scrub_uncorrectable != '0;
+    uncorrectable_mask[SCRUB_UNITS]   = own_scrub_uncorrectable != '0;
+    uncorrectable_mask[SCRUB_UNITS+1] = coi_uncorrectable;
   end
 
   always_comb begin
@@ -143,6 +148,8 @@ module pmt_csr_events
     csr_event[ID_ECC_UNCORRECTABLE+SCRUB_UNITS] = own_scrub_uncorrectable;
     csr_event[ID_COUNTER_RESTARTED]             = counter_restarted;
     csr_event[ID_COMMIT_DONE]                   = 4'(commit_applied);
+    csr_event[ID_ECC_CORRECTED_COI]             = 4'(coi_corrected);
+    csr_event[ID_ECC_UNCORRECTABLE_COI]         = 4'(coi_uncorrectable);
   end
 
   always_comb begin

@@ -64,6 +64,7 @@ package pmt_csr_map_pkg;
   localparam logic [15:0] PMT_REG_OUT_VETO_BEAMS = 16'h0100;
   localparam logic [15:0] PMT_REG_OUT_DECIDE_DEADLINE = 16'h0104;
   localparam logic [15:0] PMT_REG_OUT_TRIGGER_HOLDOFF = 16'h0108;
+  localparam logic [15:0] PMT_REG_OUT_COINCIDENCE_BINS = 16'h010C;
   localparam logic [15:0] PMT_REG_RING_BASE_LOW = 16'h0120;
   localparam logic [15:0] PMT_REG_RING_BASE_HIGH = 16'h0124;
   localparam logic [15:0] PMT_REG_RING_ENTRIES = 16'h0128;
@@ -179,6 +180,9 @@ package pmt_csr_map_pkg;
 
   localparam logic [31:0] PMT_OUT_VETO_BEAMS_MASK = 32'h0000_00FF;
   localparam logic [31:0] PMT_OUT_TRIGGER_HOLDOFF_MASK = 32'h0000_FFFF;
+  localparam logic [31:0] PMT_OUT_TIME_SHIFT_MASK = 32'h0000_0003;
+  localparam logic [31:0] PMT_OUT_TRIAL_SHIFT_MASK = 32'h0000_0F00;
+  localparam logic [31:0] PMT_OUT_TRIAL_SHIFT_SHIFT = 32'd8;
   localparam logic [31:0] PMT_RING_BASE_LOW_MASK = 32'hFFFF_FFE0;
   localparam logic [31:0] PMT_RING_COALESCE_COUNT_MASK = 32'h0000_FFFF;
 
@@ -256,6 +260,8 @@ package pmt_csr_map_pkg;
   localparam logic [31:0] PMT_CSR_COUNT_ECC_UNCORRECTABLE = 32'd11;
   localparam logic [31:0] PMT_CSR_COUNT_COUNTER_RESTARTED = 32'd18;
   localparam logic [31:0] PMT_CSR_COUNT_COMMIT_DONE = 32'd19;
+  localparam logic [31:0] PMT_CSR_COUNT_ECC_CORRECTED_COI = 32'd20;
+  localparam logic [31:0] PMT_CSR_COUNT_ECC_UNCORRECTABLE_COI = 32'd21;
 
   // Register block's own log codes
   localparam logic [31:0] PMT_CSR_LOG_WRITE_REJECTED = 32'h01;
@@ -272,6 +278,21 @@ package pmt_csr_map_pkg;
   localparam logic [31:0] PMT_DMA_COUNT_WRITE_ERROR = 32'd4;
   localparam logic [31:0] PMT_DMA_LOG_WRITE_ERROR = 32'h01;
   localparam logic [31:0] PMT_DMA_LOG_COUNT_LOST = 32'h02;
+
+  // Coincidence counter ids (per beam) and log codes
+  localparam logic [31:0] PMT_COI_COUNT_RECORDS_VETOED = 32'd0;
+  localparam logic [31:0] PMT_COI_COUNT_TRIGGERS_SENT = 32'd1;
+  localparam logic [31:0] PMT_COI_COUNT_TRIGGERS_HELD_OFF = 32'd2;
+  localparam logic [31:0] PMT_COI_COUNT_TRIGGERS_DROPPED = 32'd3;
+  localparam logic [31:0] PMT_COI_COUNT_MAP_ERRORS = 32'd4;
+  localparam logic [31:0] PMT_COI_COUNT_MAP_STALE = 32'd5;
+  localparam logic [31:0] PMT_COI_COUNT_RECORDS_LOST = 32'd6;
+  localparam logic [31:0] PMT_COI_COUNT_BLOCKS_LATE = 32'd7;
+  localparam logic [31:0] PMT_COI_COUNT_BLOCKS_DEADLINE = 32'd8;
+  localparam logic [31:0] PMT_COI_COUNT_BLOCKS_FORCED = 32'd9;
+  localparam logic [31:0] PMT_COI_LOG_MAP_READ = 32'h01;
+  localparam logic [31:0] PMT_COI_LOG_MAP_MARK = 32'h02;
+  localparam logic [31:0] PMT_COI_LOG_RECORD_LOST = 32'h03;
 
   // Scrub ports in the order of the ECC counter ids
   localparam int SCRUB_PORTS = 7;
@@ -292,6 +313,8 @@ package pmt_csr_map_pkg;
   localparam logic [7:0] RESET_VETO_BEAMS = 8'(NUM_BEAMS / 2);
   localparam logic [31:0] RESET_DECIDE_DEADLINE = NUM_BEAMS * NUM_CHANNELS * 64;
   localparam logic [15:0] RESET_TRIGGER_HOLDOFF = 16'd16;
+  localparam logic [1:0] RESET_TIME_SHIFT = 2'd0;
+  localparam logic [3:0] RESET_TRIAL_SHIFT = 4'd4;
   localparam logic [15:0] RESET_COALESCE_COUNT = 16'd8;
   localparam logic [31:0] RESET_COALESCE_CYCLES = 32'd4096;
   localparam logic [3:0] RESET_MEAN_SHIFT = 4'd6;

@@ -209,61 +209,63 @@ module pmt_csr_regs
     view   = 32'h0;
     mapped = 1'b1;
     case (access_address)
-      PMT_REG_ID:                    view = PMT_ID_VALUE;
-      PMT_REG_VERSION:               view = PMT_VERSION_VALUE;
-      PMT_REG_BUILD:                 view = BUILD_VALUE;
-      PMT_REG_SCRATCH:               view = scratch;
-      PMT_REG_STATUS:                view = status_view;
-      PMT_REG_SCRUB_INTERVAL:        view = scrub_interval;
-      PMT_REG_IRQ_STATUS:            view = 32'(irq_status);
-      PMT_REG_IRQ_ENABLE:            view = 32'(irq_enable);
-      PMT_REG_IRQ_PENDING:           view = 32'(irq_status & irq_enable);
-      PMT_REG_IRQ_FORCE:             view = 32'h0;
-      PMT_REG_COMMIT_CONTROL:        view = {29'h0, current_bank, commit_new_epoch, commit_pending};
-      PMT_REG_COMMIT_BLOCK:          view = 32'(commit_block);
-      PMT_REG_MEASURE_CONTROL:       view = {31'h0, measure_run};
-      PMT_REG_MEASURE_CYCLES:        view = measure_cycles;
-      PMT_REG_MEASURE_BUSY:          view = measure_busy;
-      PMT_REG_NET_MAC_LOW:           view = cfg_network.station_mac[31:0];
-      PMT_REG_NET_MAC_HIGH:          view = {16'h0, cfg_network.station_mac[47:32]};
-      PMT_REG_NET_IP:                view = cfg_network.station_ip;
-      PMT_REG_NET_UDP_PORT:          view = {16'h0, cfg_network.udp_port};
-      PMT_REG_NET_PORT_VID:          view = {20'h0, cfg_network.port_vid};
-      PMT_REG_ROB_MAX_JUMP:          view = {16'h0, cfg_reorder.max_jump};
-      PMT_REG_ROB_BEAM_TIMEOUT:      view = cfg_reorder.beam_timeout;
-      PMT_REG_ROB_RESYNC_BEAMS:      view = {28'h0, cfg_reorder.resync_beams};
-      PMT_REG_MEM_INPUT_BASE_LOW:    view = cfg_memory.input_ring_base[31:0];
-      PMT_REG_MEM_INPUT_BASE_HIGH:   view = {24'h0, cfg_memory.input_ring_base[39:32]};
-      PMT_REG_MEM_SUBBAND_BASE_LOW:  view = cfg_memory.subband_ring_base[31:0];
+      PMT_REG_ID: view = PMT_ID_VALUE;
+      PMT_REG_VERSION: view = PMT_VERSION_VALUE;
+      PMT_REG_BUILD: view = BUILD_VALUE;
+      PMT_REG_SCRATCH: view = scratch;
+      PMT_REG_STATUS: view = status_view;
+      PMT_REG_SCRUB_INTERVAL: view = scrub_interval;
+      PMT_REG_IRQ_STATUS: view = 32'(irq_status);
+      PMT_REG_IRQ_ENABLE: view = 32'(irq_enable);
+      PMT_REG_IRQ_PENDING: view = 32'(irq_status & irq_enable);
+      PMT_REG_IRQ_FORCE: view = 32'h0;
+      PMT_REG_COMMIT_CONTROL: view = {29'h0, current_bank, commit_new_epoch, commit_pending};
+      PMT_REG_COMMIT_BLOCK: view = 32'(commit_block);
+      PMT_REG_MEASURE_CONTROL: view = {31'h0, measure_run};
+      PMT_REG_MEASURE_CYCLES: view = measure_cycles;
+      PMT_REG_MEASURE_BUSY: view = measure_busy;
+      PMT_REG_NET_MAC_LOW: view = cfg_network.station_mac[31:0];
+      PMT_REG_NET_MAC_HIGH: view = {16'h0, cfg_network.station_mac[47:32]};
+      PMT_REG_NET_IP: view = cfg_network.station_ip;
+      PMT_REG_NET_UDP_PORT: view = {16'h0, cfg_network.udp_port};
+      PMT_REG_NET_PORT_VID: view = {20'h0, cfg_network.port_vid};
+      PMT_REG_ROB_MAX_JUMP: view = {16'h0, cfg_reorder.max_jump};
+      PMT_REG_ROB_BEAM_TIMEOUT: view = cfg_reorder.beam_timeout;
+      PMT_REG_ROB_RESYNC_BEAMS: view = {28'h0, cfg_reorder.resync_beams};
+      PMT_REG_MEM_INPUT_BASE_LOW: view = cfg_memory.input_ring_base[31:0];
+      PMT_REG_MEM_INPUT_BASE_HIGH: view = {24'h0, cfg_memory.input_ring_base[39:32]};
+      PMT_REG_MEM_SUBBAND_BASE_LOW: view = cfg_memory.subband_ring_base[31:0];
       PMT_REG_MEM_SUBBAND_BASE_HIGH: view = {24'h0, cfg_memory.subband_ring_base[39:32]};
       PMT_REG_MEM_RING_BLOCKS: begin
         view = {16'h0, cfg_memory.max_delay_blocks, cfg_memory.subband_ring_blocks};
       end
-      PMT_REG_MEM_RESPONSE_TIMEOUT:  view = {16'h0, cfg_memory.response_timeout};
-      PMT_REG_OUT_VETO_BEAMS:        view = {24'h0, cfg_output.veto_beams};
-      PMT_REG_OUT_DECIDE_DEADLINE:   view = cfg_output.decide_deadline;
-      PMT_REG_OUT_TRIGGER_HOLDOFF:   view = {16'h0, cfg_output.trigger_holdoff};
-      PMT_REG_RING_BASE_LOW:         view = {cfg_output.ring_base[31:5], 5'h0};
-      PMT_REG_RING_BASE_HIGH:        view = cfg_output.ring_base[63:32];
-      PMT_REG_RING_ENTRIES:          view = cfg_output.ring_entries;
-      PMT_REG_RING_PRODUCER:         view = ring_producer;
-      PMT_REG_RING_CONSUMER:         view = ring_consumer;
-      PMT_REG_RING_COALESCE_COUNT:   view = {16'h0, cfg_output.interrupt_coalesce_count};
-      PMT_REG_RING_COALESCE_CYCLES:  view = cfg_output.interrupt_coalesce_cycles;
+      PMT_REG_MEM_RESPONSE_TIMEOUT: view = {16'h0, cfg_memory.response_timeout};
+      PMT_REG_OUT_VETO_BEAMS: view = {24'h0, cfg_output.veto_beams};
+      PMT_REG_OUT_DECIDE_DEADLINE: view = cfg_output.decide_deadline;
+      PMT_REG_OUT_TRIGGER_HOLDOFF: view = {16'h0, cfg_output.trigger_holdoff};
+      PMT_REG_OUT_COINCIDENCE_BINS:
+      view = {20'h0, cfg_output.trial_shift, 6'h0, cfg_output.time_shift};
+      PMT_REG_RING_BASE_LOW: view = {cfg_output.ring_base[31:5], 5'h0};
+      PMT_REG_RING_BASE_HIGH: view = cfg_output.ring_base[63:32];
+      PMT_REG_RING_ENTRIES: view = cfg_output.ring_entries;
+      PMT_REG_RING_PRODUCER: view = ring_producer;
+      PMT_REG_RING_CONSUMER: view = ring_consumer;
+      PMT_REG_RING_COALESCE_COUNT: view = {16'h0, cfg_output.interrupt_coalesce_count};
+      PMT_REG_RING_COALESCE_CYCLES: view = cfg_output.interrupt_coalesce_cycles;
       PMT_REG_COUNTER_INDEX: begin
         view = {counter_auto, 11'h0, counter_unit, 3'h0, counter_local, counter_beam};
       end
-      PMT_REG_COUNTER_DATA:          view = counter_read_value;
-      PMT_REG_COUNTER_LOST:          view = counter_lost;
-      PMT_REG_LOG_STATUS:            view = 32'(log_count);
-      PMT_REG_LOG_HEAD:              view = log_head_view;
-      PMT_REG_LOG_INFO:              view = log_head_valid ? log_head.info : 32'h0;
-      PMT_REG_LOG_POP:               view = 32'h0;
-      PMT_REG_LOG_OVERFLOW:          view = log_overflow_count;
-      PMT_REG_PLAN_PAGE:             view = {28'h0, plan_page};
-      PMT_REG_DELAY_PAGE:            view = {28'h0, delay_page};
-      PMT_REG_PLAN_COST:             view = plan_cost;
-      PMT_REG_DELAY_COST:            view = delay_cost;
+      PMT_REG_COUNTER_DATA: view = counter_read_value;
+      PMT_REG_COUNTER_LOST: view = counter_lost;
+      PMT_REG_LOG_STATUS: view = 32'(log_count);
+      PMT_REG_LOG_HEAD: view = log_head_view;
+      PMT_REG_LOG_INFO: view = log_head_valid ? log_head.info : 32'h0;
+      PMT_REG_LOG_POP: view = 32'h0;
+      PMT_REG_LOG_OVERFLOW: view = log_overflow_count;
+      PMT_REG_PLAN_PAGE: view = {28'h0, plan_page};
+      PMT_REG_DELAY_PAGE: view = {28'h0, delay_page};
+      PMT_REG_PLAN_COST: view = plan_cost;
+      PMT_REG_DELAY_COST: view = delay_cost;
       default: begin
         if (is_search) begin
           view = search_view;
@@ -412,6 +414,8 @@ module pmt_csr_regs
       cfg_output.veto_beams                <= RESET_VETO_BEAMS;
       cfg_output.decide_deadline           <= RESET_DECIDE_DEADLINE;
       cfg_output.trigger_holdoff           <= RESET_TRIGGER_HOLDOFF;
+      cfg_output.time_shift                <= RESET_TIME_SHIFT;
+      cfg_output.trial_shift               <= RESET_TRIAL_SHIFT;
       cfg_output.interrupt_coalesce_count  <= RESET_COALESCE_COUNT;
       cfg_output.interrupt_coalesce_cycles <= RESET_COALESCE_CYCLES;
 
@@ -458,6 +462,10 @@ module pmt_csr_regs
           PMT_REG_OUT_VETO_BEAMS:        cfg_output.veto_beams <= merged[7:0];
           PMT_REG_OUT_DECIDE_DEADLINE:   cfg_output.decide_deadline <= merged;
           PMT_REG_OUT_TRIGGER_HOLDOFF:   cfg_output.trigger_holdoff <= merged[15:0];
+          PMT_REG_OUT_COINCIDENCE_BINS: begin
+            cfg_output.time_shift  <= merged[1:0];
+            cfg_output.trial_shift <= merged[11:8];
+          end
           PMT_REG_RING_BASE_LOW:         cfg_output.ring_base[31:5] <= merged[31:5];
           PMT_REG_RING_BASE_HIGH:        cfg_output.ring_base[63:32] <= merged;
           PMT_REG_RING_ENTRIES:          cfg_output.ring_entries <= merged;

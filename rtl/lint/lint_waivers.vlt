@@ -10,7 +10,8 @@ lint_off -rule UNUSEDPARAM -file "*_pkg.sv"
 // a unit does not need them
 lint_off -rule PINCONNECTEMPTY
 
-// The coincidence unit is not built: offers and marks are taken and dropped
-// at the top, and the trigger port stays idle
+// pmt_coi takes its trigger offers only to check them against the records,
+// and the build without it drops offers and marks and leaves the trigger
+// port idle
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/pmt_offer_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/pmt_top.sv" -match "*m_axis_trigger_tready*"

@@ -157,12 +157,13 @@ package pmt_pkg;
     logic [31:0] peak_seq;
   } record_t;
 
-  localparam int RECORD_FLAG_CONTINUATION = 0;
-  localparam int RECORD_FLAG_VETOED       = 1;
-  localparam int RECORD_FLAG_TRIGGERED    = 2;
-  localparam int RECORD_FLAG_SATURATED    = 3;
-  localparam int RECORD_FLAG_TABLE_FULL   = 4;
-  localparam int RECORD_FLAG_DROPS        = 5;
+  localparam int RECORD_FLAG_CONTINUATION  = 0;
+  localparam int RECORD_FLAG_VETOED        = 1;
+  localparam int RECORD_FLAG_TRIGGERED     = 2;
+  localparam int RECORD_FLAG_SATURATED     = 3;
+  localparam int RECORD_FLAG_TABLE_FULL    = 4;
+  localparam int RECORD_FLAG_DROPS         = 5;
+  localparam int RECORD_FLAG_COUNT_UNKNOWN = 6;
 
   // ---------------------------------------------------------------------------
   // Trigger offer from clustering
@@ -357,6 +358,8 @@ package pmt_pkg;
     logic [7:0]  veto_beams;
     logic [31:0] decide_deadline;
     logic [15:0] trigger_holdoff;
+    logic [1:0]  time_shift;
+    logic [3:0]  trial_shift;
     logic [HOST_ADDR_W-1:0] ring_base;
     logic [31:0] ring_entries;
     logic [15:0] interrupt_coalesce_count;

@@ -121,6 +121,7 @@ module pmt_top
   pmt_fine_if fine ();
   pmt_box_if box ();
   pmt_record_if records ();
+  pmt_record_if output_records ();
   pmt_offer_if offers ();
   pmt_table_if plan_table ();
   pmt_table_if delay_table ();
@@ -153,26 +154,35 @@ module pmt_top
   pmt_scrub_if scrub_sb2 ();
   pmt_scrub_if scrub_box ();
   pmt_scrub_if scrub_cnd ();
+  pmt_scrub_if scrub_coi ();
 
   // Configuration
-  cfg_network_t        cfg_network;
-  binding_t            bindings         [BINDING_ENTRIES];
-  cfg_reorder_t        cfg_reorder;
-  cfg_search_t         cfg_search       [              2];
-  cfg_memory_t         cfg_memory;
-  cfg_output_t         cfg_output;
-  logic                commit_pending;
-  block_t              commit_block;
-  logic                commit_new_epoch;
-  logic                current_bank;
-  logic                commit_passed;
+  cfg_network_t                 cfg_network;
+  binding_t                     bindings         [BINDING_ENTRIES];
+  cfg_reorder_t                 cfg_reorder;
+  cfg_search_t                  cfg_search       [              2];
+  cfg_memory_t                  cfg_memory;
+  cfg_output_t                  cfg_output;
+  logic                         commit_pending;
+  block_t                       commit_block;
+  logic                         commit_new_epoch;
+  logic                         current_bank;
+  logic                         commit_passed;
 
   // Status
-  logic                fatal_error;
-  logic                stage2_busy;
-  logic                dma_interrupt;
-  logic         [31:0] ring_producer;
-  logic         [31:0] ring_consumer;
+  logic                         fatal_error;
+  logic                         stage2_busy;
+  logic                         dma_interrupt;
+  logic         [         31:0] ring_producer;
+  logic         [         31:0] ring_consumer;
+
+  // Per-beam status of the reorder window
+  logic         [NUM_BEAMS-1:0] rob_beam_lost;
+  logic         [NUM_BEAMS-1:0] rob_beam_ahead;
+
+  // Reorder status held inactive until pmt_rob drives it
+  assign rob_beam_lost  = '0;
+  assign rob_beam_ahead = '0;
 
   // ---------------------------------------------------------------------------
   // Front end
@@ -328,19 +338,46 @@ module pmt_top
   );
 
   // ---------------------------------------------------------------------------
-  // Coincidence placeholder
+  // Coincidence veto and trigger
   // ---------------------------------------------------------------------------
-  // The coincidence unit is not built yet: records pass straight to the host
-  // ring, offers are taken and dropped, and the trigger port stays idle.
-  assign offers.offer_ready    = 1'b1;
-  assign m_axis_trigger_tvalid = 1'b0;
-  assign m_axis_trigger_tdata  = '0;
-  assign m_axis_trigger_tlast  = 1'b0;
-  assign count_coi.valid       = 1'b0;
-  assign count_coi.counter     = '0;
-  assign count_coi.beam        = '0;
-  assign log_coi.valid         = 1'b0;
-  assign log_coi.event_entry   = '0;
+  if (ENABLE_COINCIDENCE) begin : g_coincidence
+    pmt_coi u_coi (
+        .clk                  (clk),
+        .reset                (reset),
+        .cfg_output           (cfg_output),
+        .beam_lost            (rob_beam_lost),
+        .beam_ahead           (rob_beam_ahead),
+        .record_in            (records),
+        .offer                (offers),
+        .record_out           (output_records),
+        .m_axis_trigger_tvalid(m_axis_trigger_tvalid),
+        .m_axis_trigger_tready(m_axis_trigger_tready),
+        .m_axis_trigger_tdata (m_axis_trigger_tdata),
+        .m_axis_trigger_tlast (m_axis_trigger_tlast),
+        .count                (count_coi),
+        .log                  (log_coi),
+        .scrub                (scrub_coi)
+    );
+  end else begin : g_no_coincidence
+    // Records pass straight to the host ring and the trigger port stays idle
+    logic unused_status;
+
+    assign unused_status           = ^{rob_beam_lost, rob_beam_ahead, scrub_coi.tick};
+    assign output_records.valid    = records.valid;
+    assign output_records.record   = records.record;
+    assign records.ready           = output_records.ready;
+    assign offers.offer_ready      = 1'b1;
+    assign m_axis_trigger_tvalid   = 1'b0;
+    assign m_axis_trigger_tdata    = '0;
+    assign m_axis_trigger_tlast    = 1'b0;
+    assign count_coi.valid         = 1'b0;
+    assign count_coi.counter       = '0;
+    assign count_coi.beam          = '0;
+    assign log_coi.valid           = 1'b0;
+    assign log_coi.event_entry     = '0;
+    assign scrub_coi.corrected     = 1'b0;
+    assign scrub_coi.uncorrectable = 1'b0;
+  end
 
   // ---------------------------------------------------------------------------
   // Output and registers
@@ -352,7 +389,7 @@ module pmt_top
       .ring_consumer     (ring_consumer),
       .ring_producer     (ring_producer),
       .interrupt_request (dma_interrupt),
-      .record            (records),
+      .record            (output_records),
       .m_axi_host_awaddr (m_axi_host_awaddr),
       .m_axi_host_awlen  (m_axi_host_awlen),
       .m_axi_host_awsize (m_axi_host_awsize),
@@ -434,6 +471,7 @@ module pmt_top
       .scrub_sb2       (scrub_sb2),
       .scrub_box       (scrub_box),
       .scrub_cnd       (scrub_cnd),
+      .scrub_coi       (scrub_coi),
       .fatal_error     (fatal_error),
       .stage2_busy     (stage2_busy),
       .dma_interrupt   (dma_interrupt),

@@ -78,6 +78,7 @@ module tb_csr;
         '{16'h0100, RW, 32'h00000002, 32'h000000FF},
         '{16'h0104, RW, 32'h00010000, 32'hFFFFFFFF},
         '{16'h0108, RW, 32'h00000010, 32'h0000FFFF},
+        '{16'h010C, RW, 32'h00000400, 32'h00000F03},
         '{16'h0120, RW, 32'h00000000, 32'hFFFFFFE0},
         '{16'h0124, RW, 32'h00000000, 32'hFFFFFFFF},
         '{16'h0128, RW, 32'h00000000, 32'hFFFFFFFF},
@@ -164,7 +165,7 @@ module tb_csr;
   pmt_table_if delay_table ();
   pmt_count_if count_port[10] ();
   pmt_log_if log_port[10] ();
-  pmt_scrub_if scrub_port[6] ();
+  pmt_scrub_if scrub_port[7] ();
 
   always #5 clk = ~clk;
 
@@ -228,6 +229,7 @@ module tb_csr;
       .scrub_sb2       (scrub_port[3].requester),
       .scrub_box       (scrub_port[4].requester),
       .scrub_cnd       (scrub_port[5].requester),
+      .scrub_coi       (scrub_port[6].requester),
       .fatal_error     (fatal_error),
       .stage2_busy     (stage2_busy),
       .dma_interrupt   (dma_interrupt),
@@ -244,9 +246,9 @@ module tb_csr;
   logic             log_valid          [10];
   log_event_t       log_entry          [10];
   logic             log_ready          [10];
-  logic             scrub_tick         [ 6];
-  logic             scrub_corrected    [ 6];
-  logic             scrub_uncorrectable[ 6];
+  logic             scrub_tick         [ 7];
+  logic             scrub_corrected    [ 7];
+  logic             scrub_uncorrectable[ 7];
 
   for (genvar port = 0; port < 10; port++) begin : g_ports
     assign count_port[port].valid     = count_valid[port];
@@ -256,7 +258,7 @@ module tb_csr;
     assign log_port[port].event_entry = log_entry[port];
     assign log_ready[port]            = log_port[port].ready;
   end
-  for (genvar port = 0; port < 6; port++) begin : g_scrub
+  for (genvar port = 0; port < 7; port++) begin : g_scrub
     assign scrub_tick[port]               = scrub_port[port].tick;
     assign scrub_port[port].corrected     = scrub_corrected[port];
     assign scrub_port[port].uncorrectable = scrub_uncorrectable[port];
@@ -406,7 +408,7 @@ module tb_csr;
       log_valid[port]     = 1'b0;
       log_entry[port]     = '0;
     end
-    for (int port = 0; port < 6; port++) begin
+    for (int port = 0; port < 7; port++) begin
       scrub_corrected[port]     = 1'b0;
       scrub_uncorrectable[port] = 1'b0;
     end

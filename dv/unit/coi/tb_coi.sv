@@ -1,0 +1,543 @@
+// =============================================================================
+// tb_coi.sv : coincidence veto, holdoff, queue, deadline and reset
+// =============================================================================
+`timescale 1ns / 1ps
+
+module tb_coi;
+  import pmt_pkg::*;
+
+  // Counter ids and message layout from the coincidence specification
+  localparam int VETOED = 0, SENT = 1, HELD_OFF = 2, DROPPED = 3, LATE = 7, DEADLINE = 8;
+  localparam int COUNTERS = 10;
+  localparam int CLEAR_CYCLES = 2048;
+  localparam int QUEUE_MESSAGES = 4;
+
+  logic                        clk = 1'b0;
+  logic                        reset;
+  cfg_output_t                 cfg_output;
+  logic        [NUM_BEAMS-1:0] beam_lost;
+  logic        [NUM_BEAMS-1:0] beam_ahead;
+  logic                        tvalid;
+  logic                        tready;
+  logic        [         63:0] tdata;
+  logic                        tlast;
+
+  pmt_record_if record_in ();
+  pmt_record_if record_out ();
+  pmt_offer_if offer ();
+  pmt_count_if count_port ();
+  pmt_log_if log_port ();
+  pmt_scrub_if scrub_port ();
+
+  always #5 clk = ~clk;
+
+  pmt_coi dut (
+      .clk                  (clk),
+      .reset                (reset),
+      .cfg_output           (cfg_output),
+      .beam_lost            (beam_lost),
+      .beam_ahead           (beam_ahead),
+      .record_in            (record_in.sink),
+      .offer                (offer.sink),
+      .record_out           (record_out.source),
+      .m_axis_trigger_tvalid(tvalid),
+      .m_axis_trigger_tready(tready),
+      .m_axis_trigger_tdata (tdata),
+      .m_axis_trigger_tlast (tlast),
+      .count                (count_port.source),
+      .log                  (log_port.source),
+      .scrub                (scrub_port.responder)
+  );
+
+  assign record_out.ready = 1'b1;
+  assign log_port.ready   = 1'b1;
+  assign scrub_port.tick  = 1'b0;
+
+  int errors = 0;
+
+  task automatic fail(input string message);
+    $display("ERROR at %0t: %s", $time, message);
+    errors++;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reference model
+  // ---------------------------------------------------------------------------
+  typedef logic [255:0] message_t;
+
+  logic     [NUM_BEAMS-1:0] model_cells      [longint];
+  record_t                  expected_records [        $];
+  message_t                 expected_messages[        $];
+  int                       expected_counts  [ COUNTERS] [NUM_BEAMS];
+  bit                       model_holdoff    [NUM_BEAMS];
+  seq_t                     model_last_peak  [NUM_BEAMS];
+  int                       model_sequence;
+  int                       model_queue;
+
+  function automatic longint cell_key(input seq_t seq, input int trial);
+    int time_bin;
+    int trial_bin;
+    int trial_shift;
+    trial_shift = int'(cfg_output.trial_shift);
+    if (trial_shift < FINE_TRIAL_W - 6) trial_shift = FINE_TRIAL_W - 6;
+    time_bin  = int'(seq % 32) / (4 << cfg_output.time_shift);
+    trial_bin = (trial >> trial_shift) % 64;
+    return (longint'(seq / 32) * 8 + time_bin) * 64 + trial_bin;
+  endfunction
+
+  function automatic void model_reset();
+    model_cells.delete();
+    for (int b = 0; b < NUM_BEAMS; b++) model_holdoff[b] = 0;
+    model_sequence = 0;
+    model_queue    = 0;
+  endfunction
+
+  function automatic void model_mark(input int beam, input seq_t seq, input int trial);
+    longint key = cell_key(seq, trial);
+    if (!model_cells.exists(key)) model_cells[key] = '0;
+    model_cells[key][beam] = 1'b1;
+  endfunction
+
+  function automatic int beams_in(input logic [NUM_BEAMS-1:0] mask);
+    int n = 0;
+    for (int b = 0; b < NUM_BEAMS; b++) n += int'(mask[b]);
+    return n;
+  endfunction
+
+  // Decision of one record, with the queue room the test arranges
+  function automatic void model_decide(input record_t record);
+    record_t  result = record;
+    longint   key = cell_key(record.peak_seq, int'(record.peak_trial));
+    int       beam = int'(record.beam);
+    int       count = model_cells.exists(key) ? beams_in(model_cells[key]) : 0;
+    bit       vetoed = count > int'(cfg_output.veto_beams);
+    bit       candidate = record.flags[RECORD_FLAG_TRIGGERED];
+    bit       held;
+    message_t message;
+    seq_t     distance = record.peak_seq - model_last_peak[beam];
+
+    held = model_holdoff[beam] && distance < 32'(cfg_output.trigger_holdoff);
+    result.coincidence_count = 16'(count);
+    result.flags[RECORD_FLAG_VETOED] = vetoed;
+    result.flags[RECORD_FLAG_TRIGGERED] = 1'b0;
+    result.flags[RECORD_FLAG_COUNT_UNKNOWN] = 1'b0;
+    if (vetoed) expected_counts[VETOED][beam]++;
+    if (candidate && !vetoed) begin
+      if (held) begin
+        expected_counts[HELD_OFF][beam]++;
+      end else if (model_queue >= QUEUE_MESSAGES) begin
+        expected_counts[DROPPED][beam]++;
+        model_sequence++;
+      end else begin
+        result.flags[RECORD_FLAG_TRIGGERED] = 1'b1;
+        model_holdoff[beam] = 1;
+        model_last_peak[beam] = record.peak_seq;
+        model_queue++;
+        message[63:0] = {record.peak_seq, 8'h01, record.beam, 16'(model_sequence)};
+        message[127:64] = {
+          result.coincidence_count, result.flags, record.width_index, record.snr, record.peak_trial
+        };
+        message[191:128] = {record.end_seq, record.start_seq};
+        message[255:192] = {
+          record.record_sequence,
+          16'(2 * int'(record.peak_trial)),
+          32'(record.start_seq - 32'(2 * int'(record.trial_last)))
+        };
+        expected_messages.push_back(message);
+        expected_counts[SENT][beam]++;
+        model_sequence++;
+      end
+    end
+    expected_records.push_back(result);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Clustering side of the unit
+  // ---------------------------------------------------------------------------
+  int record_sequence[NUM_BEAMS];
+  longint cycle = 0;
+  longint last_done_cycle;
+  longint tvalid_cycle;
+  logic tvalid_before;
+
+  // Cycle of the clock edge that samples each input, and of each TVALID rise
+  always @(posedge clk) begin
+    cycle++;
+    if (tvalid && !tvalid_before) tvalid_cycle = cycle;
+    tvalid_before = tvalid;
+  end
+
+  task automatic idle_inputs();
+    record_in.valid   = 1'b0;
+    record_in.record  = '0;
+    offer.offer_valid = 1'b0;
+    offer.offer       = '0;
+    offer.mark_valid  = 1'b0;
+    offer.mark        = '0;
+    offer.block_done  = 1'b0;
+    offer.done_beam   = '0;
+    offer.done_block  = '0;
+  endtask
+
+  task automatic send_mark(input int beam, input seq_t seq, input int trial);
+    @(negedge clk);
+    offer.mark_valid = 1'b1;
+    offer.mark = '{beam: beam_t'(beam), seq: seq, trial: fine_trial_t'(trial)};
+    model_mark(beam, seq, trial);
+    @(negedge clk);
+    offer.mark_valid = 1'b0;
+  endtask
+
+  function automatic record_t make_record(input int beam, input seq_t peak, input int trial,
+                                          input bit triggered);
+    record_t record = '0;
+    record.peak_seq = peak;
+    record.start_seq = peak - 3;
+    record.end_seq = peak + 2;
+    record.peak_trial = 16'(trial);
+    record.trial_first = 16'(trial > 2 ? trial - 2 : 0);
+    record.trial_last = 16'(trial + 3);
+    record.snr = triggered ? 16'h0640 : 16'h0400;
+    record.beam = 8'(beam);
+    record.width_index = 8'd2;
+    record.min_valid_fraction = 8'd255;
+    record.flags[RECORD_FLAG_TRIGGERED] = triggered;
+    record.member_count = 16'd5;
+    record.record_sequence = 16'(record_sequence[beam]);
+    record_sequence[beam]++;
+    return record;
+  endfunction
+
+  // Records are queued for the model in the order their beam-block is decided
+  record_t group_records[$];
+
+  task automatic send_record(input record_t record);
+    @(negedge clk);
+    record_in.valid = 1'b1;
+    record_in.record = record;
+    offer.offer_valid = record.flags[RECORD_FLAG_TRIGGERED];
+    offer.offer = '{
+        beam: beam_t'(record.beam),
+        peak_seq: record.peak_seq,
+        peak_trial: fine_trial_t'(record.peak_trial),
+        width_index: width_index_t'(record.width_index),
+        snr: record.snr
+    };
+    @(negedge clk);
+    record_in.valid   = 1'b0;
+    offer.offer_valid = 1'b0;
+  endtask
+
+  task automatic send_done(input int beam, input block_t block);
+    repeat (3) @(negedge clk);
+    offer.block_done = 1'b1;
+    offer.done_beam  = beam_t'(beam);
+    offer.done_block = block;
+    last_done_cycle  = cycle + 1;
+    @(negedge clk);
+    offer.block_done = 1'b0;
+  endtask
+
+  // One beam-block: its records, then its end
+  task automatic beam_block(input int beam, input block_t block, input record_t records[$]);
+    foreach (records[i]) send_record(records[i]);
+    send_done(beam, block);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Output monitors
+  // ---------------------------------------------------------------------------
+  record_t  seen_records [       $];
+  message_t seen_messages[       $];
+  message_t assembling;
+  int       beat_index;
+  int       seen_counts  [COUNTERS] [NUM_BEAMS];
+
+  always @(posedge clk) begin
+    if (reset) begin
+      beat_index <= 0;
+    end else begin
+      if (record_out.valid) seen_records.push_back(record_out.record);
+      if (tvalid && tready) begin
+        assembling[beat_index*64+:64] = tdata;
+        if (tlast !== (beat_index == 3)) fail("TLAST on the wrong beat");
+        if (tlast) begin
+          seen_messages.push_back(assembling);
+          beat_index <= 0;
+        end else begin
+          beat_index <= beat_index + 1;
+        end
+      end
+      if (count_port.valid && int'(count_port.counter) < COUNTERS) begin
+        seen_counts[count_port.counter][count_port.beam]++;
+      end
+    end
+  end
+
+  task automatic compare_outputs(input string phase);
+    $display("%s: %0d records, %0d messages", phase, seen_records.size(), seen_messages.size());
+    if (seen_records.size() != expected_records.size()) begin
+      fail($sformatf(
+           "%s: %0d records, expected %0d", phase, seen_records.size(), expected_records.size()));
+    end
+    foreach (expected_records[i]) begin
+      if (i < seen_records.size() && seen_records[i] !== expected_records[i]) begin
+        fail($sformatf(
+             "%s: record %0d is %h, expected %h", phase, i, seen_records[i], expected_records[i]));
+      end
+    end
+    if (seen_messages.size() != expected_messages.size()) begin
+      fail($sformatf(
+           "%s: %0d messages, expected %0d", phase, seen_messages.size(), expected_messages.size()
+           ));
+    end
+    foreach (expected_messages[i]) begin
+      if (i < seen_messages.size() && seen_messages[i] !== expected_messages[i]) begin
+        fail($sformatf(
+             "%s: message %0d is %h, expected %h", phase, i, seen_messages[i], expected_messages[i]
+             ));
+      end
+    end
+    for (int id = 0; id < COUNTERS; id++) begin
+      if (id == LATE || id == DEADLINE) continue;
+      for (int b = 0; b < NUM_BEAMS; b++) begin
+        if (seen_counts[id][b] != expected_counts[id][b]) begin
+          fail($sformatf(
+               "%s: counter %0d beam %0d is %0d, expected %0d",
+               phase,
+               id,
+               b,
+               seen_counts[id][b],
+               expected_counts[id][b]
+               ));
+        end
+      end
+    end
+    seen_records.delete();
+    expected_records.delete();
+    seen_messages.delete();
+    expected_messages.delete();
+  endtask
+
+  task automatic settle();
+    repeat (100) @(negedge clk);
+    model_queue = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------------
+  function automatic seq_t at(input int block, input int sample);
+    return seq_t'(32 * block + sample);
+  endfunction
+
+  // Marks of block B, then every beam closes B + 1 with its records
+  task automatic pulse_and_veto();
+    record_t pulse[$];
+    record_t rfi[$];
+    record_t decided[$];
+    record_t none[$];
+
+    // Block 10: a pulse in beam 0, interference in every beam
+    send_mark(0, at(10, 5), 40);
+    send_mark(0, at(10, 6), 41);
+    for (int b = 0; b < NUM_BEAMS; b++) begin
+      send_mark(b, at(10, 20), 10);
+      send_mark(b, at(10, 21), 11);
+    end
+    for (int b = 0; b < NUM_BEAMS; b++) beam_block(b, 10, none);
+
+    // Block 11 closes the clusters of block 10
+    pulse.push_back(make_record(0, at(10, 5), 40, 1));
+    pulse.push_back(make_record(0, at(10, 20), 10, 1));
+    beam_block(0, 11, pulse);
+    decided = pulse;
+    for (int b = 1; b < NUM_BEAMS; b++) begin
+      rfi.delete();
+      rfi.push_back(make_record(b, at(10, 21), 11, b == 2));
+      beam_block(b, 11, rfi);
+      decided.push_back(rfi[0]);
+    end
+
+    // Decided once the last beam ends block 11, in block_done order
+    foreach (decided[i]) model_decide(decided[i]);
+    settle();
+    $display("block_done to TVALID: %0d cycles", tvalid_cycle - last_done_cycle);
+    if (tvalid_cycle - last_done_cycle != 10) fail("block_done to TVALID is not 10 cycles");
+    compare_outputs("pulse and veto");
+  endtask
+
+  task automatic holdoff_and_queue();
+    record_t records[$];
+    record_t none[$];
+
+    // Beam 1: two pulses 5 spectra apart, the second held off
+    send_mark(1, at(20, 1), 60);
+    send_mark(1, at(20, 6), 100);
+    for (int b = 0; b < NUM_BEAMS; b++) beam_block(b, 20, none);
+    records.push_back(make_record(1, at(20, 1), 60, 1));
+    records.push_back(make_record(1, at(20, 6), 100, 1));
+    beam_block(1, 21, records);
+    foreach (records[i]) model_decide(records[i]);
+    for (int b = 0; b < NUM_BEAMS; b++) if (b != 1) beam_block(b, 21, none);
+    settle();
+    compare_outputs("holdoff");
+
+    // Backpressure: six pulses in beam 2, each past the holdoff
+    tready = 1'b0;
+    records.delete();
+    for (int i = 0; i < 6; i++) begin
+      send_mark(2, at(30 + i, 4), 20 + 8 * i);
+    end
+    for (int i = 0; i < 6; i++) begin
+      for (int b = 0; b < NUM_BEAMS; b++) beam_block(b, block_t'(30 + i), none);
+    end
+    for (int i = 0; i < 6; i++) records.push_back(make_record(2, at(30 + i, 4), 20 + 8 * i, 1));
+    beam_block(2, 36, records);
+    foreach (records[i]) model_decide(records[i]);
+    for (int b = 0; b < NUM_BEAMS; b++) if (b != 2) beam_block(b, 36, none);
+    repeat (50) @(negedge clk);
+    tready = 1'b1;
+    settle();
+    compare_outputs("backpressure");
+  endtask
+
+  task automatic deadline_and_lost();
+    record_t records         [$];
+    record_t none            [$];
+    int      late_before;
+    int      deadline_before;
+
+    // Beam 3 stays silent in block 40: decided at the deadline
+    late_before = 0;
+    deadline_before = 0;
+    for (int b = 0; b < NUM_BEAMS; b++) begin
+      late_before += seen_counts[LATE][b];
+      deadline_before += seen_counts[DEADLINE][b];
+    end
+    cfg_output.decide_deadline = 300;
+    send_mark(0, at(40, 9), 70);
+    records.push_back(make_record(0, at(40, 9), 70, 1));
+    beam_block(0, 40, records);
+    model_decide(records[0]);
+    for (int b = 1; b < NUM_BEAMS - 1; b++) beam_block(b, 40, none);
+    repeat (100) @(negedge clk);
+    if (seen_records.size() != 0) fail("deadline: decided before the deadline");
+    repeat (300) @(negedge clk);
+    compare_outputs("deadline");
+    begin
+      int late_now = 0;
+      int deadline_now = 0;
+      for (int b = 0; b < NUM_BEAMS; b++) begin
+        late_now += seen_counts[LATE][b];
+        deadline_now += seen_counts[DEADLINE][b];
+      end
+      if (deadline_now - deadline_before != 1) fail("deadline: blocks_deadline did not count once");
+      if (late_now - late_before != 2) fail("deadline: blocks_late did not count twice");
+    end
+
+    // Beam 3 lost: block 41 is decided without it
+    beam_lost[3] = 1'b1;
+    records.delete();
+    records.push_back(make_record(1, at(41, 2), 90, 1));
+    beam_block(1, 41, records);
+    model_decide(records[0]);
+    for (int b = 0; b < NUM_BEAMS - 1; b++) if (b != 1) beam_block(b, 41, none);
+    repeat (60) @(negedge clk);
+    compare_outputs("lost beam");
+    beam_lost[3] = 1'b0;
+    cfg_output.decide_deadline = 32'h0010_0000;
+  endtask
+
+  // A core reset while a message is half sent
+  task automatic reset_mid_message();
+    record_t records[$];
+    record_t none   [$];
+    int      beats;
+
+    tready = 1'b0;
+    send_mark(0, at(50, 3), 30);
+    records.push_back(make_record(0, at(50, 3), 30, 1));
+    beam_block(0, 50, records);
+    for (int b = 1; b < NUM_BEAMS; b++) beam_block(b, 50, none);
+    repeat (20) @(negedge clk);
+    if (!tvalid) fail("reset: no message waiting");
+    beats = 0;
+    while (beats < 2) begin
+      @(negedge clk);
+      tready = 1'b1;
+      @(posedge clk);
+      if (tvalid) beats++;
+    end
+    @(negedge clk);
+    tready = 1'b0;
+    reset  = 1'b1;
+    #1;
+    if (tvalid) fail("reset: TVALID high in the first cycle of reset");
+    repeat (4) @(negedge clk);
+    reset  = 1'b0;
+    tready = 1'b1;
+    seen_messages.delete();
+    seen_records.delete();
+    model_reset();
+    for (int b = 0; b < NUM_BEAMS; b++) record_sequence[b] = 0;
+    repeat (CLEAR_CYCLES + 10) begin
+      @(negedge clk);
+      if (tvalid) fail("reset: TVALID after reset without a message");
+    end
+
+    // After the clear the unit works from a clean state
+    records.delete();
+    send_mark(2, at(60, 7), 50);
+    records.push_back(make_record(2, at(60, 7), 50, 1));
+    for (int b = 0; b < NUM_BEAMS; b++) begin
+      if (b == 2) beam_block(b, 60, records);
+      else beam_block(b, 60, none);
+    end
+    model_decide(records[0]);
+    settle();
+    compare_outputs("after reset");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+  initial begin
+    cfg_output                 = '0;
+    cfg_output.veto_beams      = 8'd2;
+    cfg_output.decide_deadline = 32'h0010_0000;
+    cfg_output.trigger_holdoff = 16'd16;
+    cfg_output.time_shift      = 2'd0;
+    cfg_output.trial_shift     = 4'd4;
+    beam_lost                  = '0;
+    beam_ahead                 = '0;
+    tready                     = 1'b1;
+    idle_inputs();
+    model_reset();
+    for (int b = 0; b < NUM_BEAMS; b++) record_sequence[b] = 0;
+    reset = 1'b1;
+    repeat (5) @(negedge clk);
+    reset = 1'b0;
+    repeat (5) @(negedge clk);
+    if (record_in.ready) fail("record port ready during the map clear");
+    repeat (CLEAR_CYCLES) @(negedge clk);
+    if (!record_in.ready) fail("record port not ready after the map clear");
+
+    pulse_and_veto();
+    holdoff_and_queue();
+    deadline_and_lost();
+    reset_mid_message();
+
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+  // Cycle watchdog
+  initial begin
+    repeat (200000) @(posedge clk);
+    $display("TEST FAILED: watchdog");
+    $finish;
+  end
+
+endmodule
