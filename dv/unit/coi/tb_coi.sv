@@ -7,7 +7,9 @@ module tb_coi;
   import pmt_pkg::*;
 
   // Counter ids and message layout from the coincidence specification
-  localparam int VETOED = 0, SENT = 1, HELD_OFF = 2, DROPPED = 3, LATE = 7, DEADLINE = 8;
+  localparam int VETOED = 0, SENT = 1, HELD_OFF = 2, DROPPED = 3, MAP_ERRORS = 4;
+  localparam int RECORDS_LOST = 6, LATE = 7, DEADLINE = 8;
+  localparam logic [7:0] LOG_MAP_READ = 8'h01, LOG_RECORD_LOST = 8'h03;
   localparam int COUNTERS = 10;
   localparam int CLEAR_CYCLES = 2048;
   localparam int QUEUE_MESSAGES = 4;
@@ -105,13 +107,13 @@ module tb_coi;
   endfunction
 
   // Decision of one record, with the queue room the test arranges
-  function automatic void model_decide(input record_t record);
+  function automatic void model_decide(input record_t record, input bit unknown = 0);
     record_t  result = record;
     longint   key = cell_key(record.peak_seq, int'(record.peak_trial));
     int       beam = int'(record.beam);
-    int       count = model_cells.exists(key) ? beams_in(model_cells[key]) : 0;
-    bit       vetoed = count > int'(cfg_output.veto_beams);
-    bit       candidate = record.flags[RECORD_FLAG_TRIGGERED];
+    int       count = unknown ? 0 : model_cells.exists(key) ? beams_in(model_cells[key]) : 0;
+    bit       vetoed = !unknown && count > int'(cfg_output.veto_beams);
+    bit       candidate = !unknown && record.flags[RECORD_FLAG_TRIGGERED];
     bit       held;
     message_t message;
     seq_t     distance = record.peak_seq - model_last_peak[beam];
@@ -120,7 +122,8 @@ module tb_coi;
     result.coincidence_count = 16'(count);
     result.flags[RECORD_FLAG_VETOED] = vetoed;
     result.flags[RECORD_FLAG_TRIGGERED] = 1'b0;
-    result.flags[RECORD_FLAG_COUNT_UNKNOWN] = 1'b0;
+    result.flags[RECORD_FLAG_COUNT_UNKNOWN] = unknown;
+    if (unknown) expected_counts[MAP_ERRORS][beam]++;
     if (vetoed) expected_counts[VETOED][beam]++;
     if (candidate && !vetoed) begin
       if (held) begin
@@ -247,11 +250,12 @@ module tb_coi;
   // ---------------------------------------------------------------------------
   // Output monitors
   // ---------------------------------------------------------------------------
-  record_t  seen_records [       $];
-  message_t seen_messages[       $];
-  message_t assembling;
-  int       beat_index;
-  int       seen_counts  [COUNTERS] [NUM_BEAMS];
+  record_t    seen_records [       $];
+  message_t   seen_messages[       $];
+  message_t   assembling;
+  int         beat_index;
+  int         seen_counts  [COUNTERS] [NUM_BEAMS];
+  log_event_t seen_logs    [       $];
 
   always @(posedge clk) begin
     if (reset) begin
@@ -271,6 +275,7 @@ module tb_coi;
       if (count_port.valid && int'(count_port.counter) < COUNTERS) begin
         seen_counts[count_port.counter][count_port.beam]++;
       end
+      if (log_port.valid) seen_logs.push_back(log_port.event_entry);
     end
   end
 
@@ -449,6 +454,42 @@ module tb_coi;
     cfg_output.decide_deadline = 32'h0010_0000;
   endtask
 
+  // Double-bit errors in a map word and in the record queue
+  task automatic double_bit_errors();
+    record_t records [$];
+    record_t none    [$];
+    int      address;
+    int      slot;
+
+    send_mark(0, at(45, 9), 70);
+    for (int b = 0; b < NUM_BEAMS; b++) beam_block(b, 45, none);
+    repeat (10) @(negedge clk);
+    address = 512 * (45 % 4) + 64 * (9 / 4) + (70 >> 4);
+    dut.u_map.u_ram.u_ram.storage[address] ^= 'b101;
+    records.push_back(make_record(0, at(45, 9), 70, 1));
+    records.push_back(make_record(0, at(45, 12), 90, 1));
+    beam_block(0, 46, records);
+    slot = int'(dut.hold_write_pointer) - 1;
+    dut.u_hold_ram.u_ram.storage[slot] ^= 'b11000;
+    model_decide(records[0], 1);
+    expected_counts[RECORDS_LOST][0]++;
+    for (int b = 1; b < NUM_BEAMS; b++) beam_block(b, 46, none);
+    seen_logs.delete();
+    settle();
+    compare_outputs("double-bit errors");
+    if (seen_logs.size() != 2) begin
+      fail($sformatf("double-bit errors: %0d log entries, expected 2", seen_logs.size()));
+    end else begin
+      if (seen_logs[0].unit != UNIT_COI || seen_logs[0].code != LOG_MAP_READ ||
+          seen_logs[0].info != {5'd0, 11'(address), 16'd45}) begin
+        fail($sformatf("double-bit errors: map entry %p", seen_logs[0]));
+      end
+      if (seen_logs[1].code != LOG_RECORD_LOST || seen_logs[1].info != 32'd46) begin
+        fail($sformatf("double-bit errors: record entry %p", seen_logs[1]));
+      end
+    end
+  endtask
+
   // A core reset while a message is half sent
   task automatic reset_mid_message();
     record_t records[$];
@@ -526,6 +567,7 @@ module tb_coi;
     pulse_and_veto();
     holdoff_and_queue();
     deadline_and_lost();
+    double_bit_errors();
     reset_mid_message();
 
     if (errors == 0) $display("TEST PASSED");
