@@ -123,12 +123,12 @@ that holds names the reason:
 4. the record queue has fewer than 64 free entries, or the beam-block queue fewer than 2 (FORCED).
 
 The rules are evaluated on registered state, so a beam-block is decided two cycles after a rule
-first holds. Rule 2 decides at once a beam-block that finishes after its block was decided. Rule 3 measures the
-deadline from the beam-block's own block_done. Because beam-blocks are decided in order, the first
-beam-block of a block reaches the head no later than the others, so its deadline also ends the wait
-for the rest of that block through rule 2. A beam-block that waits holds every later beam-block,
-of every beam, behind it. The deadline should not exceed two block periods, so that the cells of a
-waiting block are not taken over by newer blocks (section 3.3).
+first holds. Rule 2 decides at once a beam-block that finishes after its block was decided. Rule 3
+measures the deadline from the beam-block's own block_done. Because beam-blocks are decided in
+order, the first beam-block of a block reaches the head no later than the others, so its deadline
+also ends the wait for the rest of that block through rule 2. A beam-block that waits holds every
+later beam-block, of every beam, behind it. The deadline should not exceed two block periods, so
+that the cells of a waiting block are not taken over by newer blocks (section 3.3).
 
 Once decided, the records of the beam-block are decided one per cycle in their order of arrival,
 after one cycle for the beam-block itself, and they leave towards pmt_dma in that order. Records
