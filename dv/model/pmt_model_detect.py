@@ -175,6 +175,7 @@ class Clustering:
         self.clusters_opened = [0] * num_beams
         self.records: List[List[dict]] = [[] for _ in range(num_beams)]
         self.offers: List[List[dict]] = [[] for _ in range(num_beams)]
+        self.marks: List[List[tuple]] = [[] for _ in range(num_beams)]
 
     def _release(self, beam: int, slots: List[int], settings: DetectSettings):
         table = self.tables[beam]
@@ -222,6 +223,7 @@ class Clustering:
             fraction = int(result.fraction[trial, sample])
             peak = (32 * block + sample) & 0xFFFFFFFF
             start = (peak - (1 << width_index) + 1) & 0xFFFFFFFF
+            self.marks[beam].append((peak, trial))
             matched_open = None
             matched_closed = False
             for n, cluster in enumerate(table):

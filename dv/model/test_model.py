@@ -16,6 +16,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 import pmt_arith  # noqa: E402
 import pmt_model_dd  # noqa: E402
 import pmt_model  # noqa: E402
+import pmt_model_coi  # noqa: E402
 import pmt_model_detect  # noqa: E402
 import pmt_model_nrm  # noqa: E402
 import pmt_model_rob  # noqa: E402
@@ -377,6 +378,92 @@ def test_continuation_and_table_full():
     # Arrival order is trial by trial, so trial 120 at sample 0 is the one dropped
     assert [record["peak_seq"] for record in records] == [288] * 12 + [308] * 4
     assert [record["record_sequence"] for record in records] == list(range(2, 18))
+
+
+# ------------------------------------------------------------------------------
+# Coincidence veto and trigger messages
+# ------------------------------------------------------------------------------
+def _record(beam, peak, trial, flags=1 << 2, sequence=0):
+    return dict(peak_seq=peak, start_seq=peak - 3, end_seq=peak + 2, peak_trial=trial, trial_first=trial - 2,
+                trial_last=trial + 5, snr=0x0A00, beam=beam, width_index=2, min_valid_fraction=200,
+                flags=flags, coincidence_count=0, drop_count=0, member_count=9, record_sequence=sequence)
+
+
+def test_cell_address():
+    # Reduced size: 128 trials, so a trial bin is at least 2 trials; time bins of 8 spectra
+    settings = pmt_model_coi.CoincidenceSettings(time_shift=1, trial_shift=0)
+    coincidence = pmt_model_coi.Coincidence(4, 128, settings)
+    # seq 0x1234567D: block 0x91A2B3 (slot 3), sample 29 (bin 3); trial 77: bin 38
+    assert coincidence.address(0x1234567D, 77) == 512 * 3 + 64 * 3 + 38
+    # Full size: trial bins of at least 16 trials, and 64 bins wrap
+    coincidence = pmt_model_coi.Coincidence(32, 1024, pmt_model_coi.CoincidenceSettings(trial_shift=2))
+    assert coincidence.address(32 * 6 + 4, 1023) == 512 * 2 + 64 * 1 + 63
+
+
+def test_veto_above_threshold_only():
+    settings = pmt_model_coi.CoincidenceSettings(veto_beams=2, trigger_holdoff=0)
+    coincidence = pmt_model_coi.Coincidence(4, 128, settings)
+    # Block 10: beams 0 to 2 mark the cell of (330, 40); beam 3 marks another bin
+    for beam in range(4):
+        coincidence.beam_block(beam, 10, [], [(330, 40)] if beam < 3 else [(330, 60)])
+    # Block 11 releases the records; beam 3's waits for nobody once every beam has reached 11
+    for beam in range(4):
+        peak, trial = (331, 41) if beam < 3 else (330, 60)
+        coincidence.beam_block(beam, 11, [_record(beam, peak, trial, sequence=beam)], [])
+    records = [coincidence.records[beam][0] for beam in range(4)]
+    assert [record["coincidence_count"] for record in records] == [3, 3, 3, 1]
+    assert [record["flags"] for record in records] == [1 << 1, 1 << 1, 1 << 1, 1 << 2]
+    assert len(coincidence.messages) == 1
+    assert coincidence.counts == {(0, 0): 1, (0, 1): 1, (0, 2): 1, (1, 3): 1}
+
+
+def test_decision_waits_for_every_beam():
+    coincidence = pmt_model_coi.Coincidence(2, 128, pmt_model_coi.CoincidenceSettings())
+    coincidence.beam_block(0, 11, [_record(0, 330, 40)], [(330, 40)])
+    assert coincidence.records[0] == []
+    # Beam 1 marks the same cell before it finishes block 11
+    coincidence.beam_block(1, 11, [], [(329, 40)])
+    assert coincidence.records[0][0]["coincidence_count"] == 2
+
+
+def test_newer_block_takes_the_cell():
+    coincidence = pmt_model_coi.Coincidence(1, 128, pmt_model_coi.CoincidenceSettings())
+    coincidence.beam_block(0, 10, [], [(330, 40)])
+    # Block 14 uses slot 2 again; a record of block 10 released later finds the cell stale
+    coincidence.beam_block(0, 14, [_record(0, 330, 40)], [(458, 40)])
+    record = coincidence.records[0][0]
+    assert record["flags"] == 1 << 6 and record["coincidence_count"] == 0
+    assert coincidence.messages == [] and coincidence.counts == {(5, 0): 1}
+    # A mark of an older block never overwrites a newer one
+    coincidence.mark(0, 330, 40)
+    assert coincidence.map[coincidence.address(458, 40)].block == 14
+
+
+def test_holdoff_and_full_queue():
+    settings = pmt_model_coi.CoincidenceSettings(veto_beams=2, trigger_holdoff=20)
+    coincidence = pmt_model_coi.Coincidence(1, 128, settings, stalled=True)
+    peaks = [100, 119, 120, 200, 300, 400, 410]
+    for index, peak in enumerate(peaks):
+        coincidence.beam_block(0, (peak >> 5) + 1, [_record(0, peak, 40, sequence=index)], [(peak, 40)])
+    coincidence.finish()
+    flags = [record["flags"] for record in coincidence.records[0]]
+    # 119 is held off by 100; 120 is not; 400 and 410 find the queue full, and
+    # a dropped message starts no holdoff, so 410 is dropped too
+    assert flags == [4, 0, 4, 4, 4, 0, 0]
+    assert [message["sequence"] for message in coincidence.messages] == [0, 1, 2, 3]
+    assert coincidence.message_sequence == 6
+    assert coincidence.counts == {(1, 0): 4, (2, 0): 1, (3, 0): 2}
+
+
+def test_message_layout():
+    record = _record(3, 0x00012345, 100, flags=(1 << 2) | 1, sequence=0xBEEF)
+    record["coincidence_count"] = 1
+    beats = pmt_model_coi.message_beats(record, 0x1234)
+    assert beats[0] == 0x00012345_01031234
+    assert beats[1] == 0x0001_05_02_0A00_0064
+    assert beats[2] == 0x00012347_00012342
+    # dump start 0x12342 - 2 x 105 = 0x12270, sweep 200
+    assert beats[3] == 0xBEEF_00C8_00012270
 
 
 # ------------------------------------------------------------------------------
