@@ -118,6 +118,14 @@ pnr:
 # the RTL to the model at the reduced size.
 TARGET_SETTINGS := '{"mean_shift": 10, "variance_shift": 10, "baseline_shift": 8, "initial_variance": 9437184}'
 
+# latency: the trigger latency on pmt_top at the throughput size and full-load
+# input pace, with the part for the full chip's other beams computed
+.PHONY: latency
+latency:
+	@$(MAKE) --no-print-directory test-latency
+	@grep -h "^LATENCY" $(BUILD)/test/latency/run.log
+	@grep -q PASS $(BUILD)/test/latency/result
+
 .PHONY: sensitivity robustness
 sensitivity:
 	python3 dv/model/pmt_sensitivity_full.py --pulses 200 --jobs $(JOBS) --warm-up 48 --check-every 25 \

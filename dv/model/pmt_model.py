@@ -12,7 +12,8 @@ The model follows the unit parts of the Interface and Datapath
 Specifications: admission (pmt_model_ing), the reorder window
 (pmt_model_rob), normalization (pmt_model_nrm), the input and subband rings
 with their epochs and both dedispersion stages (pmt_model_dd), boxcars,
-S/N and clustering (pmt_model_detect). Records leave in the order the host
+S/N and clustering (pmt_model_detect), and the coincidence veto with its
+trigger messages (pmt_model_coi). Records leave in the order the host
 ring receives them per beam, with no drops, so a case must keep the ring
 large enough, or switch it off (host_ring_entries 0), in which case every
 record is dropped and counted. Timing-dependent behaviour is outside the model: DRAM errors
@@ -49,8 +50,11 @@ vid               list per beam of a VID (null = untagged)
 frame_gap         idle mac_clk cycles between frames (3)
 f_low, f_high     band edges in MHz (1200, 1500)
 config            overrides of Config fields by name (max_jump, resync_beams,
-                  beam_timeout, ring geometry) or of the bank 1 search
-                  settings (mean_shift, clip_level, candidate_threshold, ...)
+                  beam_timeout, ring geometry, coincidence_built,
+                  trigger_stalled), of the bank 1 search settings
+                  (mean_shift, clip_level, candidate_threshold, ...) or of
+                  the coincidence settings (veto_beams, decide_deadline,
+                  trigger_holdoff, time_shift, trial_shift)
 trace             true to write trace.txt
 ================  =============================================================
 
@@ -73,6 +77,14 @@ Output folder
     ``$fscanf(fd, "%h\\n", record)`` reads it into a ``pmt_pkg::record_t``.
     Records are grouped by beam (beam 0 first), and within a beam they are in
     the order the chip writes them. No comments or blank lines.
+``triggers.txt``
+    The expected trigger messages in the order they are queued, one per
+    line: beam, exact (1 when the message sequence number is fixed, 0 when
+    messages of other beams in the same block may take their numbers in
+    another order), message sequence number in decimal, then the four beats
+    as 16 lower-case hex digits each. With trigger_stalled the trigger
+    stream is held off for the whole run, so the first four messages are
+    queued and the rest dropped.
 ``counters.txt``
     Counter values the model expects once every released spectrum has been
     processed, one per line, ``<unit> <id> <beam> <value>`` in decimal, for
@@ -108,6 +120,7 @@ import pmt_pulses  # noqa: E402
 import pmt_registers  # noqa: E402
 import pmt_tables  # noqa: E402
 from pmt_model_dd import Stage1, Stage2, load_delays, load_plan  # noqa: E402
+from pmt_model_coi import Coincidence, CoincidenceSettings  # noqa: E402
 from pmt_model_detect import Boxcar, Clustering, DetectSettings  # noqa: E402
 from pmt_model_ing import Binding, Ingest  # noqa: E402
 from pmt_model_nrm import NormalizeSettings, Normalize  # noqa: E402
@@ -143,13 +156,16 @@ class Config:
     host_ring_base: int = 0x0000000100000000
     host_ring_entries: int = 4096
     zero_dm_built: bool = True
+    coincidence_built: bool = True
+    trigger_stalled: bool = False
     normalize: NormalizeSettings = dataclasses.field(default_factory=NormalizeSettings)
     detect: DetectSettings = dataclasses.field(default_factory=DetectSettings)
+    output: CoincidenceSettings = dataclasses.field(default_factory=CoincidenceSettings)
 
     def override(self, values: Dict):
         for key, value in values.items():
-            for target in (self, self.normalize, self.detect):
-                if hasattr(target, key) and key not in ("normalize", "detect"):
+            for target in (self, self.normalize, self.detect, self.output):
+                if hasattr(target, key) and key not in ("normalize", "detect", "output"):
                     setattr(target, key, value)
                     break
             else:
@@ -209,6 +225,7 @@ class Model:
         self.stage2 = Stage2(beams, channels // 32, trials)
         self.boxcar = Boxcar(beams, channels, trials)
         self.clustering = Clustering(beams)
+        self.coincidence = Coincidence(beams, trials, config.output, config.trigger_stalled)
         budget = pmt_tables.plan_budget(channels)
         self.plans = [None, load_plan(plan_words, channels, budget)]
         self.delays = [None, load_delays(delay_words, trials, channels // 32, config.max_delay_blocks)]
@@ -252,10 +269,14 @@ class Model:
         fine = self.stage2.block(beam, block, epoch_start, coarse, delays, self.config.max_delay_blocks)
         result = self.boxcar.block(beam, *fine, epoch_start, self.detect_settings[bank])
         records_before = len(self.clustering.records[beam])
+        self.clustering.marks[beam] = []
         opened_before = self.clustering.clusters_opened[beam]
         dropped_before = self.clustering.events_dropped[beam]
         self.clustering.block(beam, block, epoch_start, result, self.detect_settings[bank])
         self.blocks_processed[beam] += 1
+        if self.config.coincidence_built:
+            self.coincidence.beam_block(beam, block, self.clustering.records[beam][records_before:],
+                                        self.clustering.marks[beam])
         if self.trace is not None:
             coarse_total = sum(int(values[0].sum()) for values in coarse.values())
             self.trace.append(
@@ -300,7 +321,13 @@ class Model:
         """Records as the host ring receives them, per beam."""
         if not self.config.host_ring_entries:
             return [[] for _ in self.clustering.records]
+        if self.config.coincidence_built:
+            return self.coincidence.records
         return self.clustering.records
+
+    def trigger_messages(self) -> List[dict]:
+        """Messages in the order they are queued, with their sequence numbers."""
+        return self.coincidence.messages if self.config.coincidence_built else []
 
     def run(self, frames, times: Optional[List[float]] = None) -> List[List[dict]]:
         """Records per beam; times gives each frame's end in core cycles for the beam timeout."""
@@ -318,6 +345,8 @@ class Model:
                 continue
             for token in self.reorder.receive(admitted, None if times is None else times[index]):
                 self._slot(token)
+        if self.config.coincidence_built:
+            self.coincidence.finish()
         return self.host_records()
 
     def counter_values(self) -> Dict[tuple, int]:
@@ -329,6 +358,9 @@ class Model:
             values[(UNIT_NRM, NORMALIZE_IDS[name], beam)] = value
         for (counter, beam), value in self.reorder.counts.items():
             values[(UNIT_ROB, counter, beam)] = value
+        if self.config.coincidence_built:
+            for (counter, beam), value in self.coincidence.counter_values().items():
+                values[(UNIT_COI, counter, beam)] = value
         return values
 
     def counters(self) -> dict:
@@ -352,6 +384,8 @@ def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
     """Runs one case; writes its files unless folder is None."""
     size = case.get("size", "reduced")
     config = Config(**{key: value for key, value in SIZES[size].items()})
+    config.output.veto_beams = config.beams // 2
+    config.output.decide_deadline = config.beams * config.channels * 64
     band_size = pmt_tables.SIZES["full" if size != "reduced" else "reduced"]
     config.f_low = case.get("f_low", band_size["f_low"])
     config.f_high = case.get("f_high", band_size["f_high"])
@@ -427,6 +461,7 @@ def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
         for beam_records in records:
             for record in beam_records:
                 handle.write(f"{pack_record(record):064x}\n")
+    write_triggers(folder, model)
     summary = dict(
         case=case,
         size=size,
@@ -434,6 +469,8 @@ def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
         beats=beats,
         register_writes=len(writes),
         records_per_beam=[len(beam_records) for beam_records in records],
+        vetoed_per_beam=[sum(1 for record in beam_records if record["flags"] & 2) for beam_records in records],
+        triggers=model.trigger_messages(),
         counters=model.counters(),
         pulses=[dataclasses.asdict(pulse) for pulse in pulses],
         host_ring_base=config.host_ring_base,
@@ -450,9 +487,17 @@ def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
         json.dump(summary, handle, indent=1, default=int)
     if not quiet:
         print(f"{len(frames)} frames, {beats} beats, {len(writes)} register writes, "
-              f"records per beam {summary['records_per_beam']}")
+              f"records per beam {summary['records_per_beam']}, vetoed {summary['vetoed_per_beam']}, "
+              f"trigger messages {len(summary['triggers'])}")
     result["summary"] = summary
     return result
+
+
+def write_triggers(folder: str, model: "Model"):
+    with open(os.path.join(folder, "triggers.txt"), "w") as handle:
+        if model.config.coincidence_built:
+            for line in model.coincidence.message_lines():
+                handle.write(line + "\n")
 
 
 def main(argv=None) -> int:

@@ -21,6 +21,10 @@ MEM_SUBBAND_BASE_LOW = 0x00C8
 MEM_SUBBAND_BASE_HIGH = 0x00CC
 MEM_RING_BLOCKS = 0x00D0
 MEM_RESPONSE_TIMEOUT = 0x00D4
+OUT_VETO_BEAMS = 0x0100
+OUT_DECIDE_DEADLINE = 0x0104
+OUT_TRIGGER_HOLDOFF = 0x0108
+OUT_COINCIDENCE_BINS = 0x010C
 RING_BASE_LOW = 0x0120
 RING_BASE_HIGH = 0x0124
 RING_ENTRIES = 0x0128
@@ -72,7 +76,7 @@ def table_writes(window: int, page_register: int, words: List[Tuple[int, int]]) 
 
 
 def configuration(net, config, plan_words, delay_words, first_block: int) -> List[Tuple[int, int]]:
-    """Every write after reset: network, bindings, rings, bank 1 settings and tables, commit."""
+    """Every write after reset: network, bindings, rings, coincidence, bank 1 settings and tables, commit."""
     writes = [
         (NET_MAC_LOW, net.station_mac & 0xFFFFFFFF),
         (NET_MAC_HIGH, net.station_mac >> 32),
@@ -87,7 +91,7 @@ def configuration(net, config, plan_words, delay_words, first_block: int) -> Lis
         writes += [(base + 0x0, mac & 0xFFFFFFFF), (base + 0x4, mac >> 32), (base + 0x8, vid),
                    (base + 0xC, first | (last << 8) | (1 << 31))]
 
-    # Reorder, DRAM and host ring
+    # Reorder, DRAM, coincidence and host ring
     writes += [
         (ROB_MAX_JUMP, config.max_jump),
         (ROB_BEAM_TIMEOUT, config.beam_timeout),
@@ -97,6 +101,10 @@ def configuration(net, config, plan_words, delay_words, first_block: int) -> Lis
         (MEM_SUBBAND_BASE_LOW, config.subband_ring_base & 0xFFFFFFFF),
         (MEM_SUBBAND_BASE_HIGH, config.subband_ring_base >> 32),
         (MEM_RING_BLOCKS, config.ring_blocks | (config.max_delay_blocks << 8)),
+        (OUT_VETO_BEAMS, config.output.veto_beams),
+        (OUT_DECIDE_DEADLINE, config.output.decide_deadline),
+        (OUT_TRIGGER_HOLDOFF, config.output.trigger_holdoff),
+        (OUT_COINCIDENCE_BINS, (config.output.time_shift & 0x3) | ((config.output.trial_shift & 0xF) << 8)),
         (RING_BASE_LOW, config.host_ring_base & 0xFFFFFFFF),
         (RING_BASE_HIGH, config.host_ring_base >> 32),
         (RING_CONSUMER, 0),

@@ -4,12 +4,22 @@
 # =============================================================================
 """Writes the files of one end-to-end test case with the reference model.
 
-    python3 dv/tb/pmt_tb_cases.py CASE.json FOLDER [--cut-frame K]
+    python3 dv/tb/pmt_tb_cases.py CASE.json FOLDER [--cut-frame K] [--no-coincidence]
 
 Without --cut-frame this is the reference model's own case writer. With it,
 the beat file still holds every frame, because the testbench sends frame K up
 to a MAC reset, but records.txt is the model's answer for the stream without
-frame K, which the MAC reset destroys, and counters.txt follows suit.
+frame K, which the MAC reset destroys, and triggers.txt and counters.txt
+follow suit. --no-coincidence writes the answer of the build without the
+coincidence unit.
+
+A case may hold an "expect" entry that states what the test is about:
+triggers (number of trigger messages), vetoed_beams (beams with a vetoed
+record), unvetoed_beams (beams whose records are all not vetoed), and
+dropped (trigger messages dropped on the full queue). Where the model's
+answer misses a statement, expectations.txt names it and the testbench fails
+the test after comparing the design with the model, so that the point of the
+test is never lost silently.
 """
 
 import argparse
@@ -44,6 +54,29 @@ def records_without(case: dict, built: dict, folder: str, cut_frame: int):
     return model.run(frames, times), model
 
 
+def check_expectations(case: dict, model, folder: str) -> None:
+    expect = case.get("expect", {})
+    records = model.host_records()
+    messages = model.trigger_messages()
+    vetoed = [beam for beam, beam_records in enumerate(records) if any(r["flags"] & 2 for r in beam_records)]
+    clean = [beam for beam, beam_records in enumerate(records)
+             if beam_records and not any(r["flags"] & 2 for r in beam_records)]
+    dropped = sum(value for (counter, beam), value in model.coincidence.counts.items() if counter == 3)
+    problems = []
+    if "triggers" in expect and len(messages) != expect["triggers"]:
+        problems.append(f"{len(messages)} trigger messages, the case expects {expect['triggers']}")
+    if "vetoed_beams" in expect and vetoed != expect["vetoed_beams"]:
+        problems.append(f"vetoed records in beams {vetoed}, the case expects {expect['vetoed_beams']}")
+    if "unvetoed_beams" in expect and not set(expect["unvetoed_beams"]) <= set(clean):
+        problems.append(f"beams with records and no veto {clean}, the case expects {expect['unvetoed_beams']}")
+    if "dropped" in expect and dropped != expect["dropped"]:
+        problems.append(f"{dropped} trigger messages dropped, the case expects {expect['dropped']}")
+    with open(os.path.join(folder, "expectations.txt"), "w") as handle:
+        for problem in problems:
+            print(f"case expectation missed: {problem}")
+            handle.write(problem + "\n")
+
+
 def write_counters(folder: str, model) -> None:
     with open(os.path.join(folder, "counters.txt"), "w") as handle:
         for (unit, counter, beam), value in sorted(model.counter_values().items()):
@@ -55,16 +88,22 @@ def main(argv=None) -> int:
     parser.add_argument("case", help="test case description (JSON)")
     parser.add_argument("folder", help="output folder")
     parser.add_argument("--cut-frame", type=int, help="frame cut by a MAC reset, from 0")
+    parser.add_argument("--no-coincidence", action="store_true", help="build without the coincidence unit")
     args = parser.parse_args(argv)
 
     with open(args.case) as handle:
         case = json.load(handle)
+    if args.no_coincidence:
+        case.setdefault("config", {})["coincidence_built"] = False
     built = pmt_model.build_case(case, args.folder)
     if args.cut_frame is None:
+        check_expectations(case, built["model"], args.folder)
         return 0
 
     records, model = records_without(case, built, args.folder, args.cut_frame)
+    check_expectations(case, model, args.folder)
     write_counters(args.folder, model)
+    pmt_model.write_triggers(args.folder, model)
     with open(os.path.join(args.folder, "records.txt"), "w") as handle:
         for beam_records in records:
             for record in beam_records:

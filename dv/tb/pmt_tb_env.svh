@@ -22,6 +22,11 @@ class pmt_tb_env;
   counter_value_t           expected_counters[$];
   int                       truncated_count       = -1;
   int                       truncated_info        = -1;
+
+  // A counter whose value depends on timing, so the model cannot give it,
+  // which must count at least once in some beam (unit 0 = none)
+  int unsigned              nonzero_unit;
+  int unsigned              nonzero_id;
   int unsigned              truncated_logged;
 
   // End of a run: every expected record seen and settle_cycles more, or no
@@ -106,8 +111,9 @@ class pmt_tb_env;
     @(posedge mac_vif.clk);
     mac_vif.reset_n <= 1'b0;
     mac.reset_begin();
-    pmt_tb_log::note("env", $sformatf(
-                     "MAC reset, %0d frames done, %0d frames cut so far", mac.frames_done, mac.frames_cut));
+    pmt_tb_log::note(
+        "env", $sformatf(
+        "MAC reset, %0d frames done, %0d frames cut so far", mac.frames_done, mac.frames_cut));
     hold_cycles(cycles);
     @(posedge mac_vif.clk);
     mac_vif.reset_n <= 1'b1;
@@ -124,17 +130,18 @@ class pmt_tb_env;
     software.pause();
     @(posedge axil_vif.clk);
     axil_vif.reset_n <= 1'b0;
-    pmt_tb_log::note("env", $sformatf(
-                     "core reset in frame %0d after %0d of its beats", mac.frames_done, mac.frame_beats));
+    pmt_tb_log::note(
+        "env", $sformatf(
+        "core reset in frame %0d after %0d of its beats", mac.frames_done, mac.frame_beats));
     hold_cycles(cycles);
     @(posedge axil_vif.clk);
     axil_vif.reset_n <= 1'b1;
     software.forget();
     registers.read(REG_ID, id, resp, 1'b1);
     if (resp !== RESP_OKAY || id !== CHIP_ID) begin
-      pmt_tb_log::error("env", $sformatf(
-                        "ID read presented in the first cycle after the core reset gave 0x%h (%b)", id, resp
-                        ));
+      pmt_tb_log::error(
+          "env", $sformatf(
+          "ID read presented in the first cycle after the core reset gave 0x%h (%b)", id, resp));
     end else begin
       pmt_tb_log::note("env", "ID read in the first cycle after the core reset returned PMTF");
     end
@@ -191,7 +198,8 @@ class pmt_tb_env;
     registers.read_okay(REG_ID, id);
     if (id !== CHIP_ID) pmt_tb_log::error("env", $sformatf("ID reads 0x%h", id));
     registers.read_okay(REG_BUILD, build);
-    if (build !== want) pmt_tb_log::error("env", $sformatf("BUILD reads 0x%h, expected 0x%h", build, want));
+    if (build !== want)
+      pmt_tb_log::error("env", $sformatf("BUILD reads 0x%h, expected 0x%h", build, want));
   endtask
 
   // Loads one test case. The stream is held until the configuration is
@@ -199,17 +207,21 @@ class pmt_tb_env;
   task automatic load_case(string folder);
     int unsigned beats;
     int unsigned records;
+    int unsigned messages;
 
     mac.hold = 1'b1;
     wait_frame_start();
-    beats   = mac.load({folder, "/mac_beats.txt"});
-    records = scoreboard.load({folder, "/records.txt"});
+    beats    = mac.load({folder, "/mac_beats.txt"});
+    records  = scoreboard.load({folder, "/records.txt"});
+    messages = trigger.load({folder, "/triggers.txt"});
     load_counters({folder, "/counters.txt"});
+    check_expectations({folder, "/expectations.txt"});
     pmt_tb_log::note("env", $sformatf(
-                     "case %s: %0d beats, %0d expected records, %0d expected counters",
+                     "case %s: %0d beats, %0d expected records, %0d expected trigger messages, %0d expected counters",
                      folder,
                      beats,
                      records,
+                     messages,
                      expected_counters.size()
                      ));
     // The delay-table RAMs are cleared after a core reset, and table writes
@@ -238,8 +250,9 @@ class pmt_tb_env;
     int unsigned     seen = scoreboard.received_total;
 
     while (!mac.done()) @(posedge axil_vif.clk);
-    pmt_tb_log::note("env", $sformatf(
-                     "%s: every beat sent, %0d records still expected", phase, scoreboard.outstanding()));
+    pmt_tb_log::note(
+        "env", $sformatf(
+        "%s: every beat sent, %0d records still expected", phase, scoreboard.outstanding()));
     while (scoreboard.outstanding() > 0 && quiet < quiet_limit) begin
       repeat (1000) @(posedge axil_vif.clk);
       if (scoreboard.received_total != seen) begin
@@ -250,6 +263,14 @@ class pmt_tb_env;
       end
     end
     repeat (settle_cycles) @(posedge axil_vif.clk);
+
+    // Every record is decided by now, so a stalled trigger stream can drain
+    trigger.stalled = 1'b0;
+    quiet = 0;
+    while (trigger.outstanding() > 0 && quiet < quiet_limit) begin
+      repeat (1000) @(posedge axil_vif.clk);
+      quiet += 1000;
+    end
     software.pause();
     software.drain();
     check_counters(phase);
@@ -257,7 +278,27 @@ class pmt_tb_env;
     if (pmt_tb_log::errors > 0) dump_counters();
     software.enabled = 1'b1;
     scoreboard.finish(phase, 1'b0);
+    trigger.finish(phase, 1'b0);
   endtask
+
+  // A statement of the case that the model's answer misses fails the test,
+  // which still compares the design with the model
+  function void check_expectations(string path);
+    int    fd;
+    string line;
+
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      pmt_tb_log::error("env", $sformatf("cannot open %s", path));
+      return;
+    end
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      pmt_tb_log::error("case", {"the model's answer misses the point of the test: ", line});
+    end
+    $fclose(fd);
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Counters and error log
@@ -276,7 +317,9 @@ class pmt_tb_env;
     while ($fgets(
         line, fd
     ) != 0) begin
-      if ($sscanf(line, "%d %d %d %d", counter.unit, counter.id, counter.beam, counter.value) != 4) begin
+      if ($sscanf(
+              line, "%d %d %d %d", counter.unit, counter.id, counter.beam, counter.value
+          ) != 4) begin
         pmt_tb_log::error("env", $sformatf("bad line in %s: %s", path, line));
         continue;
       end
@@ -333,22 +376,42 @@ class pmt_tb_env;
       waited += 5000;
     end
     compare_counters(phase, 1'b1, differing);
-    $display("%s: %0d model counters compared, %0d differ", phase, expected_counters.size(), differing);
+    $display("%s: %0d model counters compared, %0d differ", phase, expected_counters.size(),
+             differing);
+
+    if (nonzero_unit != 0) begin
+      longint unsigned total = 0;
+      for (int unsigned beam = 0; beam < NUM_BEAMS; beam++) begin
+        read_counter(nonzero_unit, nonzero_id, beam, value, resp);
+        if (resp !== RESP_OKAY)
+          pmt_tb_log::error("env", $sformatf("%s: counter read failed", phase));
+        total += longint'(value);
+      end
+      $display("%s: counter unit %0d id %0d counts %0d over every beam", phase, nonzero_unit,
+               nonzero_id, total);
+      if (total == 0) begin
+        pmt_tb_log::error(
+            "env", $sformatf(
+            "%s: counter unit %0d id %0d never counted", phase, nonzero_unit, nonzero_id));
+      end
+    end
 
     read_counter(UNIT_ING, ING_TRUNCATED, 0, value, resp);
     $display("%s: ingest counted %0d truncated frames", phase, value);
     if (truncated_count >= 0 && value !== 32'(truncated_count)) begin
-      pmt_tb_log::error("env", $sformatf(
-                        "%s: ingest counted %0d truncated frames, expected %0d", phase, value, truncated_count
-                        ));
+      pmt_tb_log::error(
+          "env", $sformatf(
+          "%s: ingest counted %0d truncated frames, expected %0d", phase, value, truncated_count));
     end
     truncated_logged = 0;
     dump_log();
     if (truncated_info >= 0 && truncated_logged != 1) begin
-      pmt_tb_log::error(
-          "env", $sformatf(
-          "%s: %0d TRUNCATED log entries with info %0d, expected one", phase, truncated_logged, truncated_info
-          ));
+      pmt_tb_log::error("env", $sformatf(
+                        "%s: %0d TRUNCATED log entries with info %0d, expected one",
+                        phase,
+                        truncated_logged,
+                        truncated_info
+                        ));
     end
   endtask
 
@@ -380,7 +443,8 @@ class pmt_tb_env;
       if (head[31] !== 1'b1) break;
       registers.read_okay(REG_LOG_INFO, info);
       registers.write_okay(REG_LOG_POP, 32'h1);
-      $display("log: unit %0d code 0x%02h beam %0d info 0x%08h", head[19:16], head[15:8], head[7:0], info);
+      $display("log: unit %0d code 0x%02h beam %0d info 0x%08h", head[19:16], head[15:8],
+               head[7:0], info);
       if (head[19:16] == 4'(UNIT_ING) && head[15:8] == ING_TRUNCATED && info == truncated_info) begin
         truncated_logged++;
       end
@@ -391,13 +455,15 @@ class pmt_tb_env;
   // Summary
   // ---------------------------------------------------------------------------
   function void report();
-    $display("mac: %0d beats accepted, %0d frames, %0d cut by a MAC reset, %0d accepted in the core reset",
-             mac.beats_accepted, mac.frames_done, mac.frames_cut, mac_monitor.beats_in_core_reset);
-    $display("mac: longest wait for TREADY after a reset %0d mac_clk cycles", mac_monitor.longest_release);
+    $display(
+        "mac: %0d beats accepted, %0d frames, %0d cut by a MAC reset, %0d accepted in the core reset",
+        mac.beats_accepted, mac.frames_done, mac.frames_cut, mac_monitor.beats_in_core_reset);
+    $display("mac: longest wait for TREADY after a reset %0d mac_clk cycles",
+             mac_monitor.longest_release);
     $display("host: %0d bursts, at most %0d outstanding", host.bursts_done, host.most_outstanding);
-    $display("software: %0d polls, %0d interrupts, %0d records read, largest backlog %0d", software.polls,
-             software.interrupts, software.records_read, software.largest_backlog);
-    $display("registers: %0d writes, %0d reads, %0d ended by reset", registers.writes, registers.reads,
-             registers.aborted);
+    $display("software: %0d polls, %0d interrupts, %0d records read, largest backlog %0d",
+             software.polls, software.interrupts, software.records_read, software.largest_backlog);
+    $display("registers: %0d writes, %0d reads, %0d ended by reset", registers.writes,
+             registers.reads, registers.aborted);
   endfunction
 endclass

@@ -44,9 +44,12 @@ class pmt_tb_knobs;
   }
 
   function void print();
-    $display("knobs: mac gap %0d%% up to %0d, host aw stall %0d%% w stall %0d%% b delay up to %0d, ",
-             mac_gap_percent, mac_gap_max, host_aw_stall_percent, host_w_stall_percent, host_b_delay_max);
-    $display("knobs: register delay up to %0d, poll %0d..%0d cycles, consume batch up to %0d",
-             axil_delay_max, poll_min, poll_max, consume_batch_max);
+    $display(
+        "knobs: mac gap %0d%% up to %0d, host aw stall %0d%% w stall %0d%% b delay up to %0d, ",
+        mac_gap_percent, mac_gap_max, host_aw_stall_percent, host_w_stall_percent,
+        host_b_delay_max);
+    $display(
+        "knobs: register delay up to %0d, poll %0d..%0d cycles, consume batch up to %0d, trigger ready %0d%%",
+        axil_delay_max, poll_min, poll_max, consume_batch_max, trigger_ready_percent);
   endfunction
 endclass

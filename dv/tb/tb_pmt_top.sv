@@ -206,7 +206,9 @@ module tb_pmt_top #(
   a_registers_quiet_in_reset :
   assert property (@(posedge clk) (!reset_n && in_core_reset) |->
       !axil_bus.awready && !axil_bus.wready && !axil_bus.arready && !axil_bus.bvalid && !axil_bus.rvalid)
-  else pmt_tb_log::error_repeated("assertion", "register port ready or response high during the core reset");
+  else
+    pmt_tb_log::error_repeated("assertion",
+                               "register port ready or response high during the core reset");
 
   a_dram_quiet_in_reset :
   assert property (@(posedge clk) (!reset_n && in_core_reset) |->
@@ -217,16 +219,35 @@ module tb_pmt_top #(
   // Specification, DRAM layout and ring protocol), so only reset is checked
   a_dram_ready_low_in_reset :
   assert property (@(posedge clk) (!reset_n && in_core_reset) |-> !dram_bready && !dram_rready)
-  else pmt_tb_log::error_repeated("assertion", "m_axi_dram_bready or rready high during the core reset");
+  else
+    pmt_tb_log::error_repeated("assertion",
+                               "m_axi_dram_bready or rready high during the core reset");
 
   a_host_quiet_in_reset :
   assert property (@(posedge clk) (!reset_n && in_core_reset) |-> !host_bus.awvalid && !host_bus.wvalid)
   else pmt_tb_log::error_repeated("assertion", "host write valid during the core reset");
 
-  // The coincidence unit is not built, so the trigger port stays idle
-  a_trigger_idle :
-  assert property (@(posedge clk) (reset_n && !in_core_reset) |-> !trigger_bus.tvalid)
-  else pmt_tb_log::error_repeated("assertion", "m_axis_trigger_tvalid is high");
+  a_trigger_quiet_in_reset :
+  assert property (@(posedge clk) (!reset_n && in_core_reset) |-> !trigger_bus.tvalid)
+  else pmt_tb_log::error_repeated("assertion", "m_axis_trigger_tvalid high during the core reset");
+
+  // A trigger beat, once offered, waits unchanged for TREADY
+  a_trigger_beat_held :
+  assert property (@(posedge clk) disable iff (!reset_n)
+      trigger_bus.tvalid && !trigger_bus.tready |=>
+      trigger_bus.tvalid && $stable(
+      trigger_bus.tdata
+  ) && $stable(
+      trigger_bus.tlast
+  ))
+  else pmt_tb_log::error_repeated("assertion", "trigger beat changed or withdrawn before TREADY");
+
+  // Without the coincidence unit the trigger port stays idle
+  if (!ENABLE_COINCIDENCE) begin : g_no_coincidence
+    a_trigger_idle :
+    assert property (@(posedge clk) (reset_n && !in_core_reset) |-> !trigger_bus.tvalid)
+    else pmt_tb_log::error_repeated("assertion", "m_axis_trigger_tvalid is high");
+  end
 
   a_irq_known :
   assert property (@(posedge clk) reset_n |-> !$isunknown(axil_bus.irq))
@@ -247,10 +268,28 @@ module tb_pmt_top #(
   end
 
   // ---------------------------------------------------------------------------
-  // Tests
+  // Trigger latency, measured when the latency test names its packets
   // ---------------------------------------------------------------------------
   pmt_tb_env env;
+  longint unsigned frames_done;
 
+  always @(posedge clk) frames_done <= env == null ? 0 : longint'(env.mac.frames_done);
+
+  pmt_tb_latency latency (
+      .clk           (clk),
+      .reset_n       (reset_n),
+      .frames_done   (frames_done),
+      .arvalid       (dram_arvalid),
+      .arready       (dram_arready),
+      .araddr        (dram_araddr),
+      .trigger_tvalid(trigger_bus.tvalid),
+      .trigger_tready(trigger_bus.tready),
+      .trigger_tlast (trigger_bus.tlast)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
   initial begin
     string       test = "stream";
     string       case_a = "";
@@ -262,6 +301,10 @@ module tb_pmt_top #(
     int unsigned quiet = 150000;
     int          truncated_count = -1;
     int          truncated_info = -1;
+    int          trigger_ready = -1;
+    int unsigned trigger_stall = 0;
+    int unsigned nonzero_unit = 0;
+    int unsigned nonzero_id = 0;
 
     void'($value$plusargs("test=%s", test));
     void'($value$plusargs("case=%s", case_a));
@@ -274,18 +317,26 @@ module tb_pmt_top #(
     void'($value$plusargs("quiet_cycles=%d", quiet));
     void'($value$plusargs("truncated_count=%d", truncated_count));
     void'($value$plusargs("truncated_info=%d", truncated_info));
+    void'($value$plusargs("trigger_ready=%d", trigger_ready));
+    void'($value$plusargs("trigger_stall=%d", trigger_stall));
+    void'($value$plusargs("nonzero_unit=%d", nonzero_unit));
+    void'($value$plusargs("nonzero_id=%d", nonzero_id));
 
-    mac_bus.reset_n     = 1'b0;
-    axil_bus.reset_n    = 1'b0;
-    mac_bus.tvalid      = 1'b0;
+    mac_bus.reset_n       = 1'b0;
+    axil_bus.reset_n      = 1'b0;
+    mac_bus.tvalid        = 1'b0;
 
-    env                 = new(mac_bus, axil_bus, host_bus, trigger_bus);
-    env.quiet_limit     = quiet;
-    env.truncated_count = truncated_count;
-    env.truncated_info  = truncated_info;
+    env                   = new(mac_bus, axil_bus, host_bus, trigger_bus);
+    env.quiet_limit       = quiet;
+    env.truncated_count   = truncated_count;
+    env.truncated_info    = truncated_info;
+    env.nonzero_unit      = nonzero_unit;
+    env.nonzero_id        = nonzero_id;
     env.built_coincidence = ENABLE_COINCIDENCE;
     env.built_zero_dm     = ENABLE_ZERO_DM;
     env.setup(seed, heavy != 0);
+    if (trigger_ready >= 0) env.trigger.ready_percent = trigger_ready;
+    env.trigger.stalled = trigger_stall != 0;
     env.start();
     env.reset_both(16);
     env.check_id();
@@ -311,6 +362,34 @@ module tb_pmt_top #(
         env.mac.hold = 1'b1;
         env.core_reset(24);
         env.scoreboard.finish("before the core reset", 1'b1);
+        env.trigger.finish("before the core reset", 1'b1);
+        env.wait_frame_start();
+        env.load_case(case_b);
+        env.finish_traffic("after the core reset");
+      end
+
+      // Stream at the full-load pace, then the trigger latency
+      "latency": begin
+        env.load_case(case_a);
+        env.finish_traffic("run");
+        latency.report();
+      end
+
+      // Core reset with a trigger message half sent; a second case runs on
+      // the fresh core and its messages start again at sequence 0
+      "reset_trigger": begin
+        env.load_case(case_a);
+        env.trigger.hold_mid_message(2);
+        env.mac.hold = 1'b1;
+        env.core_reset(24);
+        env.scoreboard.finish("before the core reset", 1'b1);
+        env.trigger.finish("before the core reset", 1'b1);
+        if (env.trigger.cut_messages != 1) begin
+          pmt_tb_log::error(
+              "test", $sformatf(
+              "the core reset cut %0d trigger messages, expected one", env.trigger.cut_messages));
+        end
+        env.trigger.stalled = 1'b0;
         env.wait_frame_start();
         env.load_case(case_b);
         env.finish_traffic("after the core reset");

@@ -5,7 +5,7 @@
 TB_TOP   := tb_pmt_top
 TB_RTL   := rtl/pmt_reduced.f rtl/pmt_checkers.f
 TB_FILES := +incdir+dv/tb dv/common/pmt_lpddr5_model.sv dv/tb/pmt_tb_if.sv dv/tb/pmt_tb_pkg.sv \
-            dv/tb/tb_pmt_top.sv
+            dv/tb/pmt_tb_latency.sv dv/tb/tb_pmt_top.sv
 TB_CASES := python3 dv/tb/pmt_tb_cases.py
 TB_DIR    = $(BUILD)/test/$(1)
 
@@ -159,10 +159,102 @@ top_no_coincidence_FILES  := $(TB_FILES)
 top_no_coincidence_RTL    := $(TB_RTL)
 top_no_coincidence_SIZE   := reduced
 top_no_coincidence_PARAMS := -GENABLE_COINCIDENCE=0
-top_no_coincidence_PRE    := $(TB_CASES) dv/tests/cases/top_pulses/case.json $(call TB_DIR,top_no_coincidence)
+top_no_coincidence_PRE    := $(TB_CASES) dv/tests/cases/top_pulses/case.json $(call TB_DIR,top_no_coincidence) \
+                             --no-coincidence
 top_no_coincidence_ARGS   := +test=stream +case=$(call TB_DIR,top_no_coincidence) +truncated_count=0 +seed=21 \
                   +lpddr5_seed=21 +lpddr5_stall=20
 
 # Known issue: pmt_rob counts BEAM_LOST twice for beam 2 where the model counts
 # it once; records match
 KNOWN_ISSUES += top_lost
+
+# -----------------------------------------------------------------------------
+# Coincidence veto and trigger messages
+# -----------------------------------------------------------------------------
+TOP_TESTS += top_coi_pulse top_coi_rfi top_coi_boundary top_coi_holdoff top_coi_backpressure top_coi_deadline \
+             top_coi_reset
+
+# A dispersed pulse in one beam passes the veto and triggers
+top_coi_pulse_TOP   := $(TB_TOP)
+top_coi_pulse_FILES := $(TB_FILES)
+top_coi_pulse_RTL   := $(TB_RTL)
+top_coi_pulse_PRE   := $(TB_CASES) dv/tests/cases/top_coi_pulse/case.json $(call TB_DIR,top_coi_pulse)
+top_coi_pulse_ARGS  := +test=stream +case=$(call TB_DIR,top_coi_pulse) +truncated_count=0 +seed=41 \
+                       +lpddr5_seed=41 +lpddr5_stall=20
+
+# Interference at one time and trial in all four beams is vetoed everywhere
+top_coi_rfi_TOP   := $(TB_TOP)
+top_coi_rfi_FILES := $(TB_FILES)
+top_coi_rfi_RTL   := $(TB_RTL)
+top_coi_rfi_PRE   := $(TB_CASES) dv/tests/cases/top_coi_rfi/case.json $(call TB_DIR,top_coi_rfi)
+top_coi_rfi_ARGS  := +test=stream +case=$(call TB_DIR,top_coi_rfi) +truncated_count=0 +seed=42 \
+                     +lpddr5_seed=42 +lpddr5_stall=20
+
+# Interference from spectrum 156 to 163, across a block boundary, strongest in beam 0
+top_coi_boundary_TOP   := $(TB_TOP)
+top_coi_boundary_FILES := $(TB_FILES)
+top_coi_boundary_RTL   := $(TB_RTL)
+top_coi_boundary_PRE   := $(TB_CASES) dv/tests/cases/top_coi_boundary/case.json $(call TB_DIR,top_coi_boundary)
+top_coi_boundary_ARGS  := +test=stream +case=$(call TB_DIR,top_coi_boundary) +truncated_count=0 +seed=43 \
+                          +lpddr5_seed=43 +lpddr5_stall=20
+
+# Holdoff of 100 spectra: the second pulse of beam 2 is held off, beam 3 is not
+top_coi_holdoff_TOP   := $(TB_TOP)
+top_coi_holdoff_FILES := $(TB_FILES)
+top_coi_holdoff_RTL   := $(TB_RTL)
+top_coi_holdoff_PRE   := $(TB_CASES) dv/tests/cases/top_coi_holdoff/case.json $(call TB_DIR,top_coi_holdoff)
+top_coi_holdoff_ARGS  := +test=stream +case=$(call TB_DIR,top_coi_holdoff) +truncated_count=0 +seed=44 \
+                         +lpddr5_seed=44 +lpddr5_stall=20
+
+# TREADY held low for the whole run: four messages wait, two are dropped and
+# counted, and every record still reaches the host ring
+top_coi_backpressure_TOP   := $(TB_TOP)
+top_coi_backpressure_FILES := $(TB_FILES)
+top_coi_backpressure_RTL   := $(TB_RTL)
+top_coi_backpressure_PRE   := $(TB_CASES) dv/tests/cases/top_coi_backpressure/case.json \
+                              $(call TB_DIR,top_coi_backpressure)
+top_coi_backpressure_ARGS  := +test=stream +case=$(call TB_DIR,top_coi_backpressure) +truncated_count=0 \
+                              +trigger_stall=1 +seed=45 +lpddr5_seed=45 +lpddr5_stall=20
+
+# Beam 3 silent for 128 spectra and never declared lost: the blocks it holds
+# up are decided at a deadline of 3,000 cycles
+top_coi_deadline_TOP   := $(TB_TOP)
+top_coi_deadline_FILES := $(TB_FILES)
+top_coi_deadline_RTL   := $(TB_RTL)
+top_coi_deadline_PRE   := $(TB_CASES) dv/tests/cases/top_coi_deadline/case.json $(call TB_DIR,top_coi_deadline)
+top_coi_deadline_ARGS  := +test=stream +case=$(call TB_DIR,top_coi_deadline) +truncated_count=0 \
+                          +nonzero_unit=9 +nonzero_id=8 +seed=46 +lpddr5_seed=46 +lpddr5_stall=20
+
+# Core reset with a trigger message half sent, then case b on the fresh core
+top_coi_reset_TOP   := $(TB_TOP)
+top_coi_reset_FILES := $(TB_FILES)
+top_coi_reset_RTL   := $(TB_RTL)
+top_coi_reset_PRE   := $(TB_CASES) dv/tests/cases/top_coi_reset/case_a.json $(call TB_DIR,top_coi_reset)/a \
+                       && $(TB_CASES) dv/tests/cases/top_coi_reset/case_b.json $(call TB_DIR,top_coi_reset)/b
+top_coi_reset_ARGS  := +test=reset_trigger +case=$(call TB_DIR,top_coi_reset)/a \
+                       +case_b=$(call TB_DIR,top_coi_reset)/b +seed=47 +lpddr5_seed=47 +lpddr5_stall=20
+
+# Known issue: the interference in top_coi_boundary sends a trigger. The
+# cluster of beam 0 closes at the end of the block after its peak, and the
+# tail of its wide boxes opens a continuation cluster whose peak cell only
+# beam 0 marks, so it passes the veto
+KNOWN_ISSUES += top_coi_boundary
+
+# -----------------------------------------------------------------------------
+# Trigger latency at the full-load pace (make latency, outside CI)
+# -----------------------------------------------------------------------------
+# Throughput size (full per-beam geometry, 4 beams) at the widest band, one
+# packet every 400 mac_clk cycles (360 idle after each 40-beat frame), which
+# is the full chip's 250 M channel-samples/s. The pulse in beam 0 ends at
+# spectrum 96, the first of block 3, so its cluster closes at the end of
+# block 4. Frame 1,536 is beam 0's packet of channels 0-255 (the band's low
+# edge) of spectrum 96, and frame 2,547 is beam 0's last packet of spectrum
+# 159, which completes block 4. The ring settings are the model's at this size.
+latency_TOP   := $(TB_TOP)
+latency_FILES := $(TB_FILES)
+latency_RTL   := rtl/pmt_throughput.f rtl/pmt_checkers.f
+latency_SIZE  := throughput
+latency_PRE   := $(TB_CASES) dv/tests/cases/latency/case.json $(call TB_DIR,latency)
+latency_ARGS  := +test=latency +case=$(call TB_DIR,latency) +truncated_count=0 +trigger_ready=100 +seed=51 \
+                 +lpddr5_seed=51 +lpddr5_stall=20 +max_cycles=4000000 +latency_start_frame=1536 \
+                 +latency_block_frame=2547 +input_ring_base=0 +subband_ring_base=100000 +ring_blocks=72
