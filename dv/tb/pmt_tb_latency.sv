@@ -75,6 +75,17 @@ module pmt_tb_latency
   assign input_beam_bytes   = longint'(INPUT_RING_BLOCKS_PER_BEAM * BLOCK_SPECTRA * NUM_CHANNELS);
   assign subband_beam_bytes = longint'(NUM_SUBBANDS * COARSE_TRIALS * SLOT_BYTES) * ring_blocks;
 
+  // Read address and its beam, per ring
+  longint unsigned read_address;
+  int              input_beam;
+  int              subband_beam;
+
+  always_comb begin
+    read_address = longint'(araddr);
+    input_beam   = int'((read_address - input_base) / input_beam_bytes);
+    subband_beam = int'((read_address - subband_base) / subband_beam_bytes);
+  end
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (enabled) begin
@@ -91,20 +102,18 @@ module pmt_tb_latency
         trigger_cycle <= cycle;
       end
       if (reset_n && arvalid && arready) begin
-        longint unsigned address = longint'(araddr);
-        if (address >= input_base && address < input_base + NUM_BEAMS * input_beam_bytes) begin
-          int beam = int'((address - input_base) / input_beam_bytes);
-          if (beam != last_stage1_beam) begin
+        if (read_address >= input_base && read_address < input_base + NUM_BEAMS * input_beam_bytes) begin
+          if (input_beam != last_stage1_beam) begin
             stage1_start.push_back(cycle);
-            stage1_beam.push_back(beam);
-            last_stage1_beam = beam;
+            stage1_beam.push_back(input_beam);
+            last_stage1_beam = input_beam;
           end
-        end else if (address >= subband_base && address < subband_base + NUM_BEAMS * subband_beam_bytes) begin
-          int beam = int'((address - subband_base) / subband_beam_bytes);
-          if (beam != last_stage2_beam) begin
+        end else if (read_address >= subband_base &&
+                     read_address < subband_base + NUM_BEAMS * subband_beam_bytes) begin
+          if (subband_beam != last_stage2_beam) begin
             stage2_start.push_back(cycle);
-            stage2_beam.push_back(beam);
-            last_stage2_beam = beam;
+            stage2_beam.push_back(subband_beam);
+            last_stage2_beam = subband_beam;
           end
         end
       end

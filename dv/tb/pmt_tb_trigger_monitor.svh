@@ -240,6 +240,8 @@ class pmt_tb_trigger_monitor;
   // End of a phase
   // ---------------------------------------------------------------------------
   function void finish(string phase, bit prefix);
+    string allowance = "";
+    if (prefix) allowance = " (allowed after the reset)";
     if (!prefix) begin
       foreach (expected[beam]) begin
         foreach (expected[beam][index]) begin
@@ -256,7 +258,6 @@ class pmt_tb_trigger_monitor;
     end
     $display(
         "trigger %s: %0d expected, %0d received, %0d matched, %0d still expected%s, %0d beats taken",
-        phase, expected_total, messages, matched, outstanding(),
-        prefix ? " (allowed after the reset)" : "", beats_taken);
+        phase, expected_total, messages, matched, outstanding(), allowance, beats_taken);
   endfunction
 endclass
