@@ -22,6 +22,11 @@ class pmt_tb_env;
   counter_value_t           expected_counters[$];
   int                       truncated_count       = -1;
   int                       truncated_info        = -1;
+
+  // A counter whose value depends on timing, so the model cannot give it,
+  // which must count at least once in some beam (unit 0 = none)
+  int unsigned              nonzero_unit;
+  int unsigned              nonzero_id;
   int unsigned              truncated_logged;
 
   // End of a run: every expected record seen and settle_cycles more, or no
@@ -202,17 +207,21 @@ class pmt_tb_env;
   task automatic load_case(string folder);
     int unsigned beats;
     int unsigned records;
+    int unsigned messages;
 
     mac.hold = 1'b1;
     wait_frame_start();
-    beats   = mac.load({folder, "/mac_beats.txt"});
-    records = scoreboard.load({folder, "/records.txt"});
+    beats    = mac.load({folder, "/mac_beats.txt"});
+    records  = scoreboard.load({folder, "/records.txt"});
+    messages = trigger.load({folder, "/triggers.txt"});
     load_counters({folder, "/counters.txt"});
+    check_expectations({folder, "/expectations.txt"});
     pmt_tb_log::note("env", $sformatf(
-                     "case %s: %0d beats, %0d expected records, %0d expected counters",
+                     "case %s: %0d beats, %0d expected records, %0d expected trigger messages, %0d expected counters",
                      folder,
                      beats,
                      records,
+                     messages,
                      expected_counters.size()
                      ));
     // Table writes are refused until the RAM clears after a core reset have
@@ -263,6 +272,14 @@ class pmt_tb_env;
       end
     end
     repeat (settle_cycles) @(posedge axil_vif.clk);
+
+    // Every record is decided by now, so a stalled trigger stream can drain
+    trigger.stalled = 1'b0;
+    quiet = 0;
+    while (trigger.outstanding() > 0 && quiet < quiet_limit) begin
+      repeat (1000) @(posedge axil_vif.clk);
+      quiet += 1000;
+    end
     software.pause();
     software.drain();
     check_counters(phase);
@@ -270,7 +287,27 @@ class pmt_tb_env;
     if (pmt_tb_log::errors > 0) dump_counters();
     software.enabled = 1'b1;
     scoreboard.finish(phase, 1'b0);
+    trigger.finish(phase, 1'b0);
   endtask
+
+  // A statement of the case that the model's answer misses fails the test,
+  // which still compares the design with the model
+  function void check_expectations(string path);
+    int    fd;
+    string line;
+
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      pmt_tb_log::error("env", $sformatf("cannot open %s", path));
+      return;
+    end
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      pmt_tb_log::error("case", {"the model's answer misses the point of the test: ", line});
+    end
+    $fclose(fd);
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Counters and error log
@@ -350,6 +387,23 @@ class pmt_tb_env;
     compare_counters(phase, 1'b1, differing);
     $display("%s: %0d model counters compared, %0d differ", phase, expected_counters.size(),
              differing);
+
+    if (nonzero_unit != 0) begin
+      longint unsigned total = 0;
+      for (int unsigned beam = 0; beam < NUM_BEAMS; beam++) begin
+        read_counter(nonzero_unit, nonzero_id, beam, value, resp);
+        if (resp !== RESP_OKAY)
+          pmt_tb_log::error("env", $sformatf("%s: counter read failed", phase));
+        total += longint'(value);
+      end
+      $display("%s: counter unit %0d id %0d counts %0d over every beam", phase, nonzero_unit,
+               nonzero_id, total);
+      if (total == 0) begin
+        pmt_tb_log::error(
+            "env", $sformatf(
+            "%s: counter unit %0d id %0d never counted", phase, nonzero_unit, nonzero_id));
+      end
+    end
 
     read_counter(UNIT_ING, ING_TRUNCATED, 0, value, resp);
     $display("%s: ingest counted %0d truncated frames", phase, value);
