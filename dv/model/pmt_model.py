@@ -52,6 +52,16 @@ config            overrides of Config fields by name (max_jump, resync_beams,
                   beam_timeout, ring geometry) or of the bank 1 search
                   settings (mean_shift, clip_level, candidate_threshold, ...)
 trace             true to write trace.txt
+dram_faults       DRAM error responses, list as in pmt_model_mem
+commit            {block, new_epoch, f_low, f_high, config}: bank 0 settings
+                  and tables (band f_low..f_high) committed from block
+                  (counted from the first block) by writes made while the
+                  stream is held two blocks earlier
+ecc               list of {block, rams, bits, scrub_interval, scrub_cycles}:
+                  errors written into every word of the RAMs (ECC_RAMS)
+                  while the stream is held before block
+ring_drops        true when the host ring is expected to overflow: pmt_dma's
+                  counters are left to the testbench
 ================  =============================================================
 
 Output folder
@@ -79,6 +89,10 @@ Output folder
     COUNTER_INDEX (unit and id as in the register map and the unit parts).
     Only counters the model follows are listed, and a counter that is not
     listed is expected to read 0 only where the case is loss- and fault-free.
+``actions.txt``
+    Only for cases with a mid-run commit or ECC errors: testbench steps, one
+    per line (hold FRAME, drain BLOCKS, commit_wait, write ADDRESS DATA,
+    inject RAM BITS, wait CYCLES, resume), described in the testbench.
 ``trace.txt``
     With --trace only: one line per beam-block in processing order with
     checksums of the coarse and fine sums, the box results and the boxcar
@@ -89,6 +103,7 @@ Output folder
 """
 
 import argparse
+import copy
 import dataclasses
 import json
 import os
@@ -110,6 +125,7 @@ import pmt_tables  # noqa: E402
 from pmt_model_dd import Stage1, Stage2, load_delays, load_plan  # noqa: E402
 from pmt_model_detect import Boxcar, Clustering, DetectSettings  # noqa: E402
 from pmt_model_ing import Binding, Ingest  # noqa: E402
+from pmt_model_mem import INVALID_UNIT_CODE, INVALID_UNITS, LogEntry, Memory  # noqa: E402
 from pmt_model_nrm import NormalizeSettings, Normalize  # noqa: E402
 from pmt_model_rob import Reorder  # noqa: E402
 
@@ -140,6 +156,7 @@ class Config:
     subband_ring_base: int = 0x0000040000
     ring_blocks: int = 16
     max_delay_blocks: int = 8
+    response_timeout: int = 0x4000
     host_ring_base: int = 0x0000000100000000
     host_ring_entries: int = 4096
     zero_dm_built: bool = True
@@ -196,7 +213,8 @@ def unpack_record(value: int) -> dict:
 class Model:
     """Frames in, records per beam out; bank 1 carries the loaded tables and settings."""
 
-    def __init__(self, config: Config, net: pmt_frames.Network, plan_words, delay_words, first_seq: int):
+    def __init__(self, config: Config, net: pmt_frames.Network, plan_words, delay_words, first_seq: int,
+                 dram_faults=()):
         self.config = config
         beams, channels, trials = config.beams, config.channels, config.trials
         bindings = [Binding(True, vid, mac, first, last) for vid, mac, first, last in net.bindings()]
@@ -219,6 +237,10 @@ class Model:
         self.sequence_errors = [0] * beams
         self.counts: Dict[tuple, int] = {}
         self.trace: Optional[List[str]] = None
+        self.memory = Memory(config, (first_seq >> 5) & 0x7FFFFFF, list(dram_faults))
+        self.unit_log: List[LogEntry] = []
+        # Double-bit errors in every word of a RAM, {block: [ram, ...]}
+        self.ecc_blocks: Dict[int, List[str]] = {}
 
     def count(self, unit: int, counter: int, beam: int, amount: int = 1):
         if amount:
@@ -235,12 +257,22 @@ class Model:
             self.count(UNIT_MEM, 2, beam)
             new_epoch = True
         self.count(UNIT_MEM, 0, beam)
-        if new_epoch:
-            state = dict(block=seq >> 5, epoch_start=True, first_seq=seq, bank=token.bank)
-        elif seq & 31 == 0:
-            state = dict(block=seq >> 5, epoch_start=False, first_seq=seq, bank=token.bank)
+        if new_epoch or seq & 31 == 0:
+            previous = state
+            state = dict(block=seq >> 5, epoch_start=new_epoch, first_seq=seq, bank=token.bank, full=False)
+
+            # A full block moves on to the next slot, and an abandoned one is reused
+            if previous is None:
+                state["slot"] = 0
+            elif previous["full"]:
+                state["slot"] = (previous["slot"] + 1) % 8
+            else:
+                state["slot"] = previous["slot"]
+            self.memory.new_input_block(beam, state["slot"])
         state["previous"] = seq
+        state["full"] = state["full"] or seq & 31 == 31
         self.writer[beam] = state
+        self.memory.input_write(beam, seq >> 5, state["slot"], seq)
         self.stage1.store(beam, seq, spectrum)
         if seq & 31 == 31:
             self._block(beam, state)
@@ -248,9 +280,40 @@ class Model:
     def _block(self, beam: int, state: dict):
         block, epoch_start, bank = state["block"], state["epoch_start"], state["bank"]
         plan, delays = self.plans[bank], self.delays[bank]
-        coarse = self.stage1.block(beam, block, epoch_start, state["first_seq"], plan)
-        fine = self.stage2.block(beam, block, epoch_start, coarse, delays, self.config.max_delay_blocks)
+
+        # Stage 1 with its tile reads and series writes
+        first_valid_seq = self.stage1.start(beam, epoch_start, state["first_seq"])
+        invalid_tiles = self.memory.tile_reads(beam, block, state["slot"], None if plan is None else plan.histories,
+                                               first_valid_seq)
+        coarse = self.stage1.block(beam, block, epoch_start, state["first_seq"], plan, invalid_tiles)
+        subband_slot = self.memory.grant(beam)
+        self.memory.series_writes(beam, block, subband_slot, coarse.keys())
+
+        # Stage 2 with its window reads
+        first_valid_block = self.stage2.start(beam, block, epoch_start)
+        invalid_groups = self.memory.window_reads(beam, block, subband_slot, delays, first_valid_block)
+        fine = self.stage2.block(beam, block, epoch_start, coarse, delays, self.config.max_delay_blocks,
+                                 invalid_groups)
+        for tile in sorted(invalid_tiles):
+            self.unit_log.append(LogEntry(UNIT_SB1, INVALID_UNIT_CODE, beam, tile << 24 | block & 0xFFFFFF))
+        for group in np.flatnonzero(fine[2][::8, 0]):
+            self.unit_log.append(LogEntry(UNIT_SB2, INVALID_UNIT_CODE, beam, int(group) << 24 | block & 0xFFFFFF))
+        for ram in self.ecc_blocks.get(block & 0x7FFFFFF, []):
+            if ram == "box_history":
+                self.boxcar.history_faults[beam] = 2
+            elif ram == "box_statistics":
+                self.boxcar.statistics_faults.add(beam)
+        history_before = sum(self.boxcar.history_faults.values())
         result = self.boxcar.block(beam, *fine, epoch_start, self.detect_settings[bank])
+        trials = self.config.trials
+        if sum(self.boxcar.history_faults.values()) < history_before:
+            self.count(UNIT_BOX, 0, beam, trials)
+            self.unit_log += [LogEntry(UNIT_BOX, 1, beam, trial << 16 | block & 0xFFFF, subset=True)
+                              for trial in range(trials)]
+        if "box_statistics" in self.ecc_blocks.get(block & 0x7FFFFFF, []):
+            self.count(UNIT_BOX, 1, beam, trials)
+            self.unit_log += [LogEntry(UNIT_BOX, 2, beam, trial << 16 | block & 0xFFFF, subset=True)
+                              for trial in range(trials)]
         records_before = len(self.clustering.records[beam])
         opened_before = self.clustering.clusters_opened[beam]
         dropped_before = self.clustering.events_dropped[beam]
@@ -268,6 +331,7 @@ class Model:
 
         # Counters
         self.count(UNIT_SB1, 0, beam)
+        self.count(UNIT_SB1, INVALID_UNITS, beam, len(invalid_tiles))
         self.count(UNIT_SB1, 7, beam, plan is None)
         self.count(UNIT_SB2, 0, beam)
         self.count(UNIT_SB2, 1, beam, int(fine[2][::8, 0].sum()))
@@ -292,6 +356,12 @@ class Model:
                 if token.present >> block & 1:
                     valid[256 * block:256 * block + 256] = True
                     raw[256 * block:256 * block + 256] = np.frombuffer(token.data[block], dtype=np.uint8)
+        if token.seq & 31 == 0 and "nrm_statistics" in self.ecc_blocks.get(token.seq >> 5, []):
+            # Every word reports a double-bit error, so every channel is seeded again
+            self.normalize.seeded[token.beam] = False
+            self.count(UNIT_NRM, 5, token.beam)
+            self.unit_log += [LogEntry(UNIT_NRM, 1, token.beam, (token.seq & 0xFFFF) << 16 | channel, subset=True)
+                              for channel in range(0, self.config.channels, 2)]
         spectrum = self.normalize.spectrum(token.beam, raw, valid, token.epoch_start,
                                            self.normalize_settings[token.bank])
         self._spectrum(token, spectrum)
@@ -329,6 +399,7 @@ class Model:
             values[(UNIT_NRM, NORMALIZE_IDS[name], beam)] = value
         for (counter, beam), value in self.reorder.counts.items():
             values[(UNIT_ROB, counter, beam)] = value
+        values.update(self.memory.counts)
         return values
 
     def counters(self) -> dict:
@@ -348,6 +419,109 @@ class Model:
 # ------------------------------------------------------------------------------
 # Test case
 # ------------------------------------------------------------------------------
+def hold_frame(packets, first_seq: int, block: int) -> int:
+    """First frame of the given block (counted from the first block)."""
+    seq = (first_seq + 32 * block) & 0xFFFFFFFF
+    return next(index for index, packet in enumerate(packets) if pmt_arith.serial(packet.seq, seq) >= 0)
+
+
+def second_commit(commit: dict, config: Config, model: Model, first_seq: int, packets) -> List[str]:
+    """Bank 0 settings and tables committed in mid-run, as testbench actions."""
+    second = copy.deepcopy(config)
+    second.f_low = commit.get("f_low", config.f_low)
+    second.f_high = commit.get("f_high", config.f_high)
+    second.override(commit.get("config", {}))
+    tables = pmt_tables.build_tables(second.f_low, second.f_high, second.channels, second.trials)
+    new_epoch = bool(commit.get("new_epoch", False))
+    block = ((first_seq >> 5) + commit["block"]) & 0x7FFFFFF
+    model.plans[0] = load_plan(tables["plan_words"], config.channels, pmt_tables.plan_budget(config.channels))
+    model.delays[0] = load_delays(tables["delay_words"], config.trials, config.channels // 32,
+                                  config.max_delay_blocks)
+    model.normalize_settings[0] = second.normalize
+    model.detect_settings[0] = second.detect
+    model.reorder.second_commit = (block, new_epoch)
+
+    # The stream is held two blocks before the commit while the writes go in
+    writes = pmt_registers.bank_writes(0, second, tables["plan_words"], tables["delay_words"], block, new_epoch)
+    return ([f"hold {hold_frame(packets, first_seq, commit['block'] - 2)}", "commit_wait"]
+            + [f"write {address:04x} {data & 0xFFFFFFFF:08x}" for address, data in writes] + ["resume"])
+
+
+# RAMs the testbench can corrupt, with their scrub port (register counters
+# ECC_CORRECTED and ECC_UNCORRECTABLE) and their words at the reduced size
+ECC_RAMS = {
+    "nrm_statistics": (0, lambda config: config.beams * config.channels // 2),
+    "box_history": (4, None),
+    "box_statistics": (4, lambda config: config.beams * config.trials),
+}
+UNIT_CSR, ECC_CORRECTED, ECC_UNCORRECTABLE = 11, 4, 11
+
+
+def ecc_event(event: dict, model: Model, first_seq: int, packets, scrub_counts: Dict[tuple, int]) -> List[str]:
+    """Testbench actions of one injection into every word of the named RAMs.
+
+    With the stream held at a block boundary and the pipeline drained, the
+    next access of every word belongs to that block, so its effect is known.
+    Double-bit errors (bits 2) act in the block. Single-bit errors (bits 1)
+    are left to the scrubber, which runs for scrub_cycles at scrub_interval
+    while the stream is still held, and each word counts once.
+    """
+    block = event["block"]
+    bits = event.get("bits", 2)
+    actions = [f"hold {hold_frame(packets, first_seq, block)}", f"drain {block}"]
+    actions += [f"inject {ram} {bits}" for ram in event["rams"]]
+    if bits == 2:
+        model.ecc_blocks.setdefault(((first_seq >> 5) + block) & 0x7FFFFFF, []).extend(event["rams"])
+    else:
+        actions += [f"write {pmt_registers.SCRUB_INTERVAL:04x} {event['scrub_interval']:08x}",
+                    f"wait {event['scrub_cycles']}", f"write {pmt_registers.SCRUB_INTERVAL:04x} 00000000"]
+        for port in range(7):
+            scrub_counts.setdefault((UNIT_CSR, ECC_CORRECTED + port, 0), 0)
+            scrub_counts.setdefault((UNIT_CSR, ECC_UNCORRECTABLE + port, 0), 0)
+        for ram in event["rams"]:
+            port, words = ECC_RAMS[ram]
+            scrub_counts[(UNIT_CSR, ECC_CORRECTED + port, 0)] += words(model.config)
+    return actions + ["resume"]
+
+
+FAULT_COUNTERS = ((UNIT_MEM, (3, 4, 6, 7, 10, 11, 12, 13)), (UNIT_SB1, (1,)), (UNIT_SB2, (1,)))
+
+
+def write_log(folder: str, entries: List[LogEntry]):
+    with open(os.path.join(folder, "log.txt"), "w") as handle:
+        for entry in entries:
+            mode = "subset" if entry.unit == UNIT_SB2 or entry.subset else "exact"
+            handle.write(f"{entry.unit} {entry.code} {entry.beam} {entry.info:08x} {entry.mask:08x} {mode}\n")
+
+
+def write_fault_files(folder: str, model: Model, counter_values: Dict[tuple, int]):
+    """LPDDR5 fault list and expected error log; fault counters of every beam are checked, zero or not."""
+    with open(os.path.join(folder, "dram_faults.txt"), "w") as handle:
+        handle.write("".join(line + "\n" for line in model.memory.fault_lines()))
+
+    # Invalid-group entries of pmt_sb2 come in bursts that its log queue may
+    # shed, so only their presence is checked
+    fatal_seq = model.memory.fatal_seq()
+    write_log(folder, model.memory.log + (model.unit_log if fatal_seq is None else []))
+
+    # After the fatal state only the front end, the spectra taken by pmt_mem
+    # and the fault counters of pmt_mem are known. Records released before
+    # the block of the dropped read must all arrive (required.txt).
+    if fatal_seq is not None:
+        keep = {(UNIT_MEM, 0), (UNIT_MEM, 14), (UNIT_MEM, 15), (UNIT_MEM, 16), (UNIT_MEM, 17), (UNIT_MEM, 24)}
+        for key in [key for key in counter_values if key[0] > UNIT_NRM and key[:2] not in keep]:
+            del counter_values[key]
+        for counter in (14, 15, 16, 17, 24):
+            counter_values.setdefault((UNIT_MEM, counter, 0), 0)
+        with open(os.path.join(folder, "required.txt"), "w") as handle:
+            handle.write(f"{(fatal_seq - 64) & 0xFFFFFFFF:08x}\n")
+        return
+    for unit, ids in FAULT_COUNTERS:
+        for counter in ids:
+            for beam in range(model.config.beams):
+                counter_values.setdefault((unit, counter, beam), 0)
+
+
 def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
     """Runs one case; writes its files unless folder is None."""
     size = case.get("size", "reduced")
@@ -404,7 +578,14 @@ def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
     frames = [pmt_frames.build_frame(net, packet, config.channels // 256) for packet in packets]
 
     # Model
-    model = Model(config, net, tables["plan_words"], tables["delay_words"], first_seq)
+    dram_faults = case.get("dram_faults", [])
+    model = Model(config, net, tables["plan_words"], tables["delay_words"], first_seq, dram_faults)
+    actions = []
+    if "commit" in case:
+        actions += second_commit(case["commit"], config, model, first_seq, packets)
+    scrub_counts = {}
+    for event in case.get("ecc", []):
+        actions += ecc_event(event, model, first_seq, packets, scrub_counts)
     if case.get("trace"):
         model.trace = []
     frame_gap = case.get("frame_gap", 3)
@@ -412,6 +593,18 @@ def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
     records = model.run(frames, times)
     for warning in model.reorder.ambiguous:
         print(f"warning: {warning}", file=sys.stderr)
+
+    # Beams the faults do not touch must match the fault-free run bit for bit.
+    # The fatal state touches every beam.
+    if dram_faults and model.memory.fatal_seq() is None:
+        clean = Model(config, net, tables["plan_words"], tables["delay_words"], first_seq).run(frames, times)
+        touched = model.memory.fault_beams()
+        for beam in range(config.beams):
+            if beam not in touched and clean[beam] != records[beam]:
+                raise SystemExit(f"beam {beam} is untouched by the faults but its records differ from the "
+                                 "fault-free run")
+        if all(clean[beam] == records[beam] for beam in touched):
+            raise SystemExit("the faults change no record, so the case cannot show containment")
 
     result = dict(records=records, pulses=pulses, spectra=spectra, noise=noise, band=band, model=model,
                   config=config)
@@ -423,6 +616,9 @@ def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
     beats = pmt_frames.write_beat_file(os.path.join(folder, "mac_beats.txt"), frames, frame_gap)
     writes = pmt_registers.configuration(net, config, tables["plan_words"], tables["delay_words"], first_seq >> 5)
     pmt_registers.write_file(os.path.join(folder, "registers.txt"), writes)
+    if actions:
+        with open(os.path.join(folder, "actions.txt"), "w") as handle:
+            handle.write("".join(line + "\n" for line in actions))
     with open(os.path.join(folder, "records.txt"), "w") as handle:
         for beam_records in records:
             for record in beam_records:
@@ -443,8 +639,18 @@ def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
     if model.trace is not None:
         with open(os.path.join(folder, "trace.txt"), "w") as handle:
             handle.write("\n".join(model.trace) + "\n")
+    counter_values = model.counter_values()
+    counter_values.update(scrub_counts)
+    if case.get("ring_drops"):
+        # Which records a full ring drops depends on host timing, so the
+        # testbench checks pmt_dma's counters against the records it sees
+        counter_values = {key: value for key, value in counter_values.items() if key[0] != UNIT_DMA}
+    if dram_faults:
+        write_fault_files(folder, model, counter_values)
+    elif model.unit_log:
+        write_log(folder, model.unit_log)
     with open(os.path.join(folder, "counters.txt"), "w") as handle:
-        for (unit, counter, beam), value in sorted(model.counter_values().items()):
+        for (unit, counter, beam), value in sorted(counter_values.items()):
             handle.write(f"{unit} {counter} {beam} {value}\n")
     with open(os.path.join(folder, "summary.json"), "w") as handle:
         json.dump(summary, handle, indent=1, default=int)

@@ -116,6 +116,7 @@ def load_plan(words: List[Tuple[int, int]], num_channels: int, budget: int) -> O
 class DelayTable:
     coarse: np.ndarray    # [group, subband]
     offset: np.ndarray    # [trial, subband]
+    base: np.ndarray      # [group, subband]
 
 
 def load_delays(words: List[Tuple[int, int]], num_trials: int, num_subbands: int,
@@ -144,15 +145,17 @@ def load_delays(words: List[Tuple[int, int]], num_trials: int, num_subbands: int
         return None
     coarse = np.zeros((groups, num_subbands), dtype=np.int64)
     offset = np.zeros((num_trials, num_subbands), dtype=np.int64)
+    bases = np.zeros((groups, num_subbands), dtype=np.int64)
     for g in range(groups):
         for s in range(num_subbands):
             first = table.get(2 * (g * num_subbands + s), 0)
             second = table.get(2 * (g * num_subbands + s) + 1, 0)
             coarse[g, s] = first & 0x7F
             base = (first >> 16) & 0x7FF
+            bases[g, s] = base
             for i in range(8):
                 offset[8 * g + i, s] = base + ((second >> (4 * i)) & 0xF)
-    return DelayTable(coarse, offset)
+    return DelayTable(coarse, offset, bases)
 
 
 # ------------------------------------------------------------------------------
@@ -213,10 +216,16 @@ class Stage1:
     def store(self, beam: int, seq: int, spectrum: np.ndarray):
         self.spectra[beam][seq] = spectrum
 
-    def block(self, beam: int, block: int, epoch_start: bool, first_seq: int, plan: Optional[Plan]):
-        """Coarse series {(subband, trial): (sum[32], count[32])} of one beam-block."""
+    def start(self, beam: int, epoch_start: bool, first_seq: int) -> Optional[int]:
+        """First valid sequence of the beam's epoch, as the tile reads see it."""
         if epoch_start:
             self.first_valid[beam] = first_seq
+        return self.first_valid[beam]
+
+    def block(self, beam: int, block: int, epoch_start: bool, first_seq: int, plan: Optional[Plan],
+              invalid_tiles=frozenset()):
+        """Coarse series {(subband, trial): (sum[32], count[32])} of one beam-block."""
+        self.start(beam, epoch_start, first_seq)
         result = {}
         if plan is None:
             for s in range(self.num_subbands):
@@ -243,6 +252,9 @@ class Stage1:
                 channel_sum = np.where(valid, channels, 0)
                 channel_count = valid.astype(np.int64)
                 coarse_sum, coarse_count = fdmt_subband(plan, s, channel_sum, channel_count)
+                if tile in invalid_tiles:
+                    coarse_sum = np.zeros_like(coarse_sum)
+                    coarse_count = np.full_like(coarse_count, INVALID_COUNT)
                 for k in range(coarse_sum.shape[0]):
                     result[(s, k)] = (coarse_sum[k], coarse_count[k])
 
@@ -264,12 +276,17 @@ class Stage2:
         self.series: List[Dict[int, dict]] = [dict() for _ in range(num_beams)]
         self.first_valid_block: List[Optional[int]] = [None] * num_beams
 
+    def start(self, beam: int, block: int, epoch_start: bool) -> Optional[int]:
+        """First valid block of the beam's epoch, as the window reads see it."""
+        if epoch_start:
+            self.first_valid_block[beam] = block & 0x7FFFFFF
+        return self.first_valid_block[beam]
+
     def block(self, beam: int, block: int, epoch_start: bool, coarse: dict, delays: Optional[DelayTable],
-              max_delay_blocks: int):
+              max_delay_blocks: int, invalid_groups=frozenset()):
         """(sum, count, invalid) arrays [trial, 32] of one beam-block."""
         block &= 0x7FFFFFF
-        if epoch_start:
-            self.first_valid_block[beam] = block
+        self.start(beam, block, epoch_start)
         ring = self.series[beam]
         ring[block] = coarse
         for old in [old for old in ring if serial(old, block, 27) < -(max_delay_blocks + 2)]:
@@ -309,6 +326,8 @@ class Stage2:
             used_count = counts[k[:, None], column]
             fine_count += used_count
             bad |= (used_count > 32).reshape(trials // 8, -1).any(axis=1)
+        for group in invalid_groups:
+            bad[group] = True
         invalid = np.repeat(bad, 8)[:, None] & np.ones((1, 32), dtype=bool)
         fine_sum = np.where(invalid, 0, fine_sum)
         fine_count = np.where(invalid, 0, fine_count)

@@ -4,7 +4,7 @@
 
 import dataclasses
 import functools
-from typing import List, Optional
+from typing import Dict, List, Optional, Set
 
 import numpy as np
 
@@ -56,6 +56,11 @@ class Boxcar:
         self.mean = np.zeros((num_beams, num_trials), dtype=np.int64)
         self.variance = np.zeros((num_beams, num_trials), dtype=np.int64)
 
+        # Double-bit errors in every word: blocks left with an invalid history,
+        # and beams whose next block starts from reset statistics
+        self.history_faults: Dict[int, int] = {}
+        self.statistics_faults: Set[int] = set()
+
     def block(self, beam: int, fine_sum, fine_count, fine_invalid, epoch_start: bool,
               settings: DetectSettings) -> BoxResult:
         trials = self.num_trials
@@ -79,6 +84,11 @@ class Boxcar:
             h_sum[:, 32:] = 0
             h_count[:, 32:] = 0
             h_bad[:, 32:] = 0
+        if self.history_faults.get(beam, 0) > 0 and age >= 2:
+            self.history_faults[beam] -= 1
+            h_sum[:, :] = 0
+            h_count[:, :] = 0
+            h_bad[:, :] = 1
         all_sum = np.concatenate([h_sum, x_sum], axis=1)
         all_count = np.concatenate([h_count, x_count], axis=1)
         all_bad = np.concatenate([h_bad, x_bad], axis=1)
@@ -88,7 +98,8 @@ class Boxcar:
         run_bad = np.concatenate([zero, np.cumsum(all_bad, axis=1)], axis=1)
 
         # Statistics used by this block
-        if age == 0:
+        if age == 0 or beam in self.statistics_faults:
+            self.statistics_faults.discard(beam)
             mu = np.full(trials, _signed16(settings.mean_reset), dtype=np.int64)
             v = np.full(trials, clamp(settings.variance_reset & 0xFFFF, 16, 65535), dtype=np.int64)
         else:

@@ -81,6 +81,8 @@ class Reorder:
         self.counts: Dict[tuple, int] = {}
         self.beam_timeout = beam_timeout
         self.ambiguous: List[str] = []
+        # Block and NEW_EPOCH of a commit of bank 0 written in mid-run
+        self.second_commit: Optional[tuple] = None
 
     # ------------------------------------------------------------------------------
     # Bookkeeping
@@ -94,6 +96,8 @@ class Reorder:
     def _bank(self, seq: int) -> int:
         # The commit of bank 1 is written before traffic, so it passes before the first
         # resynchronization and every token carries the new current bank
+        if self.second_commit is not None and serial(seq >> 5, self.second_commit[0], 27) >= 0:
+            return 0
         return 1
 
     def aborted(self, beam: int):
@@ -114,6 +118,8 @@ class Reorder:
         epoch = state.epoch_seq == seq
         if epoch:
             state.epoch_seq = None
+        if self.second_commit is not None and self.second_commit[1] and seq == (self.second_commit[0] << 5):
+            epoch = True
         out.append(SlotToken(beam, seq, epoch, self._bank(seq), present != 0, present, data))
         if present != (1 << self.channel_blocks) - 1:
             self._count(SLOT_FLAGGED, beam)

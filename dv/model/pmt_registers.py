@@ -26,6 +26,7 @@ RING_BASE_HIGH = 0x0124
 RING_ENTRIES = 0x0128
 RING_CONSUMER = 0x0130
 COMMIT_CONTROL = 0x0030
+SCRUB_INTERVAL = 0x0014
 COMMIT_BLOCK = 0x0034
 PLAN_PAGE = 0x0180
 DELAY_PAGE = 0x0184
@@ -97,6 +98,7 @@ def configuration(net, config, plan_words, delay_words, first_block: int) -> Lis
         (MEM_SUBBAND_BASE_LOW, config.subband_ring_base & 0xFFFFFFFF),
         (MEM_SUBBAND_BASE_HIGH, config.subband_ring_base >> 32),
         (MEM_RING_BLOCKS, config.ring_blocks | (config.max_delay_blocks << 8)),
+        (MEM_RESPONSE_TIMEOUT, config.response_timeout),
         (RING_BASE_LOW, config.host_ring_base & 0xFFFFFFFF),
         (RING_BASE_HIGH, config.host_ring_base >> 32),
         (RING_CONSUMER, 0),
@@ -104,17 +106,23 @@ def configuration(net, config, plan_words, delay_words, first_block: int) -> Lis
     ]
 
     # Bank 1 settings and tables, committed from the first block with a new epoch
-    bank = SEARCH_BANK0 + SEARCH_STRIDE
-    writes += [(bank + offset, value) for offset, value in search_words(config.normalize, config.detect)]
-    mask = CHANNEL_MASK0 + CHANNEL_MASK_STRIDE
-    writes += [(mask + offset, value) for offset, value in mask_words(config.normalize.channel_mask, config.channels)]
-    writes += table_writes(PLAN_WINDOW, PLAN_PAGE, plan_words)
-    writes += table_writes(DELAY_WINDOW, DELAY_PAGE, delay_words)
-    writes += [(COMMIT_BLOCK, first_block & 0x7FFFFFF), (COMMIT_CONTROL, COMMIT_START | COMMIT_NEW_EPOCH)]
+    writes += bank_writes(1, config, plan_words, delay_words, first_block, True)
     return writes
 
 
-def write_file(path: str, writes: List[Tuple[int, int]]):
-    with open(path, "w") as handle:
+def bank_writes(bank: int, config, plan_words, delay_words, block: int, new_epoch: bool) -> List[Tuple[int, int]]:
+    """Settings and tables of the inactive bank, then its commit at block."""
+    base = SEARCH_BANK0 + SEARCH_STRIDE * bank
+    writes = [(base + offset, value) for offset, value in search_words(config.normalize, config.detect)]
+    mask = CHANNEL_MASK0 + CHANNEL_MASK_STRIDE * bank
+    writes += [(mask + offset, value) for offset, value in mask_words(config.normalize.channel_mask, config.channels)]
+    writes += table_writes(PLAN_WINDOW, PLAN_PAGE, plan_words)
+    writes += table_writes(DELAY_WINDOW, DELAY_PAGE, delay_words)
+    writes += [(COMMIT_BLOCK, block & 0x7FFFFFF), (COMMIT_CONTROL, COMMIT_START | (COMMIT_NEW_EPOCH if new_epoch else 0))]
+    return writes
+
+
+def write_file(path: str, writes: List[Tuple[int, int]], append: bool = False):
+    with open(path, "a" if append else "w") as handle:
         for address, data in writes:
             handle.write(f"{address:04x} {data & 0xFFFFFFFF:08x}\n")

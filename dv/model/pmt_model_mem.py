@@ -1,0 +1,300 @@
+# =============================================================================
+# pmt_model_mem.py : DRAM rings, bad slots and error responses
+# =============================================================================
+"""Ring slots, read classification and DRAM error responses of pmt_mem.
+
+A fault names the unit of work whose DRAM burst gets an error response, in
+the terms of the Interface Specification (DRAM layout and ring protocol):
+
+==========  ==================================================================
+client      fields
+==========  ==================================================================
+input       beam, block, spectrum: the input-ring write of that spectrum
+series      beam, block, subband, trial: the subband-ring write of a series
+tile        beam, block, spectrum, tile: the tile read of that spectrum made
+            for stage-1 block ``block`` (the spectrum may lie in history)
+window      beam, block, group, subband: the first DRAM burst of that window
+            request of stage-2 block ``block``
+==========  ==================================================================
+
+``block`` counts blocks from the block of the first spectrum, ``spectrum``
+counts from the first spectrum of that block (negative for history), and
+``resp`` is SLVERR or DECERR. Each fault is turned into a line of the LPDDR5
+model's fault file: the byte address of the burst and how many bursts of its
+ID cover that address up to and including the one that fails.
+
+A tile read may instead get ``resp`` LATE (its response comes ``delay``
+cycles late, after the response timeout) or DROP (it never comes). Every tile
+read outstanding at the timeout fails. The LPDDR5 model answers an ID in
+order, so these are the failing read and the ``outstanding`` - 1 reads issued
+after it, which a fault early in a tile keeps inside that tile. A late
+response is counted in and the ID recovers. A dropped one leads to the second
+timeout, which is fatal: from then on the model treats every tile and group
+as invalid, which holds only for the records released before the fatal state
+in the design, so such a case is compared as a prefix.
+"""
+
+import dataclasses
+from typing import Dict, List, Optional, Set, Tuple
+
+from pmt_arith import serial
+
+UNIT_MEM, UNIT_SB1, UNIT_SB2 = 4, 5, 6
+INPUT_WRITE_ERROR, SERIES_WRITE_ERROR, TILE_READ_ERROR, WINDOW_READ_ERROR = 3, 4, 6, 7
+TILE_BAD_SLOT, WINDOW_BAD_SLOT, TILE_GUARD, WINDOW_GUARD = 10, 11, 12, 13
+INVALID_UNITS = 1
+INVALID_UNIT_CODE = 0x06
+RESPONSES = {"SLVERR": 2, "DECERR": 3, "LATE": 0, "DROP": 0}
+TIMEOUT_ID0, LATE_ID0, FATAL = 14, 18, 24
+RECOVERED_ID0 = 18
+IDS = {"input": 0, "series": 1, "tile": 2, "window": 3}
+INPUT_RING_BLOCKS = 8
+INPUT_HISTORY_BLOCKS = 5
+SLOT_BYTES = 64
+TILE_BYTES = 128
+BLOCK_MASK = 0x7FFFFFF
+
+
+@dataclasses.dataclass
+class Fault:
+    client: str
+    beam: int
+    block: int
+    resp: int
+    kind: str = ""
+    delay: int = 0
+    outstanding: int = 16
+    spectrum: int = 0
+    tile: int = 0
+    subband: int = 0
+    trial: int = 0
+    group: int = 0
+    address: Optional[int] = None
+    occurrence: Optional[int] = None
+
+
+@dataclasses.dataclass
+class LogEntry:
+    unit: int
+    code: int
+    beam: int
+    info: int
+    mask: int = 0xFFFFFFFF
+    subset: bool = False
+
+
+class Memory:
+    """Slot positions, bad marks, DRAM access counts and error responses."""
+
+    def __init__(self, config, first_block: int, faults: List[dict]):
+        self.config = config
+        self.num_subbands = config.channels // 32
+        beams = config.beams
+        self.input_bad: List[Set[int]] = [set() for _ in range(beams)]
+        self.subband_bad: List[Set[int]] = [set() for _ in range(beams)]
+        self.grants = [0] * beams
+        self.accesses: Dict[Tuple[int, int], int] = {}
+        self.faults = [Fault(client=spec["client"], beam=spec["beam"],
+                             block=(first_block + spec["block"]) & BLOCK_MASK, resp=RESPONSES[spec["resp"]],
+                             kind=spec["resp"],
+                             **{key: spec[key] for key in ("spectrum", "tile", "subband", "trial", "group", "delay",
+                                                           "outstanding") if key in spec})
+                       for spec in faults]
+        self.failing = 0
+        self.fatal = False
+        for fault in self.faults:
+            if fault.client not in IDS:
+                raise ValueError(f"unknown DRAM client {fault.client}")
+        self.counts: Dict[Tuple[int, int, int], int] = {}
+        self.log: List[LogEntry] = []
+
+    # Bookkeeping
+    def _count(self, unit: int, counter: int, beam: int, amount: int = 1):
+        key = (unit, counter, beam)
+        self.counts[key] = self.counts.get(key, 0) + amount
+
+    def _access(self, client: str, address: int) -> int:
+        key = (IDS[client], address)
+        self.accesses[key] = self.accesses.get(key, 0) + 1
+        return self.accesses[key]
+
+    def _fault(self, client: str, beam: int, block: int, **fields) -> Optional[Fault]:
+        for fault in self.faults:
+            if fault.client == client and fault.beam == beam and fault.block == block and fault.address is None \
+                    and all(getattr(fault, key) == value for key, value in fields.items()):
+                return fault
+        return None
+
+    def _hit(self, fault: Fault, address: int, occurrence: int):
+        fault.address = address
+        fault.occurrence = occurrence
+
+    # Addresses
+    def input_address(self, beam: int, slot: int, seq: int) -> int:
+        spectrum = (beam * INPUT_RING_BLOCKS + slot) * 32 + (seq & 31)
+        return self.config.input_ring_base + spectrum * self.config.channels
+
+    def series_address(self, beam: int, subband: int, trial: int, slot: int) -> int:
+        series = ((beam * self.num_subbands + subband) * 128 + trial) * self.config.ring_blocks + slot
+        return self.config.subband_ring_base + series * SLOT_BYTES
+
+    # Input ring
+    def new_input_block(self, beam: int, slot: int):
+        self.input_bad[beam].discard(slot)
+
+    def input_write(self, beam: int, block: int, slot: int, seq: int):
+        address = self.input_address(beam, slot, seq)
+        occurrence = self._access("input", address)
+        fault = self._fault("input", beam, block, spectrum=(seq - 32 * block) & 0xFFFFFFFF)
+        if fault is None:
+            return
+        self._hit(fault, address, occurrence)
+        self.input_bad[beam].add(slot)
+        self._count(UNIT_MEM, INPUT_WRITE_ERROR, beam)
+        self.log.append(LogEntry(UNIT_MEM, INPUT_WRITE_ERROR, beam, fault.resp << 30 | block))
+
+    def tile_reads(self, beam: int, block: int, slot: int, histories: Optional[List[int]],
+                   first_valid_seq: Optional[int]) -> Set[int]:
+        """Tiles of stage-1 block made invalid by a bad slot or an error response."""
+        invalid = set()
+        if histories is None:
+            return invalid
+        if self.fatal:
+            return set(range(len(histories)))
+        for tile, history in enumerate(histories):
+            for t in range(-history, 32):
+                seq = (32 * block + t) & 0xFFFFFFFF
+                back = (block - (seq >> 5)) & BLOCK_MASK
+                if back > INPUT_HISTORY_BLOCKS:
+                    self._count(UNIT_MEM, TILE_GUARD, beam)
+                    invalid.add(tile)
+                    continue
+                if first_valid_seq is not None and serial(seq, first_valid_seq) < 0:
+                    continue
+                read_slot = (slot - back) % INPUT_RING_BLOCKS
+                if read_slot in self.input_bad[beam]:
+                    self._count(UNIT_MEM, TILE_BAD_SLOT, beam)
+                    invalid.add(tile)
+                    continue
+                address = self.input_address(beam, read_slot, seq) + TILE_BYTES * tile
+                occurrence = self._access("tile", address)
+                if self.failing:
+                    self.failing -= 1
+                    self._count(UNIT_MEM, TILE_READ_ERROR, beam)
+                    invalid.add(tile)
+                    continue
+                fault = self._fault("tile", beam, block, spectrum=t, tile=tile)
+                if fault is not None and fault.kind in ("LATE", "DROP"):
+                    self._hit(fault, address, occurrence)
+                    self._timeout(fault, beam)
+                    invalid.add(tile)
+                elif fault is not None:
+                    self._hit(fault, address, occurrence)
+                    self._count(UNIT_MEM, TILE_READ_ERROR, beam)
+                    self.log.append(LogEntry(UNIT_MEM, TILE_READ_ERROR, beam, fault.resp << 30 | (seq >> 5)))
+                    invalid.add(tile)
+        return invalid
+
+    def _timeout(self, fault: Fault, beam: int):
+        # The reads cut by the timeout are logged with response 0 and their own block
+        identifier = IDS[fault.client]
+        self.failing = fault.outstanding - 1
+        self._count(UNIT_MEM, TILE_READ_ERROR, beam)
+        self._count(UNIT_MEM, TIMEOUT_ID0 + identifier, 0)
+        self.log.append(LogEntry(UNIT_MEM, TIMEOUT_ID0 + identifier, 0, fault.outstanding, mask=0xFFFF))
+        if fault.kind == "DROP":
+            self.fatal = True
+            self._count(UNIT_MEM, FATAL, 0)
+            self.log.append(LogEntry(UNIT_MEM, FATAL, 0, identifier, mask=0x3))
+        else:
+            self._count(UNIT_MEM, LATE_ID0 + identifier, 0, fault.outstanding)
+            self.log.append(LogEntry(UNIT_MEM, RECOVERED_ID0 + identifier, 0, fault.outstanding, mask=0xFFFF))
+        for _ in range(fault.outstanding if fault.kind == "LATE" else 0):
+            self.log.append(LogEntry(UNIT_MEM, TILE_READ_ERROR, beam, 0, mask=0xC0000000, subset=True))
+
+    # Subband ring
+    def grant(self, beam: int) -> int:
+        """Subband slot of the beam's next stage-1 block; its bad mark is cleared."""
+        slot = self.grants[beam] % self.config.ring_blocks
+        self.grants[beam] += 1
+        self.subband_bad[beam].discard(slot)
+        return slot
+
+    def series_writes(self, beam: int, block: int, slot: int, series_keys):
+        for subband, trial in sorted(series_keys):
+            address = self.series_address(beam, subband, trial, slot)
+            occurrence = self._access("series", address)
+            fault = self._fault("series", beam, block, subband=subband, trial=trial)
+            if fault is not None:
+                self._hit(fault, address, occurrence)
+                self.subband_bad[beam].add(slot)
+                self._count(UNIT_MEM, SERIES_WRITE_ERROR, beam)
+                self.log.append(LogEntry(UNIT_MEM, SERIES_WRITE_ERROR, beam, fault.resp << 30 | block))
+
+    def window_reads(self, beam: int, block: int, slot: int, delays, first_valid_block: Optional[int]) -> Set[int]:
+        """Groups of stage-2 block made invalid by the guard, a bad slot or an error response."""
+        invalid = set()
+        if delays is None:
+            return invalid
+        if self.fatal:
+            return set(range(delays.coarse.shape[0]))
+        depth = self.config.max_delay_blocks
+        for group in range(delays.coarse.shape[0]):
+            for subband in range(self.num_subbands):
+                trial = int(delays.coarse[group, subband])
+                start = 32 * block - int(delays.base[group, subband]) - 15
+                align = start % 16
+                beats = 3 if align <= 1 else 4
+                first = start - align
+                guard = bad = False
+                dram = []
+                for beat in range(beats):
+                    sample = first + 16 * beat
+                    read_block = sample >> 5
+                    back = (block - read_block) & BLOCK_MASK
+                    read_slot = (slot - back) % self.config.ring_blocks
+                    if back > depth:
+                        guard = True
+                    elif first_valid_block is not None and serial(read_block & BLOCK_MASK, first_valid_block,
+                                                                  27) < 0:
+                        pass
+                    elif read_slot in self.subband_bad[beam]:
+                        bad = True
+                    else:
+                        dram.append(self.series_address(beam, subband, trial, read_slot) + 32 * (sample >> 4 & 1))
+                if guard:
+                    self._count(UNIT_MEM, WINDOW_GUARD, beam)
+                    invalid.add(group)
+                if bad:
+                    self._count(UNIT_MEM, WINDOW_BAD_SLOT, beam)
+                    invalid.add(group)
+                fault = self._fault("window", beam, block, group=group, subband=subband)
+                for index, address in enumerate(dram):
+                    occurrence = self._access("window", address)
+                    if index == 0 and fault is not None:
+                        self._hit(fault, address, occurrence)
+                        self._count(UNIT_MEM, WINDOW_READ_ERROR, beam)
+                        # The block of the failing burst is not compared (see fault_lines)
+                        self.log.append(LogEntry(UNIT_MEM, WINDOW_READ_ERROR, beam, fault.resp << 30,
+                                                 mask=0xC0000000))
+                        invalid.add(group)
+        return invalid
+
+    # Results
+    def fault_lines(self) -> List[str]:
+        lines = []
+        for fault in self.faults:
+            if fault.address is None:
+                raise ValueError(f"fault {fault} names no DRAM burst of the run")
+            channel = "W" if fault.client in ("input", "series") else "R"
+            lines.append(f"{channel} {IDS[fault.client]} {fault.address:x} {fault.occurrence} {fault.kind} "
+                         f"{fault.delay}")
+        return lines
+
+    def fault_beams(self) -> Set[int]:
+        return {fault.beam for fault in self.faults}
+
+    def fatal_seq(self) -> Optional[int]:
+        """First sequence of the block whose tile read is dropped, None without a fatal fault."""
+        blocks = [fault.block for fault in self.faults if fault.kind == "DROP"]
+        return 32 * blocks[0] & 0xFFFFFFFF if blocks else None
