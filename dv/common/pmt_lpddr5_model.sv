@@ -87,17 +87,30 @@ module pmt_lpddr5_model #(
     int delay;
   } fault_t;
 
-  // Memory holds only written beats, and others read as a hash of the address
-  logic            [DATA_W-1:0] memory            [longint];
+  // Fault on the occurrence-th burst of an ID that covers one byte address
+  typedef struct {
+    bit                write;
+    int                id;
+    logic [ADDR_W-1:0] address;
+    int                occurrence;
+    int                kind;
+    int                delay;
+    int                seen;
+  } address_fault_t;
 
-  read_burst_t                  read_queue        [IDS]     [$];
-  write_address_t               write_addresses   [  $];
-  write_beat_t                  write_beats       [  $];
-  write_response_t              response_queue    [IDS]     [$];
-  fault_t                       read_faults       [IDS]     [$];
-  fault_t                       write_faults      [IDS]     [$];
-  int                           read_accepted     [IDS];
-  int                           write_accepted    [IDS];
+  // Memory holds only written beats, and others read as a hash of the address
+  logic            [DATA_W-1:0] memory             [longint];
+
+  read_burst_t                  read_queue         [IDS]     [$];
+  write_address_t               write_addresses    [  $];
+  write_beat_t                  write_beats        [  $];
+  write_response_t              response_queue     [IDS]     [$];
+  fault_t                       read_faults        [IDS]     [$];
+  fault_t                       write_faults       [IDS]     [$];
+  int                           read_accepted      [IDS];
+  int                           write_accepted     [IDS];
+  address_fault_t               address_faults     [  $];
+  int                           address_faults_hit;
 
   longint                       cycle;
   longint unsigned              random_state;
@@ -164,6 +177,71 @@ module pmt_lpddr5_model #(
     write_faults[id].push_back(fault);
   endtask
 
+  // One fault per line: R or W, ID, hex byte address, occurrence from 1, kind
+  // (SLVERR, DECERR, DROP or LATE) and the extra delay of a LATE response
+  task automatic load_address_faults(input string path);
+    int             fd;
+    string          line;
+    string          channel;
+    string          kind;
+    address_fault_t fault;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "lpddr5 model: cannot open fault file %s", path);
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if ($sscanf(
+              line,
+              "%s %d %h %d %s %d",
+              channel,
+              fault.id,
+              fault.address,
+              fault.occurrence,
+              kind,
+              fault.delay
+          ) != 6) begin
+        $fatal(1, "lpddr5 model: bad line in %s: %s", path, line);
+      end
+      fault.write = channel == "W";
+      fault.seen  = 0;
+      case (kind)
+        "SLVERR": fault.kind = FAULT_SLVERR;
+        "DECERR": fault.kind = FAULT_DECERR;
+        "DROP":   fault.kind = FAULT_DROP;
+        "LATE":   fault.kind = FAULT_LATE;
+        default:  $fatal(1, "lpddr5 model: unknown fault kind %s in %s", kind, path);
+      endcase
+      if (channel != "R" && channel != "W")
+        $fatal(1, "lpddr5 model: bad channel %s in %s", channel, path);
+      address_faults.push_back(fault);
+    end
+    $fclose(fd);
+    $display("lpddr5 model: %0d address faults from %s", address_faults.size(), path);
+  endtask
+
+  // Kind of the address fault that hits this burst, 0 for none
+  function automatic int address_fault(input bit write, input int id,
+                                       input logic [ADDR_W-1:0] address, input int beats,
+                                       output int delay);
+    int kind = 0;
+    delay = 0;
+    foreach (address_faults[index]) begin
+      if (address_faults[index].write == write && address_faults[index].id == id &&
+          address_faults[index].address >= address &&
+          address_faults[index].address < address + ADDR_W'(beats * BEAT_BYTES)) begin
+        address_faults[index].seen++;
+        if (address_faults[index].seen == address_faults[index].occurrence) begin
+          kind  = address_faults[index].kind;
+          delay = address_faults[index].delay;
+          address_faults_hit++;
+          $display("lpddr5 model: %s fault %0d on ID %0d at 0x%h (occurrence %0d) at cycle %0d",
+                   write ? "write" : "read", kind, id, address, address_faults[index].seen, cycle);
+        end
+      end
+    end
+    return kind;
+  endfunction
+
   function automatic logic [DATA_W-1:0] peek(input logic [ADDR_W-1:0] address);
     longint index;
     index = longint'(address >> BEAT_SHIFT);
@@ -207,12 +285,16 @@ module pmt_lpddr5_model #(
   // ---------------------------------------------------------------------------
   // Channel model
   // ---------------------------------------------------------------------------
+  string fault_path;
+
   initial begin
     seed          = 1;
     stall_percent = 20;
     void'($value$plusargs("lpddr5_seed=%d", seed));
     void'($value$plusargs("lpddr5_stall=%d", stall_percent));
     random_state = mix(longint'(seed));
+    address_faults_hit = 0;
+    if ($value$plusargs("lpddr5_faults=%s", fault_path)) load_address_faults(fault_path);
   end
 
   always @(posedge clk) begin
@@ -242,6 +324,18 @@ module pmt_lpddr5_model #(
         burst.ready_time = cycle + LATENCY;
         burst.resp       = 2'd0;
         burst.dropped    = 1'b0;
+        begin
+          int delay;
+          case (address_fault(
+              1'b0, int'(arid), araddr, burst.beats, delay
+          ))
+            FAULT_SLVERR: burst.resp = 2'd2;
+            FAULT_DECERR: burst.resp = 2'd3;
+            FAULT_DROP: burst.dropped = 1'b1;
+            FAULT_LATE: burst.ready_time += delay;
+            default: ;
+          endcase
+        end
         for (int index = 0; index < read_faults[arid].size(); index++) begin
           fault_t fault;
           fault = read_faults[arid][index];
@@ -303,6 +397,18 @@ module pmt_lpddr5_model #(
         response.ready_time = cycle + WRITE_LATENCY;
         response.resp       = 2'd0;
         response.dropped    = 1'b0;
+        begin
+          int delay;
+          case (address_fault(
+              1'b1, int'(request.id), request.address, request.beats, delay
+          ))
+            FAULT_SLVERR: response.resp = 2'd2;
+            FAULT_DECERR: response.resp = 2'd3;
+            FAULT_DROP: response.dropped = 1'b1;
+            FAULT_LATE: response.ready_time += delay;
+            default: ;
+          endcase
+        end
         for (int index = 0; index < write_faults[request.id].size(); index++) begin
           fault_t fault;
           fault = write_faults[request.id][index];

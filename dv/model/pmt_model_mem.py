@@ -274,7 +274,8 @@ class Memory:
                     if index == 0 and fault is not None:
                         self._hit(fault, address, occurrence)
                         self._count(UNIT_MEM, WINDOW_READ_ERROR, beam)
-                        # The block of the failing burst is not compared (see fault_lines)
+                        # A window burst can span two blocks and the specification does not say
+                        # which one the log names, so only the response is compared
                         self.log.append(LogEntry(UNIT_MEM, WINDOW_READ_ERROR, beam, fault.resp << 30,
                                                  mask=0xC0000000))
                         invalid.add(group)

@@ -20,6 +20,8 @@ class pmt_tb_env;
   // Counters from the model, and the truncated frame that a reset leaves
   // (count and log info, -1 = not checked)
   counter_value_t           expected_counters[$];
+  log_entry_t               expected_log     [$];
+  bit                       check_log;
   int                       truncated_count       = -1;
   int                       truncated_info        = -1;
   int unsigned              truncated_logged;
@@ -106,8 +108,9 @@ class pmt_tb_env;
     @(posedge mac_vif.clk);
     mac_vif.reset_n <= 1'b0;
     mac.reset_begin();
-    pmt_tb_log::note("env", $sformatf(
-                     "MAC reset, %0d frames done, %0d frames cut so far", mac.frames_done, mac.frames_cut));
+    pmt_tb_log::note(
+        "env", $sformatf(
+        "MAC reset, %0d frames done, %0d frames cut so far", mac.frames_done, mac.frames_cut));
     hold_cycles(cycles);
     @(posedge mac_vif.clk);
     mac_vif.reset_n <= 1'b1;
@@ -124,17 +127,18 @@ class pmt_tb_env;
     software.pause();
     @(posedge axil_vif.clk);
     axil_vif.reset_n <= 1'b0;
-    pmt_tb_log::note("env", $sformatf(
-                     "core reset in frame %0d after %0d of its beats", mac.frames_done, mac.frame_beats));
+    pmt_tb_log::note(
+        "env", $sformatf(
+        "core reset in frame %0d after %0d of its beats", mac.frames_done, mac.frame_beats));
     hold_cycles(cycles);
     @(posedge axil_vif.clk);
     axil_vif.reset_n <= 1'b1;
     software.forget();
     registers.read(REG_ID, id, resp, 1'b1);
     if (resp !== RESP_OKAY || id !== CHIP_ID) begin
-      pmt_tb_log::error("env", $sformatf(
-                        "ID read presented in the first cycle after the core reset gave 0x%h (%b)", id, resp
-                        ));
+      pmt_tb_log::error(
+          "env", $sformatf(
+          "ID read presented in the first cycle after the core reset gave 0x%h (%b)", id, resp));
     end else begin
       pmt_tb_log::note("env", "ID read in the first cycle after the core reset returned PMTF");
     end
@@ -191,7 +195,8 @@ class pmt_tb_env;
     registers.read_okay(REG_ID, id);
     if (id !== CHIP_ID) pmt_tb_log::error("env", $sformatf("ID reads 0x%h", id));
     registers.read_okay(REG_BUILD, build);
-    if (build !== want) pmt_tb_log::error("env", $sformatf("BUILD reads 0x%h, expected 0x%h", build, want));
+    if (build !== want)
+      pmt_tb_log::error("env", $sformatf("BUILD reads 0x%h, expected 0x%h", build, want));
   endtask
 
   // Loads one test case. The stream is held until the configuration is
@@ -205,6 +210,8 @@ class pmt_tb_env;
     beats   = mac.load({folder, "/mac_beats.txt"});
     records = scoreboard.load({folder, "/records.txt"});
     load_counters({folder, "/counters.txt"});
+    load_log({folder, "/log.txt"});
+    load_required({folder, "/required.txt"});
     pmt_tb_log::note("env", $sformatf(
                      "case %s: %0d beats, %0d expected records, %0d expected counters",
                      folder,
@@ -219,6 +226,109 @@ class pmt_tb_env;
     apply_registers({folder, "/registers.txt"});
     software.enabled = 1'b1;
     mac.hold         = 1'b0;
+    fork
+      run_actions({folder, "/actions.txt"});
+    join_none
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Steps in mid-run (actions.txt of the case)
+  // ---------------------------------------------------------------------------
+  //   hold FRAME        hold the stream before frame FRAME (from 0)
+  //   drain BLOCKS      wait until stage 2 has finished BLOCKS beam-blocks of
+  //                     every beam, then for the rest of the pipeline
+  //   commit_wait       wait until no commit is pending and the inactive
+  //                     bank is free
+  //   write ADDR DATA   register write that must return OKAY
+  //   inject RAM BITS   flip BITS bits of every word of a RAM (tb_pmt_top)
+  //   wait CYCLES       wait core cycles
+  //   resume            release the stream
+  // The ring service pauses from hold to resume.
+  string       inject_ram;
+  int unsigned inject_bits;
+  bit          inject_pending;
+
+  localparam int unsigned SB2_BLOCKS = 0;
+  localparam int unsigned STATUS_BANK_BUSY = 9;
+  localparam int unsigned DRAIN_SETTLE = 20000;
+
+  task automatic run_actions(string path);
+    int                 fd;
+    string              line;
+    string              command;
+    string              name;
+    int unsigned        number;
+    logic        [31:0] address;
+    logic        [31:0] data;
+    logic        [31:0] value;
+    logic        [ 1:0] resp;
+
+    fd = $fopen(path, "r");
+    if (fd == 0) return;
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if ($sscanf(line, "%s", command) != 1) begin
+        pmt_tb_log::error("env", $sformatf("bad line in %s: %s", path, line));
+        continue;
+      end
+      case (command)
+        "hold": begin
+          void'($sscanf(line, "hold %d", number));
+          wait_frame(number - 1, 1);
+          mac.hold = 1'b1;
+          wait_frame_start();
+          software.pause();
+          pmt_tb_log::note("env", $sformatf("stream held before frame %0d", number));
+        end
+        "drain": begin
+          void'($sscanf(line, "drain %d", number));
+          for (int unsigned beam = 0; beam < NUM_BEAMS; beam++) begin
+            do begin
+              repeat (500) @(posedge axil_vif.clk);
+              read_counter(UNIT_SB2, SB2_BLOCKS, beam, value, resp);
+            end while (value < number);
+          end
+          repeat (DRAIN_SETTLE) @(posedge axil_vif.clk);
+        end
+        "commit_wait": begin
+          do begin
+            repeat (100) @(posedge axil_vif.clk);
+            registers.read_okay(REG_COMMIT_CONTROL, value);
+          end while (value[0] !== 1'b0);
+          do begin
+            registers.read_okay(REG_STATUS, value);
+            if (value[STATUS_BANK_BUSY] !== 1'b0) repeat (100) @(posedge axil_vif.clk);
+          end while (value[STATUS_BANK_BUSY] !== 1'b0);
+        end
+        "write": begin
+          if ($sscanf(line, "write %h %h", address, data) != 2) begin
+            pmt_tb_log::error("env", $sformatf("bad line in %s: %s", path, line));
+          end
+          registers.write_okay(address[15:0], data);
+        end
+        "inject": begin
+          void'($sscanf(line, "inject %s %d", name, number));
+          inject_ram     = name;
+          inject_bits    = number;
+          inject_pending = 1'b1;
+          while (inject_pending) @(posedge axil_vif.clk);
+          pmt_tb_log::note("env", $sformatf(
+                           "%0d-bit errors written into every word of %s", number, name));
+        end
+        "wait": begin
+          void'($sscanf(line, "wait %d", number));
+          repeat (number) @(posedge axil_vif.clk);
+        end
+        "resume": begin
+          software.enabled = 1'b1;
+          mac.hold         = 1'b0;
+          pmt_tb_log::note("env", "stream resumed");
+        end
+        default: pmt_tb_log::error("env", $sformatf("unknown step in %s: %s", path, line));
+      endcase
+    end
+    $fclose(fd);
   endtask
 
   // Waits until frame `frame` (from 0) has had `beats` beats accepted
@@ -238,8 +348,9 @@ class pmt_tb_env;
     int unsigned     seen = scoreboard.received_total;
 
     while (!mac.done()) @(posedge axil_vif.clk);
-    pmt_tb_log::note("env", $sformatf(
-                     "%s: every beat sent, %0d records still expected", phase, scoreboard.outstanding()));
+    pmt_tb_log::note(
+        "env", $sformatf(
+        "%s: every beat sent, %0d records still expected", phase, scoreboard.outstanding()));
     while (scoreboard.outstanding() > 0 && quiet < quiet_limit) begin
       repeat (1000) @(posedge axil_vif.clk);
       if (scoreboard.received_total != seen) begin
@@ -276,7 +387,9 @@ class pmt_tb_env;
     while ($fgets(
         line, fd
     ) != 0) begin
-      if ($sscanf(line, "%d %d %d %d", counter.unit, counter.id, counter.beam, counter.value) != 4) begin
+      if ($sscanf(
+              line, "%d %d %d %d", counter.unit, counter.id, counter.beam, counter.value
+          ) != 4) begin
         pmt_tb_log::error("env", $sformatf("bad line in %s: %s", path, line));
         continue;
       end
@@ -333,22 +446,76 @@ class pmt_tb_env;
       waited += 5000;
     end
     compare_counters(phase, 1'b1, differing);
-    $display("%s: %0d model counters compared, %0d differ", phase, expected_counters.size(), differing);
+    $display("%s: %0d model counters compared, %0d differ", phase, expected_counters.size(),
+             differing);
 
     read_counter(UNIT_ING, ING_TRUNCATED, 0, value, resp);
     $display("%s: ingest counted %0d truncated frames", phase, value);
     if (truncated_count >= 0 && value !== 32'(truncated_count)) begin
-      pmt_tb_log::error("env", $sformatf(
-                        "%s: ingest counted %0d truncated frames, expected %0d", phase, value, truncated_count
-                        ));
+      pmt_tb_log::error(
+          "env", $sformatf(
+          "%s: ingest counted %0d truncated frames, expected %0d", phase, value, truncated_count));
+    end
+    if (scoreboard.allow_drops) check_drop_counters(phase);
+    registers.read_okay(REG_STATUS, value);
+    $display("%s: STATUS reads 0x%08h", phase, value);
+    if (value[0] !== scoreboard.has_required) begin
+      pmt_tb_log::error(
+          "env", $sformatf(
+          "%s: STATUS.FATAL reads %b, expected %b", phase, value[0], scoreboard.has_required));
     end
     truncated_logged = 0;
     dump_log();
     if (truncated_info >= 0 && truncated_logged != 1) begin
-      pmt_tb_log::error(
-          "env", $sformatf(
-          "%s: %0d TRUNCATED log entries with info %0d, expected one", phase, truncated_logged, truncated_info
-          ));
+      pmt_tb_log::error("env", $sformatf(
+                        "%s: %0d TRUNCATED log entries with info %0d, expected one",
+                        phase,
+                        truncated_logged,
+                        truncated_info
+                        ));
+    end
+  endtask
+
+  // With drops allowed the model cannot know which records the ring takes, so
+  // the pmt_dma counters are held to the records seen and missed per beam
+  localparam int unsigned DMA_WRITTEN = 0;
+  localparam int unsigned DMA_RING_FULL = 1;
+  localparam int unsigned DMA_FIFO_FULL = 2;
+
+  task automatic check_drop_counters(string phase);
+    logic        [31:0] written;
+    logic        [31:0] ring_full;
+    logic        [31:0] fifo_full;
+    logic        [ 1:0] resp;
+    int unsigned        total = 0;
+
+    foreach (scoreboard.received[beam]) begin
+      int unsigned missed = scoreboard.dropped[beam] + scoreboard.expected[beam].size();
+      read_counter(UNIT_DMA, DMA_WRITTEN, beam, written, resp);
+      read_counter(UNIT_DMA, DMA_RING_FULL, beam, ring_full, resp);
+      read_counter(UNIT_DMA, DMA_FIFO_FULL, beam, fifo_full, resp);
+      $display("%s: beam %0d ring-full drops %0d, FIFO-full drops %0d, written %0d", phase, beam,
+               ring_full, fifo_full, written);
+      if (written !== 32'(scoreboard.received[beam]) || ring_full + fifo_full !== 32'(missed)) begin
+        pmt_tb_log::error("env", $sformatf(
+                          "%s: beam %0d counts %0d written and %0d dropped, the ring shows %0d and %0d",
+                          phase,
+                          beam,
+                          written,
+                          ring_full + fifo_full,
+                          scoreboard.received[beam],
+                          missed
+                          ));
+      end
+      total += missed;
+    end
+    if (total == 0 || scoreboard.flagged_drops == 0) begin
+      pmt_tb_log::error("env", $sformatf(
+                        "%s: %0d records dropped, %0d records carry a drop count; the case must fill the ring",
+                        phase,
+                        total,
+                        scoreboard.flagged_drops
+                        ));
     end
   endtask
 
@@ -372,32 +539,136 @@ class pmt_tb_env;
   endtask
 
   task automatic dump_log();
-    logic [31:0] head;
-    logic [31:0] info;
-
-    for (int unsigned entry = 0; entry < 40; entry++) begin
-      registers.read_okay(REG_LOG_HEAD, head);
-      if (head[31] !== 1'b1) break;
-      registers.read_okay(REG_LOG_INFO, info);
-      registers.write_okay(REG_LOG_POP, 32'h1);
-      $display("log: unit %0d code 0x%02h beam %0d info 0x%08h", head[19:16], head[15:8], head[7:0], info);
-      if (head[19:16] == 4'(UNIT_ING) && head[15:8] == ING_TRUNCATED && info == truncated_info) begin
+    software.drain_log();
+    foreach (software.log_entries[index]) begin
+      log_entry_t entry = software.log_entries[index];
+      $display("log: unit %0d code 0x%02h beam %0d info 0x%08h", entry.unit, entry.code,
+               entry.beam, entry.info);
+      if (entry.unit == UNIT_ING && entry.code == ING_TRUNCATED && entry.info == truncated_info) begin
         truncated_logged++;
       end
     end
+    if (check_log) compare_log();
+    software.log_entries.delete();
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Error log against the model
+  // ---------------------------------------------------------------------------
+  // Only the unit and code pairs that the model lists are compared. An exact
+  // pair must match as a multiset; a subset pair may have entries missing.
+  function void load_log(string path);
+    int         fd;
+    string      line;
+    string      mode;
+    log_entry_t entry;
+
+    expected_log.delete();
+    check_log = 1'b0;
+    fd        = $fopen(path, "r");
+    if (fd == 0) return;
+    check_log            = 1'b1;
+    software.collect_log = 1'b1;
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if ($sscanf(
+              line,
+              "%d %d %d %h %h %s",
+              entry.unit,
+              entry.code,
+              entry.beam,
+              entry.info,
+              entry.mask,
+              mode
+          ) != 6 || (mode != "exact" && mode != "subset")) begin
+        pmt_tb_log::error("env", $sformatf("bad line in %s: %s", path, line));
+        continue;
+      end
+      entry.subset = mode == "subset";
+      expected_log.push_back(entry);
+    end
+    $fclose(fd);
+  endfunction
+
+  // A case that ends in the fatal state names the first peak whose record
+  // may be missing, and STATUS.FATAL must be set at the end
+  function void load_required(string path);
+    int fd;
+    fd = $fopen(path, "r");
+    scoreboard.has_required = fd != 0;
+    if (fd == 0) return;
+    if ($fscanf(fd, "%h", scoreboard.required_before) != 1) begin
+      pmt_tb_log::error("env", $sformatf("bad content in %s", path));
+    end
+    $fclose(fd);
+  endfunction
+
+  function bit log_match(log_entry_t seen, log_entry_t want);
+    return seen.unit == want.unit && seen.code == want.code && seen.beam == want.beam &&
+        (seen.info & want.mask) == (want.info & want.mask);
+  endfunction
+
+  function void compare_log();
+    log_entry_t  want         [$] = expected_log;
+    int unsigned compared = 0;
+
+    foreach (software.log_entries[index]) begin
+      log_entry_t seen = software.log_entries[index];
+      bit         listed = 1'b0;
+      bit         found = 1'b0;
+      foreach (expected_log[pair]) begin
+        if (expected_log[pair].unit == seen.unit && expected_log[pair].code == seen.code)
+          listed = 1'b1;
+      end
+      if (!listed) continue;
+      compared++;
+      foreach (want[position]) begin
+        if (log_match(seen, want[position])) begin
+          want.delete(position);
+          found = 1'b1;
+          break;
+        end
+      end
+      if (!found) begin
+        pmt_tb_log::error("env", $sformatf(
+                          "log entry unit %0d code 0x%02h beam %0d info 0x%08h is not expected by the model",
+                          seen.unit,
+                          seen.code,
+                          seen.beam,
+                          seen.info
+                          ));
+      end
+    end
+    foreach (want[position]) begin
+      if (!want[position].subset) begin
+        pmt_tb_log::error("env", $sformatf(
+                          "missing log entry unit %0d code 0x%02h beam %0d info 0x%08h (mask 0x%08h)",
+                          want[position].unit,
+                          want[position].code,
+                          want[position].beam,
+                          want[position].info,
+                          want[position].mask
+                          ));
+      end
+    end
+    $display("log: %0d entries of the listed kinds compared with %0d expected", compared,
+             expected_log.size());
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Summary
   // ---------------------------------------------------------------------------
   function void report();
-    $display("mac: %0d beats accepted, %0d frames, %0d cut by a MAC reset, %0d accepted in the core reset",
-             mac.beats_accepted, mac.frames_done, mac.frames_cut, mac_monitor.beats_in_core_reset);
-    $display("mac: longest wait for TREADY after a reset %0d mac_clk cycles", mac_monitor.longest_release);
+    $display(
+        "mac: %0d beats accepted, %0d frames, %0d cut by a MAC reset, %0d accepted in the core reset",
+        mac.beats_accepted, mac.frames_done, mac.frames_cut, mac_monitor.beats_in_core_reset);
+    $display("mac: longest wait for TREADY after a reset %0d mac_clk cycles",
+             mac_monitor.longest_release);
     $display("host: %0d bursts, at most %0d outstanding", host.bursts_done, host.most_outstanding);
-    $display("software: %0d polls, %0d interrupts, %0d records read, largest backlog %0d", software.polls,
-             software.interrupts, software.records_read, software.largest_backlog);
-    $display("registers: %0d writes, %0d reads, %0d ended by reset", registers.writes, registers.reads,
-             registers.aborted);
+    $display("software: %0d polls, %0d interrupts, %0d records read, largest backlog %0d",
+             software.polls, software.interrupts, software.records_read, software.largest_backlog);
+    $display("registers: %0d writes, %0d reads, %0d ended by reset", registers.writes,
+             registers.reads, registers.aborted);
   endfunction
 endclass

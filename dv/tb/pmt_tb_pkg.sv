@@ -68,6 +68,16 @@ package pmt_tb_pkg;
     logic [1:0]  resp;
   } host_response_t;
 
+  // Error-log entry as read, or as expected with a mask on the info word
+  typedef struct {
+    int unsigned unit;
+    int unsigned code;
+    int unsigned beam;
+    logic [31:0] info;
+    logic [31:0] mask;
+    bit          subset;
+  } log_entry_t;
+
   `include "pmt_tb_log.svh"
   `include "pmt_tb_knobs.svh"
   `include "pmt_tb_mac_driver.svh"

@@ -19,6 +19,19 @@ class pmt_tb_scoreboard;
   // Cycle of the latest record, for the end-of-run quiet check
   longint unsigned        last_record_time;
 
+  // With drops allowed, an expected record may be missing from the ring. The
+  // next record of its beam then carries the count of those missing since
+  // the previous record of the beam (Interface Specification, host ring).
+  bit                     allow_drops;
+
+  // After a fatal error only the records that peak before required_before
+  // must arrive; the others may be missing
+  bit                     has_required;
+  logic            [31:0] required_before;
+  int unsigned            allowed_missing;
+  int unsigned            dropped          [NUM_BEAMS];
+  int unsigned            flagged_drops;
+
   // ---------------------------------------------------------------------------
   // Expected records file
   // ---------------------------------------------------------------------------
@@ -31,8 +44,10 @@ class pmt_tb_scoreboard;
     foreach (expected[beam]) begin
       expected[beam].delete();
       received[beam]  = 0;
+      dropped[beam]   = 0;
       have_last[beam] = 1'b0;
     end
+    flagged_drops  = 0;
     expected_total = 0;
     received_total = 0;
     matched        = 0;
@@ -53,7 +68,8 @@ class pmt_tb_scoreboard;
       end
       record = record_t'(value);
       if (int'(record.beam) >= NUM_BEAMS) begin
-        pmt_tb_log::error("scoreboard", $sformatf("expected record of beam %0d in %s", record.beam, path));
+        pmt_tb_log::error("scoreboard", $sformatf(
+                          "expected record of beam %0d in %s", record.beam, path));
         continue;
       end
       expected[record.beam].push_back(record);
@@ -157,6 +173,17 @@ class pmt_tb_scoreboard;
       return;
     end
     want = expected[beam].pop_front();
+    if (allow_drops) begin
+      int unsigned skipped = 0;
+      while (want.record_sequence !== record.record_sequence && expected[beam].size() > 0) begin
+        want = expected[beam].pop_front();
+        skipped++;
+      end
+      dropped[beam] += skipped;
+      want.drop_count = skipped > 16'hFFFF ? 16'hFFFF : 16'(skipped);
+      want.flags[5]   = skipped != 0;
+      if (skipped != 0) flagged_drops++;
+    end
     if (record !== want) begin
       mismatches++;
       pmt_tb_log::error("scoreboard", $sformatf(
@@ -192,8 +219,16 @@ class pmt_tb_scoreboard;
   // the run; otherwise each is reported as missing.
   function void finish(string phase, bit prefix);
     foreach (expected[beam]) begin
+      if (allow_drops) begin
+        dropped[beam] += expected[beam].size();
+        expected[beam].delete();
+      end
       if (!prefix) begin
         foreach (expected[beam][index]) begin
+          if (has_required && $signed(expected[beam][index].peak_seq - required_before) >= 0) begin
+            allowed_missing++;
+            continue;
+          end
           pmt_tb_log::error("scoreboard", $sformatf(
                             "%s: missing record %0d of beam %0d: %s",
                             phase,
@@ -206,10 +241,17 @@ class pmt_tb_scoreboard;
         end
       end
     end
+    if (has_required) begin
+      $display("scoreboard %s: %0d records that peak from 0x%08h on were not required", phase,
+               allowed_missing, required_before);
+    end
     $display(
         "scoreboard %s: %0d expected, %0d received, %0d matched, %0d mismatched, %0d extra, %0d out of order, %0d still expected%s",
-        phase, expected_total, received_total, matched, mismatches, extras, order_errors, outstanding(),
-        prefix ? " (allowed after the reset)" : "");
-    foreach (received[beam]) $display("scoreboard %s: beam %0d received %0d", phase, beam, received[beam]);
+        phase, expected_total, received_total, matched, mismatches, extras, order_errors,
+        outstanding(), prefix ? " (allowed after the reset)" : "");
+    foreach (received[beam]) begin
+      $display("scoreboard %s: beam %0d received %0d%s", phase, beam, received[beam],
+               allow_drops ? $sformatf(", %0d dropped", dropped[beam]) : "");
+    end
   endfunction
 endclass

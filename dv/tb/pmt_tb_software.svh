@@ -24,6 +24,10 @@ class pmt_tb_software;
   int unsigned                  records_read;
   int unsigned                  largest_backlog;
 
+  // Error-log entries drained while the run goes on, so that none overflows
+  bit                           collect_log;
+  log_entry_t                   log_entries     [$];
+
   function new(virtual pmt_tb_axil_if vif, pmt_tb_axil_driver registers, pmt_tb_host_port host,
                pmt_tb_scoreboard scoreboard);
     this.vif        = vif;
@@ -54,12 +58,35 @@ class pmt_tb_software;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Error log
+  // ---------------------------------------------------------------------------
+  task automatic drain_log();
+    logic       [31:0] head;
+    log_entry_t        entry;
+
+    forever begin
+      registers.read_okay(REG_LOG_HEAD, head);
+      if (head[31] !== 1'b1) break;
+      registers.read_okay(REG_LOG_INFO, entry.info);
+      registers.write_okay(REG_LOG_POP, 32'h1);
+      entry.unit   = int'(head[19:16]);
+      entry.code   = int'(head[15:8]);
+      entry.beam   = int'(head[7:0]);
+      entry.mask   = '1;
+      entry.subset = 1'b0;
+      log_entries.push_back(entry);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Ring service
   // ---------------------------------------------------------------------------
   task automatic service();
     logic [31:0] producer;
     int unsigned batch = 0;
     int unsigned backlog;
+
+    if (collect_log) drain_log();
 
     // Interrupt status first, so that a record completed later raises it again
     registers.write_okay(REG_IRQ_STATUS, IRQ_RECORDS);
@@ -77,9 +104,11 @@ class pmt_tb_software;
       logic [ 63:0] address = ring_base + 64'(32 * consumer);
       logic [255:0] value;
       if (!host.read_record(address, value)) begin
-        pmt_tb_log::error(
-            "software", $sformatf(
-            "ring entry %0d at 0x%h is below the producer index but was never written", consumer, address));
+        pmt_tb_log::error("software", $sformatf(
+                          "ring entry %0d at 0x%h is below the producer index but was never written",
+                          consumer,
+                          address
+                          ));
       end
       scoreboard.check(record_t'(value), consumer);
       records_read++;

@@ -206,7 +206,9 @@ module tb_pmt_top #(
   a_registers_quiet_in_reset :
   assert property (@(posedge clk) (!reset_n && in_core_reset) |->
       !axil_bus.awready && !axil_bus.wready && !axil_bus.arready && !axil_bus.bvalid && !axil_bus.rvalid)
-  else pmt_tb_log::error_repeated("assertion", "register port ready or response high during the core reset");
+  else
+    pmt_tb_log::error_repeated("assertion",
+                               "register port ready or response high during the core reset");
 
   a_dram_quiet_in_reset :
   assert property (@(posedge clk) (!reset_n && in_core_reset) |->
@@ -217,7 +219,9 @@ module tb_pmt_top #(
   // Specification, DRAM layout and ring protocol), so only reset is checked
   a_dram_ready_low_in_reset :
   assert property (@(posedge clk) (!reset_n && in_core_reset) |-> !dram_bready && !dram_rready)
-  else pmt_tb_log::error_repeated("assertion", "m_axi_dram_bready or rready high during the core reset");
+  else
+    pmt_tb_log::error_repeated("assertion",
+                               "m_axi_dram_bready or rready high during the core reset");
 
   a_host_quiet_in_reset :
   assert property (@(posedge clk) (!reset_n && in_core_reset) |-> !host_bus.awvalid && !host_bus.wvalid)
@@ -251,6 +255,40 @@ module tb_pmt_top #(
   // ---------------------------------------------------------------------------
   pmt_tb_env env;
 
+  // ---------------------------------------------------------------------------
+  // Errors written into RAM storage on request of the environment
+  // ---------------------------------------------------------------------------
+  // Every word of the named RAM gets its low BITS codeword bits inverted.
+  // The RAM paths are those of the reduced-size design.
+  `define PMT_TB_FLIP(STORAGE) \
+    foreach (STORAGE[word]) begin \
+      STORAGE[word][0] = ~STORAGE[word][0]; \
+      if (bits > 1) STORAGE[word][1] = ~STORAGE[word][1]; \
+    end
+
+  task automatic inject(string ram, int unsigned bits);
+    case (ram)
+      "nrm_statistics": begin
+        `PMT_TB_FLIP(dut.u_nrm.u_stats.u_ram.u_ram.storage)
+      end
+      "box_history": begin
+        `PMT_TB_FLIP(dut.u_box.u_history.u_history_ram.u_ram.storage)
+      end
+      "box_statistics": begin
+        `PMT_TB_FLIP(dut.u_box.u_history.u_statistics_ram.u_ram.storage)
+      end
+      default: pmt_tb_log::error("inject", $sformatf("unknown RAM %s", ram));
+    endcase
+  endtask
+
+  always @(posedge clk) begin
+    if (env != null && env.inject_pending) begin
+      inject(env.inject_ram, env.inject_bits);
+      env.inject_pending = 1'b0;
+    end
+  end
+
+
   initial begin
     string       test = "stream";
     string       case_a = "";
@@ -262,6 +300,7 @@ module tb_pmt_top #(
     int unsigned quiet = 150000;
     int          truncated_count = -1;
     int          truncated_info = -1;
+    int unsigned ring_drops = 0;
 
     void'($value$plusargs("test=%s", test));
     void'($value$plusargs("case=%s", case_a));
@@ -274,18 +313,20 @@ module tb_pmt_top #(
     void'($value$plusargs("quiet_cycles=%d", quiet));
     void'($value$plusargs("truncated_count=%d", truncated_count));
     void'($value$plusargs("truncated_info=%d", truncated_info));
+    void'($value$plusargs("ring_drops=%d", ring_drops));
 
-    mac_bus.reset_n     = 1'b0;
-    axil_bus.reset_n    = 1'b0;
-    mac_bus.tvalid      = 1'b0;
+    mac_bus.reset_n       = 1'b0;
+    axil_bus.reset_n      = 1'b0;
+    mac_bus.tvalid        = 1'b0;
 
-    env                 = new(mac_bus, axil_bus, host_bus, trigger_bus);
-    env.quiet_limit     = quiet;
-    env.truncated_count = truncated_count;
-    env.truncated_info  = truncated_info;
+    env                   = new(mac_bus, axil_bus, host_bus, trigger_bus);
+    env.quiet_limit       = quiet;
+    env.truncated_count   = truncated_count;
+    env.truncated_info    = truncated_info;
     env.built_coincidence = ENABLE_COINCIDENCE;
     env.built_zero_dm     = ENABLE_ZERO_DM;
     env.setup(seed, heavy != 0);
+    env.scoreboard.allow_drops = ring_drops != 0;
     env.start();
     env.reset_both(16);
     env.check_id();
@@ -320,6 +361,13 @@ module tb_pmt_top #(
     endcase
 
     env.report();
+    if (dram.address_faults_hit != dram.address_faults.size()) begin
+      pmt_tb_log::error("test", $sformatf(
+                        "%0d of %0d DRAM faults of the case found their burst",
+                        dram.address_faults_hit,
+                        dram.address_faults.size()
+                        ));
+    end
     pmt_tb_log::summary();
     if (pmt_tb_log::errors == 0 && env.scoreboard.matched > 0) begin
       $display("TEST PASSED");

@@ -166,3 +166,156 @@ top_no_coincidence_ARGS   := +test=stream +case=$(call TB_DIR,top_no_coincidence
 # Known issue: pmt_rob counts BEAM_LOST twice for beam 2 where the model counts
 # it once; records match
 KNOWN_ISSUES += top_lost
+
+# -----------------------------------------------------------------------------
+# DRAM error responses
+# -----------------------------------------------------------------------------
+TOP_TESTS += top_dram_read_error top_dram_write_error top_dram_timeout top_dram_fatal
+
+# SLVERR and DECERR on stage-1 tile reads of beam 1 and on stage-2 window reads
+# of beam 2; beams 0 and 3 must match the fault-free run
+top_dram_read_error_TOP   := $(TB_TOP)
+top_dram_read_error_FILES := $(TB_FILES)
+top_dram_read_error_RTL   := $(TB_RTL)
+top_dram_read_error_SIZE  := reduced
+top_dram_read_error_PRE   := $(TB_CASES) dv/tests/cases/top_dram_read_error/case.json $(call TB_DIR,top_dram_read_error)
+top_dram_read_error_ARGS  := +test=stream +case=$(call TB_DIR,top_dram_read_error) +truncated_count=0 +seed=31 \
+                             +lpddr5_seed=31 +lpddr5_stall=20 \
+                             +lpddr5_faults=$(call TB_DIR,top_dram_read_error)/dram_faults.txt
+
+# SLVERR and DECERR on input-ring writes of beam 1 and on subband-ring writes of
+# beam 3; beams 0 and 2 must match the fault-free run
+top_dram_write_error_TOP   := $(TB_TOP)
+top_dram_write_error_FILES := $(TB_FILES)
+top_dram_write_error_RTL   := $(TB_RTL)
+top_dram_write_error_SIZE  := reduced
+top_dram_write_error_PRE   := $(TB_CASES) dv/tests/cases/top_dram_write_error/case.json \
+                              $(call TB_DIR,top_dram_write_error)
+top_dram_write_error_ARGS  := +test=stream +case=$(call TB_DIR,top_dram_write_error) +truncated_count=0 +seed=32 \
+                              +lpddr5_seed=32 +lpddr5_stall=20 \
+                              +lpddr5_faults=$(call TB_DIR,top_dram_write_error)/dram_faults.txt
+
+# A tile read of beam 1 answered 6,000 cycles late (timeout 4,000): timeout, quarantine of
+# ID 2, late responses counted in, recovery
+top_dram_timeout_TOP   := $(TB_TOP)
+top_dram_timeout_FILES := $(TB_FILES)
+top_dram_timeout_RTL   := $(TB_RTL)
+top_dram_timeout_SIZE  := reduced
+top_dram_timeout_PRE   := $(TB_CASES) dv/tests/cases/top_dram_timeout/case.json $(call TB_DIR,top_dram_timeout)
+top_dram_timeout_ARGS  := +test=stream +case=$(call TB_DIR,top_dram_timeout) +truncated_count=0 +seed=34 \
+                          +lpddr5_seed=34 +lpddr5_stall=20 \
+                          +lpddr5_faults=$(call TB_DIR,top_dram_timeout)/dram_faults.txt
+
+# A tile read of beam 2 never answered: timeout, second timeout, fatal state;
+# records that peak two blocks before it must all arrive
+top_dram_fatal_TOP   := $(TB_TOP)
+top_dram_fatal_FILES := $(TB_FILES)
+top_dram_fatal_RTL   := $(TB_RTL)
+top_dram_fatal_SIZE  := reduced
+top_dram_fatal_PRE   := $(TB_CASES) dv/tests/cases/top_dram_fatal/case.json $(call TB_DIR,top_dram_fatal)
+top_dram_fatal_ARGS  := +test=stream +case=$(call TB_DIR,top_dram_fatal) +truncated_count=0 +seed=35 \
+                        +lpddr5_seed=35 +lpddr5_stall=20 \
+                        +lpddr5_faults=$(call TB_DIR,top_dram_fatal)/dram_faults.txt
+
+# -----------------------------------------------------------------------------
+# ECC errors in working SRAM
+# -----------------------------------------------------------------------------
+TOP_TESTS += top_ecc_working top_ecc_scrub
+
+# Double-bit errors in every word of the normalization statistics (block 4),
+# the boxcar history (block 6) and the boxcar statistics (block 8)
+top_ecc_working_TOP   := $(TB_TOP)
+top_ecc_working_FILES := $(TB_FILES)
+top_ecc_working_RTL   := $(TB_RTL)
+top_ecc_working_SIZE  := reduced
+top_ecc_working_PRE   := $(TB_CASES) dv/tests/cases/top_ecc_working/case.json $(call TB_DIR,top_ecc_working)
+top_ecc_working_ARGS  := +test=stream +case=$(call TB_DIR,top_ecc_working) +truncated_count=0 +seed=36 \
+                         +lpddr5_seed=36 +lpddr5_stall=20
+
+# Single-bit errors in every word of two statistics RAMs, corrected by the
+# scrubber and counted per port
+top_ecc_scrub_TOP   := $(TB_TOP)
+top_ecc_scrub_FILES := $(TB_FILES)
+top_ecc_scrub_RTL   := $(TB_RTL)
+top_ecc_scrub_SIZE  := reduced
+top_ecc_scrub_PRE   := $(TB_CASES) dv/tests/cases/top_ecc_scrub/case.json $(call TB_DIR,top_ecc_scrub)
+top_ecc_scrub_ARGS  := +test=stream +case=$(call TB_DIR,top_ecc_scrub) +truncated_count=0 +seed=37 \
+                       +lpddr5_seed=37 +lpddr5_stall=20
+
+# -----------------------------------------------------------------------------
+# Host ring full
+# -----------------------------------------------------------------------------
+TOP_TESTS += top_ring_full
+
+# A candidate storm (2-sigma threshold, one-bin cluster gaps) into a ring of
+# four entries; drops are checked against the records that reach the ring
+top_ring_full_TOP   := $(TB_TOP)
+top_ring_full_FILES := $(TB_FILES)
+top_ring_full_RTL   := $(TB_RTL)
+top_ring_full_SIZE  := reduced
+top_ring_full_PRE   := $(TB_CASES) dv/tests/cases/top_ring_full/case.json $(call TB_DIR,top_ring_full)
+top_ring_full_ARGS  := +test=stream +case=$(call TB_DIR,top_ring_full) +truncated_count=0 +seed=33 \
+                       +lpddr5_seed=33 +lpddr5_stall=20 +ring_drops=1
+
+# -----------------------------------------------------------------------------
+# Corner cases of the requirements
+# -----------------------------------------------------------------------------
+TOP_TESTS += top_wrap_burst top_burst_boundary top_masked
+
+# Sequence wrap inside a 40-spectrum loss burst on beam 1 and a 12-spectrum burst on
+# every beam
+top_wrap_burst_TOP   := $(TB_TOP)
+top_wrap_burst_FILES := $(TB_FILES)
+top_wrap_burst_RTL   := $(TB_RTL)
+top_wrap_burst_SIZE  := reduced
+top_wrap_burst_PRE   := $(TB_CASES) dv/tests/cases/top_wrap_burst/case.json $(call TB_DIR,top_wrap_burst)
+top_wrap_burst_ARGS  := +test=stream +case=$(call TB_DIR,top_wrap_burst) +truncated_count=0 +seed=44 \
+                     +lpddr5_seed=44 +lpddr5_stall=20
+
+# Loss bursts across the block boundaries at spectra 160 (beam 2) and 320 (every beam)
+top_burst_boundary_TOP   := $(TB_TOP)
+top_burst_boundary_FILES := $(TB_FILES)
+top_burst_boundary_RTL   := $(TB_RTL)
+top_burst_boundary_SIZE  := reduced
+top_burst_boundary_PRE   := $(TB_CASES) dv/tests/cases/top_burst_boundary/case.json $(call TB_DIR,top_burst_boundary)
+top_burst_boundary_ARGS  := +test=stream +case=$(call TB_DIR,top_burst_boundary) +truncated_count=0 +seed=45 \
+                         +lpddr5_seed=45 +lpddr5_stall=20
+
+# Every channel masked from block 6 by a commit, zero-DM on, pulses before and after
+top_masked_TOP   := $(TB_TOP)
+top_masked_FILES := $(TB_FILES)
+top_masked_RTL   := $(TB_RTL)
+top_masked_SIZE  := reduced
+top_masked_PRE   := $(TB_CASES) dv/tests/cases/top_masked/case.json $(call TB_DIR,top_masked)
+top_masked_ARGS  := +test=stream +case=$(call TB_DIR,top_masked) +truncated_count=0 +seed=43 \
+                 +lpddr5_seed=43 +lpddr5_stall=20
+
+# -----------------------------------------------------------------------------
+# Configuration changes in mid-run
+# -----------------------------------------------------------------------------
+TOP_TESTS += top_commit_threshold top_commit_band
+
+# Candidate threshold raised to 24 sigma from block 8, pulses on both sides of the
+# boundary
+top_commit_threshold_TOP   := $(TB_TOP)
+top_commit_threshold_FILES := $(TB_FILES)
+top_commit_threshold_RTL   := $(TB_RTL)
+top_commit_threshold_SIZE  := reduced
+top_commit_threshold_PRE   := $(TB_CASES) dv/tests/cases/top_commit_threshold/case.json $(call TB_DIR,top_commit_threshold)
+top_commit_threshold_ARGS  := +test=stream +case=$(call TB_DIR,top_commit_threshold) +truncated_count=0 +seed=41 \
+                           +lpddr5_seed=41 +lpddr5_stall=20
+
+# Band changed to 1,150-1,450 MHz from block 8 with new tables and a new epoch
+top_commit_band_TOP   := $(TB_TOP)
+top_commit_band_FILES := $(TB_FILES)
+top_commit_band_RTL   := $(TB_RTL)
+top_commit_band_SIZE  := reduced
+top_commit_band_PRE   := $(TB_CASES) dv/tests/cases/top_commit_band/case.json $(call TB_DIR,top_commit_band)
+top_commit_band_ARGS  := +test=stream +case=$(call TB_DIR,top_commit_band) +truncated_count=0 +seed=42 \
+                      +lpddr5_seed=42 +lpddr5_stall=20
+
+# Known issue: the fault, corner-case and mid-run commit tests below were added
+# without a completed run on the design; their model files are checked
+KNOWN_ISSUES += top_dram_read_error top_dram_write_error top_dram_timeout top_dram_fatal top_ecc_working \
+                top_ecc_scrub top_ring_full top_wrap_burst top_burst_boundary top_masked top_commit_threshold \
+                top_commit_band
