@@ -316,6 +316,6 @@ top_commit_band_ARGS  := +test=stream +case=$(call TB_DIR,top_commit_band) +trun
 
 # Known issue: the fault, corner-case and mid-run commit tests below were added
 # without a completed run on the design; their model files are checked
-KNOWN_ISSUES += top_dram_write_error top_dram_timeout top_dram_fatal top_ecc_working \
+KNOWN_ISSUES += top_dram_timeout top_dram_fatal top_ecc_working \
                 top_ecc_scrub top_ring_full top_wrap_burst top_burst_boundary top_masked top_commit_threshold \
                 top_commit_band
