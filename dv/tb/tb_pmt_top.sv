@@ -288,8 +288,39 @@ module tb_pmt_top #(
   );
 
   // ---------------------------------------------------------------------------
-  // Tests
+  // Errors written into RAM storage on request of the environment
   // ---------------------------------------------------------------------------
+  // Every word of the named RAM gets its low BITS codeword bits inverted.
+  // The RAM paths are those of the reduced-size design.
+  `define PMT_TB_FLIP(STORAGE) \
+    foreach (STORAGE[word]) begin \
+      STORAGE[word][0] = ~STORAGE[word][0]; \
+      if (bits > 1) STORAGE[word][1] = ~STORAGE[word][1]; \
+    end
+
+  task automatic inject(string ram, int unsigned bits);
+    case (ram)
+      "nrm_statistics": begin
+        `PMT_TB_FLIP(dut.u_nrm.u_stats.u_ram.u_ram.storage)
+      end
+      "box_history": begin
+        `PMT_TB_FLIP(dut.u_box.u_history.u_history_ram.u_ram.storage)
+      end
+      "box_statistics": begin
+        `PMT_TB_FLIP(dut.u_box.u_history.u_statistics_ram.u_ram.storage)
+      end
+      default: pmt_tb_log::error("inject", $sformatf("unknown RAM %s", ram));
+    endcase
+  endtask
+
+  always @(posedge clk) begin
+    if (env != null && env.inject_pending) begin
+      inject(env.inject_ram, env.inject_bits);
+      env.inject_pending = 1'b0;
+    end
+  end
+
+
   initial begin
     string       test = "stream";
     string       case_a = "";
@@ -305,6 +336,7 @@ module tb_pmt_top #(
     int unsigned trigger_stall = 0;
     int unsigned nonzero_unit = 0;
     int unsigned nonzero_id = 0;
+    int unsigned ring_drops = 0;
 
     void'($value$plusargs("test=%s", test));
     void'($value$plusargs("case=%s", case_a));
@@ -321,6 +353,7 @@ module tb_pmt_top #(
     void'($value$plusargs("trigger_stall=%d", trigger_stall));
     void'($value$plusargs("nonzero_unit=%d", nonzero_unit));
     void'($value$plusargs("nonzero_id=%d", nonzero_id));
+    void'($value$plusargs("ring_drops=%d", ring_drops));
 
     mac_bus.reset_n       = 1'b0;
     axil_bus.reset_n      = 1'b0;
@@ -337,6 +370,7 @@ module tb_pmt_top #(
     env.setup(seed, heavy != 0);
     if (trigger_ready >= 0) env.trigger.ready_percent = trigger_ready;
     env.trigger.stalled = trigger_stall != 0;
+    env.scoreboard.allow_drops = ring_drops != 0;
     env.start();
     env.reset_both(16);
     env.check_id();
@@ -399,6 +433,13 @@ module tb_pmt_top #(
     endcase
 
     env.report();
+    if (dram.address_faults_hit != dram.address_faults.size()) begin
+      pmt_tb_log::error("test", $sformatf(
+                        "%0d of %0d DRAM faults of the case found their burst",
+                        dram.address_faults_hit,
+                        dram.address_faults.size()
+                        ));
+    end
     pmt_tb_log::summary();
     if (pmt_tb_log::errors == 0 && env.scoreboard.matched > 0) begin
       $display("TEST PASSED");
