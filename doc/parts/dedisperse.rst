@@ -374,31 +374,56 @@ delay 4.148808 ms x DM x (f1^-2 - f2^-2) (f in GHz) and a sample time of
 131.072 us. Channel c has its centre at f_low + (c + 0.5)(f_high - f_low) /
 channels, and channel 0 is at the low edge. Fine trial j has a delay of 2j
 samples across the band. With u(f) = (f_low^-2 - f^-2) / (f_low^-2 -
-f_high^-2) and f_s,c the centre of channel c of subband s, the generator sets
-o(j, s) = round(2j u(f_s,0)) and k(g, s) = round((16g + 7)(u(f_s,31) -
-u(f_s,0))), rounding half up, so trial 8g + 3.5 sets the coarse trial.
-N(s) is one more than the largest k(g, s).
+f_high^-2), the delay that trial j asks of channel c is L(j, c) = round(2j
+u(f_c)), rounded half up. The realized delay of channel c of subband s in
+trial j is o(j, s) plus the delay that coarse series k(g, s) gives the channel
+in the plan, and the generator chooses both tables to bring the realized
+delays as close to L(j, c) as the shared coarse series allows.
 
-In subband s, coarse trial k is a sweep of k samples from channel 0 to channel
-31. A node of the tree covers channels lo to hi, and its series of sweep D
-adds child lo to mid-1 with sweep round(D w(mid-1)) and child mid to hi with
-sweep D - d at offset d = round(D w(mid)), where w runs from 0 at lo to 1 at hi
-in proportion to f^-2. Entries of a level are ordered by node, then by sweep.
-Row counts are the smallest that cover what the level above reads.
+The tree is built bottom up. A node covers channels lo to hi and offers, for
+every integer sweep D up to the largest that a trial needs across it, the
+series whose delays come closest to D w(c), where w runs from 0 at lo to 1 at
+hi in proportion to f^-2. Each such series adds one series of child lo to
+mid-1 and, at an offset d, one of child mid to hi. The children and d are
+chosen from the delays that the child series realize, so that the error over
+the channels of the node is smallest. Series that give the same delays are
+kept once.
+
+The top level is chosen per trial group. For group g and subband s, the
+generator tries every merge of a lower-half and an upper-half series at every
+offset, and for each trial the offset o(j, s) that fits that trial best. It
+keeps the choice with the smallest total misfit over the eight trials and 32
+channels, where a channel e samples off costs e^2 + 1 and an exact one costs
+nothing. Each distinct choice becomes one top-level entry, so N(s) is at most
+the number of groups. Entries that no group reaches are dropped at every
+level. Entries of a level are ordered by node, then by their delays. Row
+counts are the smallest that cover what the level above reads. o(j, s) is
+never negative, and base(g, s) is the smallest offset of the group.
+
+The eight trials of a group share one coarse series, which can fit only the
+middle of the group, so the outer trials are off by up to 7 (u(f_s,31) -
+u(f_s,0)) samples at the top channel of the subband. The generator reads its
+own table words back, forms the realized delay of every channel in every
+trial, and fails when one is further than ceil(0.5 + 7 x the largest subband
+span of u) from L(j, c). That limit is 1 sample for the full-size bands below
+and 2 samples at the reduced size, where a subband spans an eighth of the
+band. ``pmt_tables.py --self-test`` runs this check on all three bands.
 
 The bands used by the tests are listed below. Both give the sweeps of section
-1, 2,046 samples at full size and 254 at reduced size.
+1, 2,046 samples at full size and 254 at reduced size. Exact is the share of
+(trial, channel) pairs whose realized delay equals L(j, c).
 
-=======================  ===========  ========  ======  ==========  ==========  =========
-Band                     Channels     Trials    DM      sum N(s)    Cost        Lanes
-=======================  ===========  ========  ======  ==========  ==========  =========
-1,200-1,500 MHz          1,024        1,024     258.6   2,009       31,492      57.1 %
-885-1,500 MHz (widest)   1,024        1,024     77.7    2,009       32,160      58.4 %
-1,200-1,500 MHz          256          128       32.1    247         4,199       29.1 %
-=======================  ===========  ========  ======  ==========  ==========  =========
+=======================  ========  ======  ======  ========  ======  ======  ======  ======
+Band                     Channels  Trials  DM      sum N(s)  Cost    Lanes   Error   Exact
+=======================  ========  ======  ======  ========  ======  ======  ======  ======
+1,200-1,500 MHz          1,024     1,024   258.6   3,135     34,261  62.4 %  0.240   76.0 %
+885-1,500 MHz (widest)   1,024     1,024   77.7    2,947     34,087  62.1 %  0.238   76.2 %
+1,200-1,500 MHz          256       128     32.1    128       3,868   26.6 %  0.272   72.8 %
+=======================  ========  ======  ======  ========  ======  ======  ======  ======
 
-The widest supported band is the one at which the lowest subband needs all 128
-coarse trials. Lanes is the share of the 16 adder lanes that the entries use,
-16 x (sum of r) / (16 x BEAM_BLOCK_CYCLES). The generator prints these figures
-and writes plan.txt and delay.txt, one "address data" pair in hexadecimal per
-line, start word first and seal word last.
+Error is the mean distance of the realized delay from L(j, c), in samples. A
+band from 870 MHz needs more than 160 samples of tile history, so 885 MHz is
+kept as the widest band. Lanes is the share of the 16 adder lanes that the
+entries use, 16 x (sum of r) / (16 x BEAM_BLOCK_CYCLES). The generator prints
+these figures and writes plan.txt and delay.txt, one "address data" pair in
+hexadecimal per line, start word first and seal word last.

@@ -118,15 +118,11 @@ def test_band_lead():
 def test_tables_match_dispersion():
     band = pmt_pulses.Band.edges(1200.0, 1500.0, 256)
     tables = pmt_tables.build_tables(1200.0, 1500.0, 256, 128)
-    fraction = band.fraction()
-    for trial in range(128):
-        lead = band.lead(trial)
-        for subband in range(8):
-            assert tables["offset"][trial][subband] == lead[32 * subband], (trial, subband)
-    for group in range(16):
-        for subband in range(8):
-            spread = fraction[32 * subband + 31] - fraction[32 * subband]
-            assert tables["coarse"][group][subband] == int(np.floor((16 * group + 7) * spread + 0.5))
+    realized = pmt_tables.realized_delays(tables["plan_words"], tables["delay_words"], 256, 128)
+    exact = np.stack([band.lead(trial) for trial in range(128)])
+    error = np.abs(realized - exact)
+    # Eight trials share a coarse series, which spans up to 1.1 samples of sweep in the lowest subband
+    assert error.max() <= 2 and error.mean() < 0.3, (error.max(), error.mean())
 
 
 # ------------------------------------------------------------------------------
@@ -183,22 +179,20 @@ def test_fdmt_matches_plan_semantics():
 
 
 def test_fdmt_follows_dispersion():
-    band = pmt_pulses.Band.edges(1200.0, 1500.0, 256)
-    fraction = band.fraction()
     tables = pmt_tables.build_tables(1200.0, 1500.0, 256, 128)
     plan = pmt_model_dd.load_plan(tables["plan_words"], 256, pmt_tables.plan_budget(256))
+    realized = pmt_tables.realized_delays(tables["plan_words"], tables["delay_words"], 256, 128)
     span = pmt_model_dd.SPAN
     for subband in range(8):
-        weight = (fraction[32 * subband:32 * subband + 32] - fraction[32 * subband])
-        weight /= weight[-1]
-        for k, end in [(k, end) for k in range(tables["counts"][subband]) for end in (0, 31)]:
-            # Sweep of k samples from channel 0 to channel 31, ending at t = end on channel 0
+        for group, end in [(group, end) for group in range(16) for end in (0, 31)]:
+            # Impulses along the delays of the group's first trial, ending at t = end on channel 0
+            k = tables["coarse"][group][subband]
+            delays = realized[8 * group, 32 * subband:32 * subband + 32] - realized[8 * group, 32 * subband]
             samples = np.zeros((32, span), dtype=np.int64)
             for c in range(32):
-                samples[c, end - int(np.floor(k * weight[c] + 0.5)) + 160] = 8
+                samples[c, end - delays[c] + 160] = 8
             coarse_sum, _ = pmt_model_dd.fdmt_subband(plan, subband, samples, np.ones((32, span), dtype=np.int64))
-            # The tree rounds at every level, so a few channels may land one sample off
-            assert coarse_sum[k, end] >= 24, (subband, k, end, coarse_sum[k, end])
+            assert coarse_sum[k, end] == 32, (subband, group, end, coarse_sum[k, end])
 
 
 # ------------------------------------------------------------------------------
