@@ -206,6 +206,21 @@ Offset Register         Bits   Field                                          Re
 The six registers of a bank therefore reset to 0x00007F66, 0x05000380, 0x00000480, 0x00080008,
 0x01000000 and 0x04010000.
 
+The reset values suit a short test run. For a survey, software is expected to write the settings
+below to both banks, and the search targets are measured with them (``make sensitivity``). The
+statistics then follow the data over about 1,024 spectra in normalization and about 256 blocks in
+the boxcars, which is long against the widest box of 64 samples.
+
+=================  ============  ============================================================
+Field              Survey value  Reason
+=================  ============  ============================================================
+mean_shift         10            channel mean over about 1,024 spectra (134 ms)
+variance_shift     10            channel variance over the same span
+baseline_shift     8             trial baseline and variance over about 256 blocks (1.07 s)
+initial_variance   0x00900000    144.0, a standard deviation of 12 codes, near that of the
+                                 8-bit input, so a seeded channel starts close to its gain
+=================  ============  ============================================================
+
 The channel mask of each bank is a search setting as well. Word w of bank b sits at
 0x0600 + 0x80 b + 4 w, for w from 0 to channels / 32 - 1 (7 at the reduced size, 31 at full size),
 and bit i of word w masks channel 32 w + i. Words beyond the last are not mapped. The mask resets

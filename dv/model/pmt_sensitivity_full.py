@@ -30,17 +30,20 @@ same 8-bit data, as in pmt_sensitivity.py. For every pulse the loss is also
 split into its causes:
 
 ==========  ===================================================================
-Column      Meaning
+Cause       Meaning
 ==========  ===================================================================
-tree        brute-force S/N with the per-channel delays the tables realize
-            (FDMT plan plus stage-2 coarse trial and offset), over the
-            brute-force S/N; true noise and floating point, so only the
-            dedispersion loss is left
-mean        share of the pulse kept by normalization: the normalized pulse
-            (with-pulse minus noise-only run of the normalization model)
-            summed over the pulse, over width times its first sample
-stats       model S/N of the best record over the S/N of the same box with
-            the boxcar baseline and variance of the block before the pulse
+tree        dedispersion tree: brute-force S/N with the per-channel delays
+            that the tables realize (FDMT plan plus stage-2 coarse trial and
+            offset), over the brute-force S/N, with true noise and floating
+            point, so only the dedispersion loss is left
+mean        normalization: the normalized pulse (with-pulse minus noise-only
+            run of the normalization model) summed over the pulse, over
+            width times its first sample
+stats       boxcar baseline and variance: model S/N of the best record over
+            the S/N of the same box with the statistics of the block before
+            the pulse
+rest        arithmetic and whatever the three above leave: model over the
+            product of the reference and the three shares
 model       record S/N over the brute-force S/N
 ==========  ===================================================================
 
@@ -506,16 +509,20 @@ def report(results, label):
     print(f"{label}: {len(results)} pulses, {share * 100:.1f} % reach 90 % of the brute-force S/N "
           f"(target 90 %): {'met' if share >= 0.9 else 'missed'}")
 
-    # Causes by width class
-    print("  median share kept      widths   pulses  tree    mean    stats   rest    model")
-    for low, high in ((1, 1), (2, 4), (5, 16), (17, 64)):
+    # Loss budget by width class: median loss of each cause, in percent of the brute-force S/N
+    print("  loss budget, median loss of each cause in % of the brute-force S/N")
+    print(f"  {'widths':6s}   {'pulses':>6s}   {'passed':>6s}   " + "".join(
+        f"{name:>15s}" for name in ("tree", "normalization", "baseline", "arithmetic", "model")))
+    for low, high in ((1, 1), (2, 2), (3, 4), (5, 16), (17, 64)):
         group = [r for r in results if low <= r["width"] <= high]
         if not group:
             continue
         model = [None if r["found"] is None else r["found"] / r["reference"] for r in group]
-        print(f"  {'':21s}{low:3d}-{high:<3d} {len(group):7d}  {median([r['tree'] for r in group]):.3f}   "
-              f"{median([r['mean'] for r in group]):.3f}   {median([r['stats'] for r in group]):.3f}   "
-              f"{median([rest(r) for r in group]):.3f}   {median(model):.3f}")
+        kept = sum(1 for r in group if r in passed)
+        losses = [100.0 * (1.0 - median(values)) for values in (
+            [r["tree"] for r in group], [r["mean"] for r in group], [r["stats"] for r in group],
+            [rest(r) for r in group], model)]
+        print(f"  {low:2d}-{high:<2d}    {len(group):6d}   {kept:6d}   " + "".join(f"{loss:15.1f}" for loss in losses))
     tree_alone = sum(1 for r in results if r["tree"] < 0.9)
     mean_alone = sum(1 for r in results if r["mean"] < 0.9)
     stats_alone = sum(1 for r in results if r["stats"] is not None and r["stats"] < 0.9)
