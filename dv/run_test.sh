@@ -54,7 +54,7 @@ if [ ! -f "$obj/built.${RUN_ID:-none}" ]; then
   verdict FAIL "build failed, see $dir/build.log"
 fi
 
-if ! timeout 600 "$obj/sim" +verilator+rand+reset+2 +verilator+seed+7 $args \
+if ! timeout "${TEST_TIMEOUT:-600}" "$obj/sim" +verilator+rand+reset+2 +verilator+seed+7 $args \
     > "$dir/run.log" 2>&1; then
   verdict FAIL "simulation exited with an error, see $dir/run.log"
 fi

@@ -6,7 +6,8 @@
 
 Usage: pmt_robustness.py [--seeds 20] [--jobs 8] [--size reduced]
                          [--blocks 64] [--loss 0.01] [--bursts 3]
-                         [--config JSON]
+                         [--config JSON] [--json FILE]
+                         [--write-case FILE [--frame-gap N]]
 
 Every seed runs the model three times on the same noise (every beam, no
 pulse): loss-free, with random packet loss on every beam plus loss bursts of
@@ -60,8 +61,8 @@ def bursts_for(rng, count, blocks, beams, allowed):
     return bursts
 
 
-def run_seed(job):
-    started = time.time()
+def seed_cases(job):
+    """The loss-free, lossy and bursts-only cases of one seed."""
     seed, size, blocks, loss, count, config = (job["seed"], job["size"], job["blocks"], job["loss"],
                                                job["bursts"], job["config"])
     beams = pmt_model.SIZES[size]["beams"]
@@ -69,9 +70,19 @@ def run_seed(job):
     lossy_bursts = bursts_for(rng, count, blocks, beams, list(range(beams)))
     partial_bursts = bursts_for(rng, count, blocks, beams, [0, 1])
     base = dict(seed=seed, size=size, blocks=blocks, config=config)
-    clean = pmt_model.build_case(dict(base), None, quiet=True)
-    lossy = pmt_model.build_case(dict(base, loss=dict(probability=loss, bursts=lossy_bursts)), None, quiet=True)
-    partial = pmt_model.build_case(dict(base, loss=dict(bursts=partial_bursts)), None, quiet=True)
+    return (dict(base), dict(base, loss=dict(probability=loss, bursts=lossy_bursts)),
+            dict(base, loss=dict(bursts=partial_bursts)))
+
+
+def run_seed(job):
+    started = time.time()
+    beams = pmt_model.SIZES[job["size"]]["beams"]
+    clean_case, lossy_case, partial_case = seed_cases(job)
+    lossy_bursts = lossy_case["loss"]["bursts"]
+    partial_bursts = partial_case["loss"]["bursts"]
+    clean = pmt_model.build_case(clean_case, None, quiet=True)
+    lossy = pmt_model.build_case(lossy_case, None, quiet=True)
+    partial = pmt_model.build_case(partial_case, None, quiet=True)
     settings = clean["config"].detect
     time_gap, trial_gap = settings.cluster_time_gap, settings.cluster_trial_gap
 
@@ -107,10 +118,20 @@ def main(argv=None) -> int:
     parser.add_argument("--bursts", type=int, default=3, help="loss bursts per run")
     parser.add_argument("--config", default="{}", help="bank 1 setting overrides as JSON")
     parser.add_argument("--json", help="write every seed result to this file")
+    parser.add_argument("--write-case", metavar="FILE",
+                        help="write the lossy case of the first seed as a test case and run nothing")
+    parser.add_argument("--frame-gap", type=int, help="idle MAC cycles between frames in the written case")
     args = parser.parse_args(argv)
 
     jobs = [dict(seed=args.first_seed + n, size=args.size, blocks=args.blocks, loss=args.loss,
                  bursts=args.bursts, config=json.loads(args.config)) for n in range(args.seeds)]
+    if args.write_case:
+        case = seed_cases(jobs[0])[1]
+        if args.frame_gap is not None:
+            case["frame_gap"] = args.frame_gap
+        with open(args.write_case, "w") as handle:
+            json.dump(case, handle, indent=1)
+        return 0
     started = time.time()
     with multiprocessing.get_context("fork").Pool(min(args.jobs, len(jobs))) as pool:
         results = pool.map(run_seed, jobs, chunksize=1)

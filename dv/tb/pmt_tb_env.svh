@@ -106,8 +106,9 @@ class pmt_tb_env;
     @(posedge mac_vif.clk);
     mac_vif.reset_n <= 1'b0;
     mac.reset_begin();
-    pmt_tb_log::note("env", $sformatf(
-                     "MAC reset, %0d frames done, %0d frames cut so far", mac.frames_done, mac.frames_cut));
+    pmt_tb_log::note(
+        "env", $sformatf(
+        "MAC reset, %0d frames done, %0d frames cut so far", mac.frames_done, mac.frames_cut));
     hold_cycles(cycles);
     @(posedge mac_vif.clk);
     mac_vif.reset_n <= 1'b1;
@@ -124,17 +125,18 @@ class pmt_tb_env;
     software.pause();
     @(posedge axil_vif.clk);
     axil_vif.reset_n <= 1'b0;
-    pmt_tb_log::note("env", $sformatf(
-                     "core reset in frame %0d after %0d of its beats", mac.frames_done, mac.frame_beats));
+    pmt_tb_log::note(
+        "env", $sformatf(
+        "core reset in frame %0d after %0d of its beats", mac.frames_done, mac.frame_beats));
     hold_cycles(cycles);
     @(posedge axil_vif.clk);
     axil_vif.reset_n <= 1'b1;
     software.forget();
     registers.read(REG_ID, id, resp, 1'b1);
     if (resp !== RESP_OKAY || id !== CHIP_ID) begin
-      pmt_tb_log::error("env", $sformatf(
-                        "ID read presented in the first cycle after the core reset gave 0x%h (%b)", id, resp
-                        ));
+      pmt_tb_log::error(
+          "env", $sformatf(
+          "ID read presented in the first cycle after the core reset gave 0x%h (%b)", id, resp));
     end else begin
       pmt_tb_log::note("env", "ID read in the first cycle after the core reset returned PMTF");
     end
@@ -191,7 +193,8 @@ class pmt_tb_env;
     registers.read_okay(REG_ID, id);
     if (id !== CHIP_ID) pmt_tb_log::error("env", $sformatf("ID reads 0x%h", id));
     registers.read_okay(REG_BUILD, build);
-    if (build !== want) pmt_tb_log::error("env", $sformatf("BUILD reads 0x%h, expected 0x%h", build, want));
+    if (build !== want)
+      pmt_tb_log::error("env", $sformatf("BUILD reads 0x%h, expected 0x%h", build, want));
   endtask
 
   // Loads one test case. The stream is held until the configuration is
@@ -238,8 +241,9 @@ class pmt_tb_env;
     int unsigned     seen = scoreboard.received_total;
 
     while (!mac.done()) @(posedge axil_vif.clk);
-    pmt_tb_log::note("env", $sformatf(
-                     "%s: every beat sent, %0d records still expected", phase, scoreboard.outstanding()));
+    pmt_tb_log::note(
+        "env", $sformatf(
+        "%s: every beat sent, %0d records still expected", phase, scoreboard.outstanding()));
     while (scoreboard.outstanding() > 0 && quiet < quiet_limit) begin
       repeat (1000) @(posedge axil_vif.clk);
       if (scoreboard.received_total != seen) begin
@@ -259,6 +263,46 @@ class pmt_tb_env;
     scoreboard.finish(phase, 1'b0);
   endtask
 
+  // Stage-2 busy over AXI4-Lite from frame first_frame to the last beat, and
+  // the spectra dropped for want of a pool buffer
+  task automatic measure_load(int unsigned first_frame);
+    logic [31:0] cycles;
+    logic [31:0] busy;
+    logic [31:0] value;
+    logic [1:0] resp;
+    longint unsigned overruns = 0;
+    longint unsigned no_buffer = 0;
+
+    wait_frame(first_frame, 0);
+    software.pause();
+    registers.write_okay(REG_MEASURE_CONTROL, 32'h3);
+    software.enabled = 1'b1;
+    pmt_tb_log::note("env", $sformatf("measurement started at frame %0d", first_frame));
+
+    while (!mac.done()) @(posedge axil_vif.clk);
+    software.pause();
+    registers.read_okay(REG_MEASURE_CYCLES, cycles);
+    registers.read_okay(REG_MEASURE_BUSY, busy);
+    for (int unsigned beam = 0; beam < NUM_BEAMS; beam++) begin
+      read_counter(UNIT_ROB, ROB_OVERRUN, beam, value, resp);
+      overruns += value;
+      read_counter(UNIT_NRM, NRM_NO_BUFFER, beam, value, resp);
+      no_buffer += value;
+    end
+    software.enabled = 1'b1;
+    $display("measure: stage 2 busy %0d of %0d cycles (%0.1f %%), target under 70 %%", busy,
+             cycles, 100.0 * real'(busy) / real'(cycles));
+    $display(
+        "measure: spectra dropped for want of a buffer %0d (pmt_rob OVERRUN), slots without a buffer %0d",
+        overruns, no_buffer);
+    if (cycles == 0) pmt_tb_log::error("env", "the measurement counted no cycle");
+    if (overruns != 0)
+      pmt_tb_log::error("env", $sformatf("%0d spectra dropped at full load", overruns));
+    if (real'(busy) >= 0.7 * real'(cycles)) begin
+      pmt_tb_log::error("env", "stage 2 is 70 % busy or more at full load");
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Counters and error log
   // ---------------------------------------------------------------------------
@@ -276,7 +320,9 @@ class pmt_tb_env;
     while ($fgets(
         line, fd
     ) != 0) begin
-      if ($sscanf(line, "%d %d %d %d", counter.unit, counter.id, counter.beam, counter.value) != 4) begin
+      if ($sscanf(
+              line, "%d %d %d %d", counter.unit, counter.id, counter.beam, counter.value
+          ) != 4) begin
         pmt_tb_log::error("env", $sformatf("bad line in %s: %s", path, line));
         continue;
       end
@@ -333,22 +379,25 @@ class pmt_tb_env;
       waited += 5000;
     end
     compare_counters(phase, 1'b1, differing);
-    $display("%s: %0d model counters compared, %0d differ", phase, expected_counters.size(), differing);
+    $display("%s: %0d model counters compared, %0d differ", phase, expected_counters.size(),
+             differing);
 
     read_counter(UNIT_ING, ING_TRUNCATED, 0, value, resp);
     $display("%s: ingest counted %0d truncated frames", phase, value);
     if (truncated_count >= 0 && value !== 32'(truncated_count)) begin
-      pmt_tb_log::error("env", $sformatf(
-                        "%s: ingest counted %0d truncated frames, expected %0d", phase, value, truncated_count
-                        ));
+      pmt_tb_log::error(
+          "env", $sformatf(
+          "%s: ingest counted %0d truncated frames, expected %0d", phase, value, truncated_count));
     end
     truncated_logged = 0;
     dump_log();
     if (truncated_info >= 0 && truncated_logged != 1) begin
-      pmt_tb_log::error(
-          "env", $sformatf(
-          "%s: %0d TRUNCATED log entries with info %0d, expected one", phase, truncated_logged, truncated_info
-          ));
+      pmt_tb_log::error("env", $sformatf(
+                        "%s: %0d TRUNCATED log entries with info %0d, expected one",
+                        phase,
+                        truncated_logged,
+                        truncated_info
+                        ));
     end
   endtask
 
@@ -380,7 +429,8 @@ class pmt_tb_env;
       if (head[31] !== 1'b1) break;
       registers.read_okay(REG_LOG_INFO, info);
       registers.write_okay(REG_LOG_POP, 32'h1);
-      $display("log: unit %0d code 0x%02h beam %0d info 0x%08h", head[19:16], head[15:8], head[7:0], info);
+      $display("log: unit %0d code 0x%02h beam %0d info 0x%08h", head[19:16], head[15:8],
+               head[7:0], info);
       if (head[19:16] == 4'(UNIT_ING) && head[15:8] == ING_TRUNCATED && info == truncated_info) begin
         truncated_logged++;
       end
@@ -391,13 +441,15 @@ class pmt_tb_env;
   // Summary
   // ---------------------------------------------------------------------------
   function void report();
-    $display("mac: %0d beats accepted, %0d frames, %0d cut by a MAC reset, %0d accepted in the core reset",
-             mac.beats_accepted, mac.frames_done, mac.frames_cut, mac_monitor.beats_in_core_reset);
-    $display("mac: longest wait for TREADY after a reset %0d mac_clk cycles", mac_monitor.longest_release);
+    $display(
+        "mac: %0d beats accepted, %0d frames, %0d cut by a MAC reset, %0d accepted in the core reset",
+        mac.beats_accepted, mac.frames_done, mac.frames_cut, mac_monitor.beats_in_core_reset);
+    $display("mac: longest wait for TREADY after a reset %0d mac_clk cycles",
+             mac_monitor.longest_release);
     $display("host: %0d bursts, at most %0d outstanding", host.bursts_done, host.most_outstanding);
-    $display("software: %0d polls, %0d interrupts, %0d records read, largest backlog %0d", software.polls,
-             software.interrupts, software.records_read, software.largest_backlog);
-    $display("registers: %0d writes, %0d reads, %0d ended by reset", registers.writes, registers.reads,
-             registers.aborted);
+    $display("software: %0d polls, %0d interrupts, %0d records read, largest backlog %0d",
+             software.polls, software.interrupts, software.records_read, software.largest_backlog);
+    $display("registers: %0d writes, %0d reads, %0d ended by reset", registers.writes,
+             registers.reads, registers.aborted);
   endfunction
 endclass

@@ -25,6 +25,9 @@ package pmt_tb_pkg;
   localparam logic [15:0] REG_LOG_HEAD = 16'h0164;
   localparam logic [15:0] REG_LOG_INFO = 16'h0168;
   localparam logic [15:0] REG_LOG_POP = 16'h016C;
+  localparam logic [15:0] REG_MEASURE_CONTROL = 16'h0040;
+  localparam logic [15:0] REG_MEASURE_CYCLES = 16'h0044;
+  localparam logic [15:0] REG_MEASURE_BUSY = 16'h0048;
 
   localparam logic [31:0] CHIP_ID = 32'h504D5446;
   localparam logic [31:0] IRQ_RECORDS = 32'h00000001;
@@ -33,6 +36,10 @@ package pmt_tb_pkg;
 
   // Ingest counter and log code of a truncated frame
   localparam logic [7:0] ING_TRUNCATED = 8'd1;
+
+  // Counters of spectra lost at full load
+  localparam logic [7:0] ROB_OVERRUN = 8'd5;
+  localparam logic [7:0] NRM_NO_BUFFER = 8'd1;
 
   // ---------------------------------------------------------------------------
   // Shared types

@@ -206,7 +206,9 @@ module tb_pmt_top #(
   a_registers_quiet_in_reset :
   assert property (@(posedge clk) (!reset_n && in_core_reset) |->
       !axil_bus.awready && !axil_bus.wready && !axil_bus.arready && !axil_bus.bvalid && !axil_bus.rvalid)
-  else pmt_tb_log::error_repeated("assertion", "register port ready or response high during the core reset");
+  else
+    pmt_tb_log::error_repeated("assertion",
+                               "register port ready or response high during the core reset");
 
   a_dram_quiet_in_reset :
   assert property (@(posedge clk) (!reset_n && in_core_reset) |->
@@ -217,7 +219,9 @@ module tb_pmt_top #(
   // Specification, DRAM layout and ring protocol), so only reset is checked
   a_dram_ready_low_in_reset :
   assert property (@(posedge clk) (!reset_n && in_core_reset) |-> !dram_bready && !dram_rready)
-  else pmt_tb_log::error_repeated("assertion", "m_axi_dram_bready or rready high during the core reset");
+  else
+    pmt_tb_log::error_repeated("assertion",
+                               "m_axi_dram_bready or rready high during the core reset");
 
   a_host_quiet_in_reset :
   assert property (@(posedge clk) (!reset_n && in_core_reset) |-> !host_bus.awvalid && !host_bus.wvalid)
@@ -260,6 +264,7 @@ module tb_pmt_top #(
     int unsigned cut_frame = 1000;
     int unsigned cut_beat = 12;
     int unsigned quiet = 150000;
+    int unsigned measure_frame = 0;
     int          truncated_count = -1;
     int          truncated_info = -1;
 
@@ -274,15 +279,16 @@ module tb_pmt_top #(
     void'($value$plusargs("quiet_cycles=%d", quiet));
     void'($value$plusargs("truncated_count=%d", truncated_count));
     void'($value$plusargs("truncated_info=%d", truncated_info));
+    void'($value$plusargs("measure_frame=%d", measure_frame));
 
-    mac_bus.reset_n     = 1'b0;
-    axil_bus.reset_n    = 1'b0;
-    mac_bus.tvalid      = 1'b0;
+    mac_bus.reset_n       = 1'b0;
+    axil_bus.reset_n      = 1'b0;
+    mac_bus.tvalid        = 1'b0;
 
-    env                 = new(mac_bus, axil_bus, host_bus, trigger_bus);
-    env.quiet_limit     = quiet;
-    env.truncated_count = truncated_count;
-    env.truncated_info  = truncated_info;
+    env                   = new(mac_bus, axil_bus, host_bus, trigger_bus);
+    env.quiet_limit       = quiet;
+    env.truncated_count   = truncated_count;
+    env.truncated_info    = truncated_info;
     env.built_coincidence = ENABLE_COINCIDENCE;
     env.built_zero_dm     = ENABLE_ZERO_DM;
     env.setup(seed, heavy != 0);
@@ -293,6 +299,13 @@ module tb_pmt_top #(
     case (test)
       "stream": begin
         env.load_case(case_a);
+        env.finish_traffic("run");
+      end
+
+      // Full load, measured once the subband ring has filled
+      "throughput": begin
+        env.load_case(case_a);
+        env.measure_load(measure_frame);
         env.finish_traffic("run");
       end
 

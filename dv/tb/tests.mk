@@ -166,3 +166,41 @@ top_no_coincidence_ARGS   := +test=stream +case=$(call TB_DIR,top_no_coincidence
 # Known issue: pmt_rob counts BEAM_LOST twice for beam 2 where the model counts
 # it once; records match
 KNOWN_ISSUES += top_lost
+
+# -----------------------------------------------------------------------------
+# Long runs outside CI
+# -----------------------------------------------------------------------------
+# Full per-beam size at full load: 72 blocks of four beams with pulses across
+# the trials and widths, host backpressure and LPDDR5 stalls. Records and
+# counters are held to the model, and stage-2 busy is read from the MEASURE
+# registers over the last six blocks, once the subband ring holds 64 blocks.
+top_full_load_TOP   := $(TB_TOP)
+top_full_load_FILES := $(TB_FILES)
+top_full_load_RTL   := rtl/pmt_throughput.f rtl/pmt_checkers.f
+top_full_load_SIZE  := throughput
+top_full_load_PRE   := $(TB_CASES) dv/tests/cases/top_full_load/case.json $(call TB_DIR,top_full_load)
+top_full_load_ARGS  := +test=throughput +case=$(call TB_DIR,top_full_load) +seed=31 +heavy=1 \
+                       +lpddr5_seed=31 +lpddr5_stall=20 +measure_frame=33792 +max_cycles=20000000
+test-top_full_load: export TEST_TIMEOUT := 28800
+
+# The lossy case of robustness seeds 1 and 2 (1 % loss plus bursts up to 64),
+# record for record against the model at the reduced size
+ROBUSTNESS_CASE = python3 dv/model/pmt_robustness.py --first-seed $(2) --blocks 40 --frame-gap 110 \
+                  --config '{\"candidate_threshold\": 640}' \
+                  --write-case $(call TB_DIR,$(1))/case.json && $(TB_CASES) $(call TB_DIR,$(1))/case.json $(call TB_DIR,$(1))
+
+define robustness_run
+top_robustness_$(1)_TOP   := $(TB_TOP)
+top_robustness_$(1)_FILES := $(TB_FILES)
+top_robustness_$(1)_RTL   := $(TB_RTL)
+top_robustness_$(1)_SIZE  := reduced
+top_robustness_$(1)_PRE   := $(call ROBUSTNESS_CASE,top_robustness_$(1),$(1))
+top_robustness_$(1)_ARGS  := +test=stream +case=$(call TB_DIR,top_robustness_$(1)) +seed=$(1) \
+                             +lpddr5_seed=$(1) +lpddr5_stall=20 +max_cycles=40000000
+test-top_robustness_$(1): export TEST_TIMEOUT := 14400
+endef
+$(foreach seed,1 2,$(eval $(call robustness_run,$(seed))))
+
+.PHONY: robustness-rtl
+robustness-rtl:
+	@$(MAKE) --no-print-directory -k -j2 test-top_robustness_1 test-top_robustness_2
