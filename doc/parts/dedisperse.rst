@@ -193,8 +193,7 @@ invalid, when any of the following holds:
 An overrun is counted and logged when the compute of a beam-block, from the
 first row of its first tile to the release of its last tile, takes more than
 BEAM_BLOCK_CYCLES cycles. The block is still completed. The compute time
-equals the plan cost within a few percent when the tiles load in time (4,132
-cycles against a cost of 4,199 in the reduced-size testbench).
+equals the plan cost within a few percent when the tiles load in time.
 
 4. Plan and delay table loading
 -------------------------------
