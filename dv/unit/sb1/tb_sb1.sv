@@ -153,8 +153,8 @@ module tb_sb1;
       if (key == "reload_after") reload_after = value.atoi();
     end
     $fclose(file);
-    $display("inputs: %0d plan words, %0d tokens, %0d beats", plan_address.size(), token_beam.size(),
-             expected_data.size());
+    $display("inputs: %0d plan words, %0d tokens, %0d beats", plan_address.size(),
+             token_beam.size(), expected_data.size());
   endtask
 
   // ---------------------------------------------------------------------------
@@ -187,7 +187,8 @@ module tb_sb1;
 
   task automatic expect_load(input logic error, input int cost, input string what);
     @(negedge clk);
-    if (plan_table.load_error !== error) fail($sformatf("%s: load_error %0b", what, plan_table.load_error));
+    if (plan_table.load_error !== error)
+      fail($sformatf("%s: load_error %0b", what, plan_table.load_error));
     if (cost >= 0 && plan_table.plan_cost != 32'(cost)) begin
       fail($sformatf("%s: plan_cost %0d, expected %0d", what, plan_table.plan_cost, cost));
     end
@@ -270,7 +271,7 @@ module tb_sb1;
   int done_base = 0;
 
   always @(negedge clk) begin
-    series_write.ready = !reset && ($urandom_range(99) >= (scenario == "overrun" ? 97 : 20));
+    series_write.ready = !reset && ($urandom_range(99) >= (scenario == "overrun" ? 99 : 20));
     done_out.ready     = !reset && ($urandom_range(99) >= 30);
     log.ready          = !reset && ($urandom_range(99) >= 50);
     scrub.tick         = !reset && scrub_enable && ($urandom_range(99) < 2);
@@ -295,9 +296,9 @@ module tb_sb1;
                  series_write.beam, series_write.block, series_write.subband, series_write.trial,
                  series_write.last);
         $display("  data %x", series_write.data);
-        $display("  expected beam %0d block %x subband %0d trial %0d beat %0d", expected_beam[received],
-                 expected_block[received], expected_subband[received], expected_trial[received],
-                 expected_beat[received]);
+        $display("  expected beam %0d block %x subband %0d trial %0d beat %0d",
+                 expected_beam[received], expected_block[received], expected_subband[received],
+                 expected_trial[received], expected_beat[received]);
         $display("  data %x", expected_data[received]);
         errors++;
         if (errors > 4) fail("series mismatch");
@@ -322,8 +323,8 @@ module tb_sb1;
       log_events[int'(log.event_entry.code)]++;
     end
     if (!reset && dut.block_last_row) begin
-      $display("block %x of beam %0d: %0d compute cycles for a plan cost of %0d", dut.tile_token.block,
-               dut.tile_token.beam, dut.block_cycles, plan_cost);
+      $display("block %x of beam %0d: %0d compute cycles for a plan cost of %0d",
+               dut.tile_token.block, dut.tile_token.beam, dut.block_cycles, plan_cost);
     end
   end
 
@@ -399,8 +400,8 @@ module tb_sb1;
       expect_load(1'b1, 0, "word without a start");
       load_plan(1'b0, 0, -1, 200);
       expect_load(1'b1, plan_cost, "tile history of 200");
-      load_plan(1'b0, 10, -1, -1);
-      expect_load(1'b1, -1, "rows forced to 10, over budget");
+      load_plan(1'b0, 15, -1, -1);
+      expect_load(1'b1, -1, "rows forced to 15, over budget");
       if (plan_table.plan_cost <= 32'(PLAN_BUDGET)) fail("forced plan within budget");
       load_plan(1'b0, 0, 3, -1);
       expect_load(1'b1, -1, "subband header 3 left out");
@@ -474,7 +475,9 @@ module tb_sb1;
       if (!log_events.exists(5)) fail("no missing-table event logged");
     end
     if (scenario == "invalid" && invalid_units == 0) fail("no invalid tile counted");
-    if ((scenario == "overrun") != (overruns != 0) || (scenario == "overrun" && !log_events.exists(1))) begin
+    if ((scenario == "overrun") != (overruns != 0) || (scenario == "overrun" && !log_events.exists(
+            1
+        ))) begin
       fail($sformatf("%0d overruns counted", overruns));
     end
     if (scenario == "ecc" && (double_errors == 0 || !log_events.exists(4))) begin
@@ -483,8 +486,8 @@ module tb_sb1;
     if (scenario != "ecc" && double_errors != 0) fail("double-bit error reported without a fault");
     if (errors != 0) fail($sformatf("%0d mismatches", errors));
     if (received != expected_data.size()) fail("beat count");
-    $display("%0d beats and %0d done tokens checked, %0d invalid tiles, %0d double-bit reports", received,
-             done_received, invalid_units, double_errors);
+    $display("%0d beats and %0d done tokens checked, %0d invalid tiles, %0d double-bit reports",
+             received, done_received, invalid_units, double_errors);
     $display("TEST PASSED");
     $finish;
   end
