@@ -416,6 +416,46 @@ class pmt_tb_env;
     $fclose(fd);
   endfunction
 
+  // Stage-2 busy over AXI4-Lite from frame first_frame to the last beat, and
+  // the spectra dropped for want of a pool buffer
+  task automatic measure_load(int unsigned first_frame);
+    logic [31:0] cycles;
+    logic [31:0] busy;
+    logic [31:0] value;
+    logic [1:0] resp;
+    longint unsigned overruns = 0;
+    longint unsigned no_buffer = 0;
+
+    wait_frame(first_frame, 0);
+    software.pause();
+    registers.write_okay(REG_MEASURE_CONTROL, 32'h3);
+    software.enabled = 1'b1;
+    pmt_tb_log::note("env", $sformatf("measurement started at frame %0d", first_frame));
+
+    while (!mac.done()) @(posedge axil_vif.clk);
+    software.pause();
+    registers.read_okay(REG_MEASURE_CYCLES, cycles);
+    registers.read_okay(REG_MEASURE_BUSY, busy);
+    for (int unsigned beam = 0; beam < NUM_BEAMS; beam++) begin
+      read_counter(UNIT_ROB, ROB_OVERRUN, beam, value, resp);
+      overruns += value;
+      read_counter(UNIT_NRM, NRM_NO_BUFFER, beam, value, resp);
+      no_buffer += value;
+    end
+    software.enabled = 1'b1;
+    $display("measure: stage 2 busy %0d of %0d cycles (%0.1f %%), target under 70 %%", busy,
+             cycles, 100.0 * real'(busy) / real'(cycles));
+    $display(
+        "measure: spectra dropped for want of a buffer %0d (pmt_rob OVERRUN), slots without a buffer %0d",
+        overruns, no_buffer);
+    if (cycles == 0) pmt_tb_log::error("env", "the measurement counted no cycle");
+    if (overruns != 0)
+      pmt_tb_log::error("env", $sformatf("%0d spectra dropped at full load", overruns));
+    if (real'(busy) >= 0.7 * real'(cycles)) begin
+      pmt_tb_log::error("env", "stage 2 is 70 % busy or more at full load");
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Counters and error log
   // ---------------------------------------------------------------------------

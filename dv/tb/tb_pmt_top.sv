@@ -330,6 +330,7 @@ module tb_pmt_top #(
     int unsigned cut_frame = 1000;
     int unsigned cut_beat = 12;
     int unsigned quiet = 150000;
+    int unsigned measure_frame = 0;
     int          truncated_count = -1;
     int          truncated_info = -1;
     int          trigger_ready = -1;
@@ -354,6 +355,7 @@ module tb_pmt_top #(
     void'($value$plusargs("nonzero_unit=%d", nonzero_unit));
     void'($value$plusargs("nonzero_id=%d", nonzero_id));
     void'($value$plusargs("ring_drops=%d", ring_drops));
+    void'($value$plusargs("measure_frame=%d", measure_frame));
 
     mac_bus.reset_n       = 1'b0;
     axil_bus.reset_n      = 1'b0;
@@ -378,6 +380,13 @@ module tb_pmt_top #(
     case (test)
       "stream": begin
         env.load_case(case_a);
+        env.finish_traffic("run");
+      end
+
+      // Full load, measured once the subband ring has filled
+      "throughput": begin
+        env.load_case(case_a);
+        env.measure_load(measure_frame);
         env.finish_traffic("run");
       end
 

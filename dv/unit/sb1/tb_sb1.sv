@@ -277,7 +277,7 @@ module tb_sb1;
   int done_base = 0;
 
   always @(negedge clk) begin
-    series_write.ready = !reset && ($urandom_range(99) >= (scenario == "overrun" ? 97 : 20));
+    series_write.ready = !reset && ($urandom_range(99) >= (scenario == "overrun" ? 99 : 20));
     done_out.ready     = !reset && ($urandom_range(99) >= 30);
     log.ready          = !reset && ($urandom_range(99) >= 50);
     scrub.tick         = !reset && scrub_enable && ($urandom_range(99) < 2);
@@ -408,8 +408,8 @@ module tb_sb1;
       expect_load(1'b1, 0, "word without a start");
       load_plan(1'b0, 0, -1, 200);
       expect_load(1'b1, plan_cost, "tile history of 200");
-      load_plan(1'b0, 10, -1, -1);
-      expect_load(1'b1, -1, "rows forced to 10, over budget");
+      load_plan(1'b0, 15, -1, -1);
+      expect_load(1'b1, -1, "rows forced to 15, over budget");
       if (plan_table.plan_cost <= 32'(PLAN_BUDGET)) fail("forced plan within budget");
       load_plan(1'b0, 0, 3, -1);
       expect_load(1'b1, -1, "subband header 3 left out");
