@@ -415,6 +415,8 @@ class Model:
                 continue
             for token in self.reorder.receive(admitted, None if times is None else times[index]):
                 self._slot(token)
+        if times is not None:
+            self.reorder.finish()
         if self.config.coincidence_built:
             self.coincidence.finish()
         return self.host_records()

@@ -185,7 +185,10 @@ class Reorder:
     # ------------------------------------------------------------------------------
     def _check_timeout(self, beam: int, now: Optional[float]):
         state = self.beams[beam]
+        # A lost or rejoining beam is not timed, so a loss is declared once
         if not self.beam_timeout or now is None or state.last_accept is None or state.lost:
+            return
+        if state.rejoin is not None:
             return
         silence = now - state.last_accept
         if abs(silence - self.beam_timeout) < TIMEOUT_MARGIN:
@@ -194,6 +197,15 @@ class Reorder:
         if silence >= self.beam_timeout:
             state.lost = True
             self._count(BEAM_LOST, beam)
+
+    def finish(self):
+        """The stream has stopped: the core-clock timeout declares every live beam lost."""
+        if not self.beam_timeout:
+            return
+        for beam, state in enumerate(self.beams):
+            if state.last_accept is not None and not state.lost and state.rejoin is None:
+                state.lost = True
+                self._count(BEAM_LOST, beam)
 
     def receive(self, packet, now: Optional[float] = None) -> List[SlotToken]:
         """Tokens released by one good packet; now is its arrival in core cycles, if known."""

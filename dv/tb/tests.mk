@@ -164,11 +164,6 @@ top_no_coincidence_PRE    := $(TB_CASES) dv/tests/cases/top_pulses/case.json $(c
 top_no_coincidence_ARGS   := +test=stream +case=$(call TB_DIR,top_no_coincidence) +truncated_count=0 +seed=21 \
                   +lpddr5_seed=21 +lpddr5_stall=20
 
-# Known issue: the counters are read after the stream has been idle for longer
-# than beam_timeout, so pmt_rob declares every beam lost at the
-# end of the run (BEAM_LOST logged for beams 0 to 3 at head 768). The model
-# does not follow the idle tail and expects one loss for beam 2; records match
-KNOWN_ISSUES += top_lost
 
 # -----------------------------------------------------------------------------
 # Coincidence veto and trigger messages
