@@ -75,8 +75,10 @@ and 3.3) until an event of a block that looks newer takes it over. This is accep
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every event mark (beam b, sequence s, trial t) from pmt_cnd is entered in the cycle order of
-arrival, except a mark of a beam whose beam_ahead bit is set in the cycle of arrival, which is
-discarded. The word W at the mark's address is read and replaced as follows.
+arrival, including the marks of a beam that runs ahead. beam_ahead describes pmt_rob's window at
+the present cycle, while a mark leaves clustering a block or more after its data passed pmt_rob, so
+a discard keyed to it would depend on pipeline timing. The word W at the mark's address is read and
+replaced as follows.
 
 ================================================ ==============================================
 Word read (first row that applies)               Word written

@@ -159,7 +159,7 @@ module pmt_coi
     if (reset) begin
       mark_valid <= 1'b0;
     end else begin
-      mark_valid <= offer.mark_valid && accept && !beam_ahead[offer.mark.beam];
+      mark_valid <= offer.mark_valid && accept;
     end
   end
 
