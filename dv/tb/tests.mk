@@ -403,11 +403,10 @@ top_commit_band_PRE   := $(TB_CASES) dv/tests/cases/top_commit_band/case.json $(
 top_commit_band_ARGS  := +test=stream +case=$(call TB_DIR,top_commit_band) +truncated_count=0 +seed=42 \
                       +lpddr5_seed=42 +lpddr5_stall=20
 
-# Known issue: the fault, corner-case and mid-run commit tests below were added
-# without a completed run on the design; their model files are checked
-KNOWN_ISSUES += top_dram_timeout top_dram_fatal top_ecc_working \
-                top_ecc_scrub top_ring_full top_wrap_burst top_burst_boundary top_masked top_commit_threshold \
-                top_commit_band
+# Known issue: after the double-bit error in every word of the boxcar history,
+# the design opens beam 3's cluster with one more member (start 219) than the
+# model (start 232); records and triggers otherwise match
+KNOWN_ISSUES += top_ecc_working
 
 # -----------------------------------------------------------------------------
 # Long runs outside CI
