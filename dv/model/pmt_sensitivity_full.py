@@ -208,9 +208,9 @@ def plan_delays(plan, subband):
 class FastStage1(pmt_model_dd.Stage1):
     checks = 0
 
-    def block(self, beam, block, epoch_start, first_seq, plan):
-        if plan is None:
-            return super().block(beam, block, epoch_start, first_seq, plan)
+    def block(self, beam, block, epoch_start, first_seq, plan, invalid_tiles=frozenset()):
+        if plan is None or invalid_tiles:
+            return super().block(beam, block, epoch_start, first_seq, plan, invalid_tiles)
         if not hasattr(self, "delays"):
             self.delays = [plan_delays(plan, s) for s in range(self.num_subbands)]
         expected = None
@@ -256,9 +256,9 @@ class FastStage1(pmt_model_dd.Stage1):
 class FastStage2(pmt_model_dd.Stage2):
     checks = 0
 
-    def block(self, beam, block, epoch_start, coarse, delays, max_delay_blocks):
-        if delays is None:
-            return super().block(beam, block, epoch_start, coarse, delays, max_delay_blocks)
+    def block(self, beam, block, epoch_start, coarse, delays, max_delay_blocks, invalid_groups=frozenset()):
+        if delays is None or invalid_groups:
+            return super().block(beam, block, epoch_start, coarse, delays, max_delay_blocks, invalid_groups)
         block &= 0x7FFFFFF
         expected = None
         if block < 3 or block % CHECK_EVERY == 0:
