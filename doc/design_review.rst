@@ -17,7 +17,9 @@ kept. The second review's cases were found by reading and were not run when they
 2. Findings
 ===========
 
-Rows DR-1 to DR-17 come from the first review and rows DR-18 to DR-22 from the second. The findings are
+Rows DR-1 to DR-17 come from the first review and rows DR-18 to DR-22 from the second. Rows DR-23 to DR-26
+were found while the coincidence unit, the table copies and the bank locks were designed and tested, and each
+was shown with a failing case. The findings are
 listed in the following table. The test column names the make target or test that covers the
 finding, as run on the design in this repository. A finding whose covering test does not exist yet says so.
 
@@ -44,17 +46,17 @@ finding, as run on the design in this repository. A finding whose covering test 
      - A dropped read response on one ID makes every later read on that ID receive its predecessor's data.
      - serious
      - One ID per client. A timeout quarantines the ID, invalidates its outstanding reads and counts the late responses back in; a second timeout is fatal with an interrupt.
-     - mem_dr3_tile, mem_dr3_window, mem_dr3_write
+     - mem_dr3_tile, mem_dr3_window, mem_dr3_write, top_dram_timeout (late response, quarantine, recovery), top_dram_fatal (second timeout). Not run at the top level: timeouts on the window-read and write IDs.
    * - DR-4
      - A band change mid-run lets stage 2 read series written under the old plan, or never written, and random DRAM counts are summed as valid.
      - serious
      - Commit block carried in the tokens, new epoch on a table change, flagged reads before the first valid block without DRAM access, coarse count above 32 invalid, boxcar history and statistics reset at an epoch start.
-     - mem_epoch, mem_basic (monitor fails on a read of an unwritten address), sb2_invalid, box_basic, csr_regs, rob_commit_reduced. Not run: a band change with pulses at the top level.
+     - mem_epoch, mem_basic (monitor fails on a read of an unwritten address), sb2_invalid, box_basic, csr_regs, rob_commit_reduced, top_commit_band (band change with pulses before and after), top_commit_threshold
    * - DR-5
      - A MAC-only reset in mid-frame moves the write pointer to 0 and an old frame's tail is accepted with a clean TUSER.
      - serious
      - Resets are synchronized across the domains and the FIFO leaves reset through a pointer handshake. TREADY is low meanwhile and the core side discards to the next frame start.
-     - common_async_fifo, ing_frames, ing_random, ing_channel_blocks, top_reset tests (see the known-issue list)
+     - common_async_fifo, ing_frames, ing_random, ing_channel_blocks, top_reset_mac, top_reset_core, top_coi_reset
    * - DR-6
      - Series rings of 4,608 bytes make about 2,000 stage-2 bursts per block cross a 4 KB boundary.
      - serious
@@ -64,7 +66,7 @@ finding, as run on the design in this repository. A finding whose covering test 
      - Fetching a group's windows only during the previous group takes about 336 cycles against 256, so stage 2 runs near 82 % busy.
      - serious
      - A window cache of three groups with continuous read issue and 16 reads reserved for stage 2.
-     - perf_throughput (stage 2 busy 64.9 % at the throughput size), sb2_throughput
+     - perf_throughput (stage 2 busy 65.7 % at the throughput size), sb2_throughput
    * - DR-8
      - The 4-beam, 256-channel layout with 1,024 trials carries about 7 Mbit of boxcar history.
      - serious
@@ -89,12 +91,12 @@ finding, as run on the design in this repository. A finding whose covering test 
      - With the host ring full, the record meant to carry the drop flag is itself dropped.
      - minor
      - Drop counts are kept per beam and carried in that beam's next written record.
-     - dma_ring, cnd_storm
+     - dma_ring, cnd_storm, top_ring_full
    * - DR-13
      - A double-bit error in one subband's window leaves 31 of 32 subbands above the valid fraction, so candidates are emitted.
      - serious
      - Corrupt data is invalid, not flagged: the whole trial group of that block is invalid and no box that includes it gives an S/N.
-     - sb2_ecc, sb2_invalid, box_basic, box_ecc. Not run: the same error during a candidate storm at the top level.
+     - sb2_ecc, sb2_invalid, box_basic, box_ecc. Not run: the same error during a candidate storm at the top level, because the window cache has no specified word layout to inject into.
    * - DR-14
      - The stage-2 slack was taken as 2,458 cycles instead of 3,932.
      - minor
@@ -128,15 +130,35 @@ finding, as run on the design in this repository. A finding whose covering test 
    * - DR-20
      - Interference crossing a block boundary triggers from one beam before the others reach the threshold.
      - serious
-     - The trigger offer is made when the cluster closes, with its final peak. The coincidence unit that decides offers is not built yet.
-     - cnd_basic and every cnd test (offers compared at close). The veto itself is not built.
+     - The trigger offer is made when the cluster closes, with its final peak, and pmt_coi vetoes the record and its trigger on the same peak cell, read once per record.
+     - cnd_basic and every cnd test (offers compared at close), coi_decide, top_coi_rfi, top_coi_boundary (see DR-24)
    * - DR-21
      - Loading the next table overwrites the bank that blocks in flight still use.
      - serious
-     - A bank stays locked until the last token using it has retired. Writes and commits into a busy bank are rejected and logged.
+     - A bank stays locked until the last token using it has retired. Writes and commits into a busy bank are rejected and logged. The search-settings bank is locked the same way (see DR-23).
      - csr_regs, sb1_tables, sb2_tables
    * - DR-22
      - A double-bit error in a table word invalidates the same tile of every beam in every later block until software reloads the table.
      - serious
-     - Partly fixed: the tile or group is invalid, counted and logged. Restoring the word from a second copy is not built, so the word stays bad until the table is reloaded.
-     - sb1_ecc (detection and invalidation only). Still open, listed in the README.
+     - Each plan and delay-table word is held in two SECDED copies. A double-bit error in one copy is served from the other and written back, counted (TABLE_REPAIRS) and logged, so no tile or group is lost. With both copies bad the tile or group is invalid and logged.
+     - sb1_ecc, sb1_ecc_both, sb2_table_ecc, sb2_table_ecc_both, common_ecc_ram_mirror
+   * - DR-23
+     - After a commit flip, blocks of the old bank already released by pmt_rob but not yet accepted by stage 1 or stage 2 are covered by neither PLAN_BUSY nor DELAY_BUSY, so software can overwrite settings they will still read.
+     - serious
+     - STATUS.BANK_BUSY is set when a commit is accepted and clears once pmt_cnd, the last reader, has retired a beam-block of the committed bank on every beam. Writes to the inactive bank and a new commit are rejected and logged meanwhile.
+     - csr_regs
+   * - DR-24
+     - Interference from spectrum 156 to 163 in all four beams, strongest in beam 0, is vetoed on its main clusters, but the tail of beam 0's wide boxes opens a continuation cluster whose peak cell only beam 0 marks, and it triggers.
+     - serious
+     - None yet. Candidate fixes are to count the neighbouring cells or the cluster's whole extent, or to carry the veto of a cluster to its continuations.
+     - top_coi_boundary (fails, listed in the README)
+   * - DR-25
+     - A double-bit error in a reorder free-list or queue entry leaves a corrupted buffer number in use, so a later spectrum overwrites a buffer that another slot still holds.
+     - serious
+     - The entry is dropped and its buffer quarantined until reset. A second protected copy of each queue entry's beam lets the slot still leave once, flagged. The drop is counted (QUARANTINE) and logged.
+     - rob_ecc_reduced, Murphi protocol model (one lost entry per run, make model)
+   * - DR-26
+     - A coincidence-map word cleared after reset carries block 0, which reads as newer than any block at or above 2^26, so marks near the sequence wrap are thrown away.
+     - minor
+     - Map words carry a USED bit that the clear writes as 0, and an unused word holds nothing for any block.
+     - coi_decide, top_wrap, top_wrap_burst

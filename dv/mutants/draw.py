@@ -30,7 +30,7 @@ DEFAULT_TEST = {
     "sb2": "sb2_basic",
     "box": "box_basic",
     "cnd": "cnd_basic",
-    "coi": "coi_basic",
+    "coi": "coi_decide",
     "dma": "dma_ring",
     "csr": "csr_regs",
 }
@@ -83,7 +83,7 @@ def main():
         drawn = []
         for kind in ("control", "data"):
             drawn += shuf([c for c in pool if c[0] == kind], (count + (kind == "control")) // 2, source.name)
-        next_id = len(rows)
+        next_id = max((int(row[0][1:]) for row in rows[1:]), default=0) + 1
         with open(table, "a") as out:
             for kind, path, number, text in drawn:
                 operator = shuf(mutate.operators(text), 1, source.name)[0]
