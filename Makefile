@@ -120,7 +120,7 @@ MUTANTS      := $(shell awk -F'\t' '$$1 ~ /^M[0-9]+$$/ {print $$1}' $(MUTANT_TAB
 # M04 pmt_nrm counter report without its lost-increment term (nrm_spectra)
 # M06 FDMT leaf index bound 32 taken as valid (sb1_basic)
 # M11 history fetch ready flag with its release condition inverted (box_basic)
-# M15 read-port rsp_last set to 1 where it is cleared (mem_reset)
+# M15 read-port rsp_last reset to 1 (mem_reset)
 # M17 cluster end limit without the time gap (cnd_smear)
 # M19 log-queue room one entry smaller (box_basic)
 # M20 stage-1 lane of a bank without its lane offset (sb1_basic)
