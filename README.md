@@ -98,11 +98,11 @@ tests hold the RTL to that model, record for record, at the reduced size.
 |---|---|---|---|
 | Stage 2 busy at full load, LPDDR5 model 200 ns with random stalls | under 70 % | 65.7 % (token to last fine sample, 4 beam-blocks at the throughput size, warm DRAM start), no spectrum dropped, pool peak 3 of 68 | `make test-perf_throughput` |
 | Stage 1 time per beam-block at the widest band (885-1,500 MHz) | within the block period | 39,494 cycles mean of 52,428.8 (75 %), longest 40,488, no overrun | `make test-perf_throughput` |
-| Sensitivity: pulses reaching 90 % of the brute-force S/N | at least 90 % of 200 | SENSITIVITY_FIGURE | `make sensitivity` |
+| Sensitivity: pulses reaching 90 % of the brute-force S/N | at least 90 % of 200 | 83.0 % at the full per-beam size (missed); misses printed with their causes | `make sensitivity` |
 | Robustness: extra candidates above 7 sigma, 1 % loss plus bursts up to 64 | at most 2 over 20 seeds | 0, untouched beams bit-identical (reduced size, 40 blocks per seed), measured before pmt_coi joined the default build | `make robustness` |
 | Latency of the trigger | within 20 ms | 11.17 ms at the worst position: fill 8.44 ms (simulated input scaled to the full chip's per-beam rate), processing 0.42 ms (simulated at the throughput size and full-load pace), 2.32 ms computed for the beam-blocks of the other 28 beams at the measured stage spacing | `make latency` |
 | Delay tables against the cold-plasma law | (no target) | mean error 0.240 samples, 76.0 % of channels exact, worst 1 sample at full size; 0.272 samples, 72.8 %, worst 2 at the reduced size | `make test-tables_selftest` |
-| Mutants (one-line RTL faults, half in control logic) | all killed, at most two waived | MUTANT_FIGURE | `make mutants` |
+| Mutants (one-line RTL faults, half in control logic) | all killed, at most two waived | 33 rows (30 across the earlier units, 3 in pmt_coi): 23 killed, 10 survived, none waived | `make mutants` |
 | CI time (make lint test elab mutants) | about ten minutes | CI_FIGURE | `.ci/run` |
 | On-chip memory at full size, with check bits | about 75 Mbit (plan) | 73.41 Mbit in RAM wrappers, measured before the second table copies (about 1.6 Mbit more, estimated) | `make synth` |
 | Static timing at full size, slow corner, 15 % margin | every path meets 400 MHz | not measured: `make synth` has not completed a run with its timing step | `make synth` |
@@ -135,7 +135,14 @@ Each line gives the issue and its reason.
 - `make pnr` does not complete. The reduced top is far past one layout run, so the units must be laid out one by
   one after they are made smaller. pmt_cnd (16 cluster slots in flops, each compared with every event) and
   pmt_box are the largest units. The gate-level run from X was not done.
-- The sensitivity target has not been shown to be met. SENSITIVITY_ISSUE
+- The sensitivity target is missed: 83.0 % of 200 pulses at the full per-beam size (`make sensitivity`). The
+  table generator now fits its merges, coarse trials and offsets to the delays the children realize (mean delay
+  error 0.240 samples), and the figure is 83.0 % with it (82.5 % was measured with the earlier generator and driver). The median loss of the pulses of width 1
+  and 2 is about 6 % in the dedispersion tree, from the coarse series shared by a group of eight fine trials,
+  and pulses of width 17 to 64 lose about 2 % in normalization, 1 % in the baseline and 3 % in arithmetic. The
+  figure depends on the pulse set: the same command split over three jobs (other pulses) gave 66 %, so the
+  number of jobs is now fixed in the target. A specification change that keeps a trial's baseline and variance
+  from updating in a block with a detection is proposed and not yet modelled.
 - Flop arrays over 4,096 bits at full size: the zero-DM reciprocal table of pmt_nrm (a constant table of about
   2,300 cells), the beat queue of pmt_sb1 (4,880 flops), the accumulators of pmt_sb2 (13,312 flops), the slot
   table of pmt_rob (7,680 bits) and the beam-block queue of pmt_coi (4,480 bits). The specification gives the
@@ -169,7 +176,11 @@ Each line gives the issue and its reason.
 - STATUS.BANK_BUSY stays set after a commit until every beam has retired a beam-block of the new bank, so it does
   not clear while the stream is stopped.
 - pmt_coi logs can be dropped when its four-entry log queue is full; its counters still count.
-- MUTANT_ISSUE
+- Ten mutants survive their tests and are listed as known issues in the Makefile, each with the fault its test
+  does not see: M04 (nrm_spectra), M06 and M20 (sb1_basic), M11 and M19 (box_basic), M15 (mem_reset), M17
+  (cnd_smear), M28 (mem_errors), M32 (csr_regs) and M35 (coi_decide). M15 and M35 change a reset value that may
+  never be read, but no equivalence proof was run. Rows M09, M10 and M27 left the table because their lines
+  went with the split of the reorder window, and three rows were drawn in their place.
 - s_axis_mac_tready falls 2 to 4 mac_clk cycles after reset_n falls, because the request crosses a synchronizer.
   Beats taken in those cycles are discarded and counted as one truncated frame.
 - pmt_rob moves the time base only when the quorum of beams has reached a sequence, so after one beam jumps the
