@@ -103,7 +103,7 @@ tests hold the RTL to that model, record for record, at the reduced size.
 | Latency of the trigger | within 20 ms | 11.17 ms at the worst position: fill 8.44 ms (simulated input scaled to the full chip's per-beam rate), processing 0.42 ms (simulated at the throughput size and full-load pace), 2.32 ms computed for the beam-blocks of the other 28 beams at the measured stage spacing | `make latency` |
 | Delay tables against the cold-plasma law | (no target) | mean error 0.240 samples, 76.0 % of channels exact, worst 1 sample at full size; 0.272 samples, 72.8 %, worst 2 at the reduced size | `make test-tables_selftest` |
 | Mutants (one-line RTL faults, half in control logic) | all killed, at most two waived | 33 rows (30 across the earlier units, 3 in pmt_coi): 23 killed, 10 survived, none waived | `make mutants` |
-| CI time (make lint test elab mutants) | about ten minutes | CI_FIGURE | `.ci/run` |
+| CI time (make lint test elab mutants) | about ten minutes | 1,132 s (18.9 minutes) on 8 cores, from a clean clone with an empty HOME: 108 tests passed, 2 known issues failing, 33 mutants run; not measured on 2 cores | `.ci/run` |
 | On-chip memory at full size, with check bits | about 75 Mbit (plan) | 73.41 Mbit in RAM wrappers, measured before the second table copies (about 1.6 Mbit more, estimated) | `make synth` |
 | Static timing at full size, slow corner, 15 % margin | every path meets 400 MHz | not measured: `make synth` has not completed a run with its timing step | `make synth` |
 | Layout at the reduced size | routed, no DRC, timing met | not reached: the reduced top is about 1.09 M generic cells, and the flow's synthesis ran out of memory | `make pnr` |
@@ -185,6 +185,9 @@ Each line gives the issue and its reason.
   Beats taken in those cycles are discarded and counted as one truncated frame.
 - pmt_rob moves the time base only when the quorum of beams has reached a sequence, so after one beam jumps the
   time base lags until a quorum beam's next packet.
+- CI runs past the requirements' aim of ten minutes: 18.9 minutes on 8 cores for lint, test, elab and mutants,
+  mostly the top-level builds and simulations and the 33 mutant builds. A machine with 2 cores will take several
+  times as long.
 - The coverage and formal targets of the requirements are not built yet.
 - slang runs with its default and extra warning groups as errors; -Weverything still reports sign-compare,
   arithmetic-width and unused-variable warnings that are not waived.
