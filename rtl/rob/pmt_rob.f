@@ -1,3 +1,4 @@
+rtl/rob/pmt_rob_pkg.sv
 rtl/rob/pmt_rob_fifo.sv
 rtl/rob/pmt_rob_pool.sv
 rtl/rob/pmt_rob_base.sv

@@ -4,6 +4,7 @@
 
 module pmt_rob_base
   import pmt_pkg::*;
+  import pmt_rob_pkg::*;
 #(
     localparam int NUM_COUNT_W = $clog2(NUM_BEAMS + 1)
 ) (
@@ -37,14 +38,6 @@ module pmt_rob_base
   localparam int LEAVES = 1 << LEVELS;
   localparam int OFFSET_W = 16;
   localparam int SETTLE_W = $clog2(LEVELS + 2);
-
-  function automatic logic signed [SEQ_W-1:0] sdiff(input seq_t a, input seq_t b);
-    return signed'(a - b);
-  endfunction
-
-  function automatic seq_t block_ceiling(input seq_t value);
-    return (value + seq_t'(BLOCK_SPECTRA - 1)) & ~seq_t'(BLOCK_SPECTRA - 1);
-  endfunction
 
   // ---------------------------------------------------------------------------
   // State

@@ -4,6 +4,7 @@
 
 module pmt_rob_emit
   import pmt_pkg::*;
+  import pmt_rob_pkg::*;
 (
     input  logic                             clk,
     input  logic                             reset,
@@ -50,10 +51,6 @@ module pmt_rob_emit
 );
 
   localparam int WINDOW = ROB_WINDOW;
-
-  function automatic logic signed [SEQ_W-1:0] sdiff(input seq_t a, input seq_t b);
-    return signed'(a - b);
-  endfunction
 
   // ---------------------------------------------------------------------------
   // State per beam

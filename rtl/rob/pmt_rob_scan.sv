@@ -4,6 +4,7 @@
 
 module pmt_rob_scan
   import pmt_pkg::*;
+  import pmt_rob_pkg::*;
 #(
     localparam int SLOT_W = $clog2(ROB_WINDOW)
 ) (
@@ -27,10 +28,6 @@ module pmt_rob_scan
 );
 
   localparam int WINDOW = ROB_WINDOW;
-
-  function automatic logic signed [SEQ_W-1:0] sdiff(input seq_t a, input seq_t b);
-    return signed'(a - b);
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Choice of beam, a requested one, else in turn

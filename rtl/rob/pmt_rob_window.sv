@@ -4,6 +4,7 @@
 
 module pmt_rob_window
   import pmt_pkg::*;
+  import pmt_rob_pkg::*;
 #(
     localparam int WORD_W = $clog2(NUM_CHANNELS / 8),
     localparam int POOL_ADDR_W = $clog2(POOL_BUFFERS * (NUM_CHANNELS / 8))
@@ -89,14 +90,6 @@ module pmt_rob_window
   localparam logic [7:0] LOG_BEAM_AHEAD = 8'd2;
   localparam logic [7:0] LOG_STREAM_RESYNC = 8'd3;
   localparam logic [7:0] LOG_BEAM_REJOIN = 8'd5;
-
-  function automatic logic signed [SEQ_W-1:0] sdiff(input seq_t a, input seq_t b);
-    return signed'(a - b);
-  endfunction
-
-  function automatic seq_t block_ceiling(input seq_t value);
-    return (value + seq_t'(BLOCK_SPECTRA - 1)) & ~seq_t'(BLOCK_SPECTRA - 1);
-  endfunction
 
   // ---------------------------------------------------------------------------
   // State
