@@ -150,8 +150,8 @@ finding, as run on the design in this repository. A finding whose covering test 
    * - DR-24
      - Interference from spectrum 156 to 163 in all four beams, strongest in beam 0, is vetoed on its main clusters, but the tail of beam 0's wide boxes opens a continuation cluster whose peak cell only beam 0 marks, and it triggers.
      - serious
-     - None yet. Candidate fixes are to count the neighbouring cells or the cluster's whole extent, or to carry the veto of a cluster to its continuations.
-     - top_coi_boundary (fails, listed in the README)
+     - A record with CONTINUATION set never triggers. Its offer is counted as held off, so a continuation cannot trigger on the tail of an event whose head was vetoed. Counting the neighbouring cells or the cluster's extent was not chosen, because it multiplies the map reads per record and still misses a tail beyond the neighbourhood.
+     - top_coi_boundary, coi_decide
    * - DR-25
      - A double-bit error in a reorder free-list or queue entry leaves a corrupted buffer number in use, so a later spectrum overwrites a buffer that another slot still holds.
      - serious

@@ -166,12 +166,19 @@ message queued for it, and no such peak after reset. For a candidate of beam b w
 steps are taken in this order:
 
 1. vetoed or COUNT_UNKNOWN: no message;
-2. held off, when beam b has a last peak q and 0 <= d(p, q) < trigger_holdoff (in spectra): no
-   message, counted in held_off;
+2. held off, when the record has CONTINUATION set, or when beam b has a last peak q and
+   0 <= d(p, q) < trigger_holdoff (in spectra): no message, counted in held_off;
 3. otherwise the message takes the next message sequence number, then:
 
    - the message queue holds four messages: the message is dropped, counted in dropped,
    - otherwise it is queued, and q becomes p.
+
+A continuation never triggers, whatever its own count. It is opened by events that match a cluster
+closed one beam-block earlier, so it is the tail of an event whose head cluster was already judged:
+a pulse has had its message with the head, and interference has had its veto there. Its own peak cell
+is often marked by the strongest beam alone, because the wide boxes of that beam reach furthest past
+the end of the interference, so its count alone cannot stand for the event. The record of the
+continuation still carries its own count and VETOED flag.
 
 The record leaves with TRIGGERED set only when its message was queued, and with TRIGGERED clear in
 every other case. A dropped message does not start a holdoff. trigger_holdoff = 0 turns the holdoff
@@ -269,7 +276,7 @@ Id  Counter            Counts
 ==  =================  ==========================================================================
 0   records_vetoed     records that left with VETOED set
 1   triggers_sent      messages whose last beat was taken on the trigger stream
-2   triggers_held_off  candidates held off (section 3.4 step 2)
+2   triggers_held_off  candidates held off or continuations (section 3.4 step 2)
 3   triggers_dropped   messages dropped on a full queue
 4   map_errors         records with COUNT_UNKNOWN from a double-bit error or a DAMAGED word
 5   map_stale          records with COUNT_UNKNOWN because their cell was taken by a newer block
