@@ -37,6 +37,9 @@ module pmt_coi_checker
     input logic           [COUNT_QUEUE_W-1:0] count_queue_count,
     input logic                               map_result_valid,
     input logic                               lookup_stage_valid,
+    input logic                               out_valid,
+    input logic                               out_continuation,
+    input logic                               out_triggered,
     input logic                               tvalid,
     input logic                               tready,
     input logic           [             63:0] tdata,
@@ -110,6 +113,12 @@ module pmt_coi_checker
                    count_push |-> 32'(count_queue_count) < COUNT_QUEUE_DEPTH);
   map_result_in_step :
   assert property (@(posedge clk) disable iff (reset) map_result_valid |-> lookup_stage_valid);
+
+  // ---------------------------------------------------------------------------
+  // Records towards the host ring
+  // ---------------------------------------------------------------------------
+  continuation_never_triggers :
+  assert property (@(posedge clk) disable iff (reset) out_valid && out_continuation |-> !out_triggered);
 
   // ---------------------------------------------------------------------------
   // Trigger stream

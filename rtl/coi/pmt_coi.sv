@@ -551,6 +551,7 @@ module pmt_coi
   logic                    unknown;
   logic                    vetoed;
   logic                    candidate;
+  logic                    continuation;
   logic                    held_off;
   logic                    want_message;
   logic                    message_push;
@@ -572,7 +573,9 @@ module pmt_coi
   assign vetoed = !unknown && judge_count > 16'(cfg_output.veto_beams);
   assign candidate = judge_item.record.flags[RECORD_FLAG_TRIGGERED];
   assign holdoff_distance = judge_item.record.peak_seq - holdoff_peak[judge_beam];
-  assign held_off = holdoff_valid[judge_beam] && holdoff_distance < 32'(cfg_output.trigger_holdoff);
+  assign continuation = judge_item.record.flags[RECORD_FLAG_CONTINUATION];
+  assign held_off = continuation ||
+      (holdoff_valid[judge_beam] && holdoff_distance < 32'(cfg_output.trigger_holdoff));
   assign want_message = judge_record && candidate && !vetoed && !unknown && !held_off;
   assign message_push = want_message && message_room;
   assign message_dropped = want_message && !message_room;

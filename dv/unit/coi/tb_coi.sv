@@ -118,7 +118,8 @@ module tb_coi;
     message_t message;
     seq_t     distance = record.peak_seq - model_last_peak[beam];
 
-    held = model_holdoff[beam] && distance < 32'(cfg_output.trigger_holdoff);
+    held = record.flags[RECORD_FLAG_CONTINUATION] ||
+        (model_holdoff[beam] && distance < 32'(cfg_output.trigger_holdoff));
     result.coincidence_count = 16'(count);
     result.flags[RECORD_FLAG_VETOED] = vetoed;
     result.flags[RECORD_FLAG_TRIGGERED] = 1'b0;
@@ -407,6 +408,30 @@ module tb_coi;
     compare_outputs("backpressure");
   endtask
 
+  // Continuations never trigger and start no holdoff
+  task automatic continuation_held_off();
+    record_t records[$];
+    record_t none   [$];
+
+    // Beam 0 alone, a pulse within the holdoff of that continuation,
+    // interference in every beam, and a continuation without an offer
+    send_mark(0, at(25, 2), 30);
+    send_mark(0, at(25, 10), 70);
+    for (int b = 0; b < NUM_BEAMS; b++) send_mark(b, at(25, 14), 50);
+    for (int b = 0; b < NUM_BEAMS; b++) beam_block(b, 25, none);
+    records.push_back(make_record(0, at(25, 2), 30, 1));
+    records.push_back(make_record(0, at(25, 10), 70, 1));
+    records.push_back(make_record(0, at(25, 14), 50, 1));
+    records.push_back(make_record(0, at(25, 16), 90, 0));
+    foreach (records[i]) records[i].flags[RECORD_FLAG_CONTINUATION] = i != 1;
+    beam_block(0, 26, records);
+    foreach (records[i]) model_decide(records[i]);
+    for (int b = 1; b < NUM_BEAMS; b++) beam_block(b, 26, none);
+    settle();
+    compare_outputs("continuation");
+    if (seen_counts[HELD_OFF][0] != 1) fail("continuation: held_off of beam 0 is not 1");
+  endtask
+
   task automatic deadline_and_lost();
     record_t records         [$];
     record_t none            [$];
@@ -566,6 +591,7 @@ module tb_coi;
 
     pulse_and_veto();
     holdoff_and_queue();
+    continuation_held_off();
     deadline_and_lost();
     double_bit_errors();
     reset_mid_message();
