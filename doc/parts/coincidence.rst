@@ -104,7 +104,10 @@ reset) and up to the next block_done all belong to the beam-block (done_beam, do
 next block_done. They include the records released at an epoch start of that beam. pmt_coi keeps
 them in a record queue of HOLD_DEPTH = 64 x NUM_BEAMS entries (2,048 at full size, 256 at reduced
 size), and queues one descriptor per beam-block in a beam-block queue of 2 x NUM_BEAMS entries. A
-beam-block with no record still gets a descriptor.
+beam-block with no record still gets a descriptor. The first two descriptors of the queue are held in
+registers and the rest in a SECDED RAM with a scrub port, which holds the block and the time of the
+block_done of each descriptor. The beam and the record count of every descriptor are held in flops
+beside the RAM.
 
 For each beam c, pmt_coi keeps the block of the last block_done of c since reset. Beam c has reached
 block B when it has had a block_done since reset and that block is B or up to 15 blocks newer
@@ -122,7 +125,8 @@ that holds names the reason:
 2. the beam-block decided most recently by rule 1, 3 or 4 has block B or a block up to 15 blocks
    newer than B (LATE),
 3. decide_deadline cycles or more have passed since the block_done of (b, B) (DEADLINE),
-4. the record queue has fewer than 64 free entries, or the beam-block queue fewer than 2 (FORCED).
+4. the record queue has fewer than 64 free entries, or the beam-block queue fewer than 2, or the
+   descriptor of (b, B) was read from the beam-block queue RAM with a double-bit error (FORCED).
 
 The rules are evaluated on registered state, so a beam-block is decided two cycles after a rule
 first holds. Rule 2 decides at once a beam-block that finishes after its block was decided. Rule 3
@@ -190,7 +194,7 @@ off. The message sequence number counts every message that reached step 3 since 
 
 pmt_coi changes only coincidence_count and flag bits 1 (VETOED), 2 (TRIGGERED) and 6
 (COUNT_UNKNOWN) of a record, and passes every other field unchanged. Every record goes on to pmt_dma,
-except one lost to a double-bit error in the record queue (section 7).
+except one lost to a double-bit error in the record queue or in its descriptor (section 7).
 
 4. Registers
 ------------
@@ -259,7 +263,8 @@ new messages (section 3.4), so backpressure on TREADY never reaches the search.
 7. Errors, counters and log
 ---------------------------
 
-The map and the record queue are SECDED RAMs with a scrub port. Single-bit errors are corrected and
+The map, the record queue and the RAM part of the beam-block queue are SECDED RAMs with a scrub
+port. Single-bit errors are corrected and
 reported on the scrub port. Double-bit errors are handled as follows and are reported on the scrub
 port as well.
 
@@ -268,6 +273,12 @@ port as well.
 - Map read for a record: the record gets COUNT_UNKNOWN (section 3.3) and a map_read entry is logged.
 - Record queue: the record is not sent, its trigger is not sent, it counts in records_lost under the
   beam of its beam-block, and a record_lost entry is logged.
+- Beam-block queue: the block and the block_done time of the beam-block are unknown, so it is decided
+  by rule 4 as soon as it is at the head of the queue, counted in blocks_forced, and the beam-block
+  decided most recently (rule 2) is left unchanged. Every record of the beam-block is then lost as for
+  a record queue error. Its beam and record count are
+  held outside the RAM, so later beam-blocks are decided and sent as usual. A beam-block without
+  records is reported on the scrub port only.
 
 The counters of pmt_coi (unit 9) are listed below, each per beam.
 
@@ -280,7 +291,7 @@ Id  Counter            Counts
 3   triggers_dropped   messages dropped on a full queue
 4   map_errors         records with COUNT_UNKNOWN from a double-bit error or a DAMAGED word
 5   map_stale          records with COUNT_UNKNOWN because their cell was taken by a newer block
-6   records_lost       records lost to a double-bit error in the record queue
+6   records_lost       records lost to a double-bit error in the record queue or a descriptor
 7   blocks_late        beam-blocks decided by rule 2 (LATE)
 8   blocks_deadline    beam-blocks decided by rule 3 (DEADLINE)
 9   blocks_forced      beam-blocks decided by rule 4 (FORCED)
@@ -301,20 +312,20 @@ Code  Name               Info bits 31:16
 ====  =================  ===============================================================
 
 For map_read and map_mark the block is that of the record's peak or of the mark, and for
-record_lost the block of the beam-block.
+record_lost the block of the beam-block, or 0 when its descriptor had a double-bit error.
 
 8. Reset
 --------
 
-A core reset empties both queues, the message queue and every pipeline, forgets the last block of
+A core reset empties the record and beam-block queues, the message queue and every pipeline, forgets the last block of
 every beam, the decided block and every holdoff, and restarts the message sequence at 0. Records,
 offers and messages in flight are lost. The core reset is also ARESETn of the trigger stream, so
 TVALID is low from the first cycle of reset, even in the middle of a message. The receiver is reset
 with the core, so it discards a message cut short this way. After reset the stream starts with
 beat 0 of a new message.
 
-After reset, pmt_coi writes every word of the map and of the record queue once, one word of each per
-cycle, which takes 2,048 cycles (MAP_WORDS). Records and offers are not taken until then. No mark or
+After reset, pmt_coi writes every word of the map, of the record queue and of the beam-block queue
+RAM once, one word of each per cycle, which takes 2,048 cycles (MAP_WORDS). Records and offers are not taken until then. No mark or
 block_done can arrive in that time, because pmt_cnd cannot finish a beam-block within 2,048 cycles
 of reset, and an assertion checks it.
 

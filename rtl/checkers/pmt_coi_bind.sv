@@ -1,10 +1,9 @@
 // =============================================================================
-// pmt_coi_bind.sv : binds the coincidence checker
+// pmt_coi_bind.sv : binds the coincidence checkers
 // =============================================================================
 
 bind pmt_coi pmt_coi_checker #(
-    .HOLD_DEPTH       (HOLD_DEPTH),
-    .COUNT_QUEUE_DEPTH(COUNT_QUEUE_DEPTH)
+    .COUNT_QUEUE_DEPTH(pmt_coi_pkg::COUNT_QUEUE_DEPTH)
 ) u_checker (
     .clk               (clk),
     .reset             (reset),
@@ -22,17 +21,8 @@ bind pmt_coi pmt_coi_checker #(
     .offer             (offer.offer),
     .mark_valid        (offer.mark_valid),
     .block_done        (offer.block_done),
-    .done_beam         (offer.done_beam),
-    .group_room        (group_room),
-    .pending_records   (pending_records),
-    .hold_count        (hold_count),
-    .hold_read         (hold_read),
-    .issue_valid       (issue_valid),
-    .prefetch_room     (prefetch_room),
     .count_push        (count_push),
     .count_queue_count (count_queue_count),
-    .map_result_valid  (map_result_valid),
-    .lookup_stage_valid(stage_valid[3]),
     .out_valid         (record_out.valid),
     .out_continuation  (record_out.record.flags[pmt_pkg::RECORD_FLAG_CONTINUATION]),
     .out_triggered     (record_out.record.flags[pmt_pkg::RECORD_FLAG_TRIGGERED]),
@@ -40,4 +30,41 @@ bind pmt_coi pmt_coi_checker #(
     .tready            (m_axis_trigger_tready),
     .tdata             (m_axis_trigger_tdata),
     .tlast             (m_axis_trigger_tlast)
+);
+
+bind pmt_coi_decide pmt_coi_decide_checker #(
+    .HOLD_DEPTH (pmt_coi_pkg::HOLD_DEPTH),
+    .GROUP_DEPTH(pmt_coi_pkg::GROUP_DEPTH)
+) u_checker (
+    .clk            (clk),
+    .reset          (reset),
+    .record_take    (record_take),
+    .record_beam    (record.beam[pmt_pkg::BEAM_W-1:0]),
+    .done_take      (done_take),
+    .done_beam      (done_beam),
+    .pending_records(pending_records),
+    .group_room     (group_room),
+    .group_count    (group_count),
+    .head_valid     (head_valid),
+    .head_damaged   (head_damaged),
+    .group_pop      (group_pop),
+    .forced         (head_reason == pmt_coi_pkg::REASON_FORCED),
+    .hold_count     (hold_count),
+    .hold_read      (hold_read),
+    .issue_valid    (issue_valid),
+    .prefetch_room  (prefetch_room),
+    .prefetch_count (prefetch_count),
+    .lookup_count   (lookup_count)
+);
+
+bind pmt_coi_judge pmt_coi_judge_checker u_checker (
+    .clk(clk),
+    .reset(reset),
+    .map_result_valid(map_result_valid),
+    .lookup_stage_valid(stage_valid[3]),
+    .judge_record(judge_record),
+    .held_off(held_off),
+    .held_off_direct   (continuation || (holdoff_valid[judge_beam] &&
+                        judge_item.record.peak_seq - holdoff_peak[judge_beam] <
+                        32'(trigger_holdoff)))
 );

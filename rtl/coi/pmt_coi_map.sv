@@ -82,14 +82,13 @@ module pmt_coi_map
   // ---------------------------------------------------------------------------
   // Storage
   // ---------------------------------------------------------------------------
-  logic                       ram_write;
-  logic      [ ADDRESS_W-1:0] ram_write_address;
-  map_word_t                  ram_write_word;
-  logic      [MAP_WORD_W-1:0] ram_read_data;
-  logic                       read_corrected;
-  logic                       read_uncorrectable;
-  logic                       scrub_corrected;
-  logic                       scrub_uncorrectable;
+  write_t                  write_next;
+  write_t                  write_port;
+  logic   [MAP_WORD_W-1:0] ram_read_data;
+  logic                    read_corrected;
+  logic                    read_uncorrectable;
+  logic                    scrub_corrected;
+  logic                    scrub_uncorrectable;
 
   pmt_ecc_ram #(
       .DATA_W(MAP_WORD_W),
@@ -97,9 +96,9 @@ module pmt_coi_map
   ) u_ram (
       .clk                (clk),
       .reset              (reset),
-      .write_enable       (ram_write),
-      .write_address      (ram_write_address),
-      .write_data         (ram_write_word),
+      .write_enable       (write_port.valid),
+      .write_address      (write_port.address),
+      .write_data         (write_port.word),
       .read_enable        (request.valid),
       .read_address       (request.address),
       .read_data          (ram_read_data),
@@ -147,11 +146,12 @@ module pmt_coi_map
   end
 
   // ---------------------------------------------------------------------------
-  // Forwarding of the two writes the read missed
+  // Forwarding of the three writes the read missed
   // ---------------------------------------------------------------------------
-  // The RAM returns the old word when read and written in one cycle, and a
-  // word is merged two cycles after its read, so the writes of the two
-  // previous cycles are taken from these registers instead.
+  // The write port is registered, the RAM returns the old word when read and
+  // written in one cycle, and a word is merged two cycles after its read. The
+  // merges of the three previous cycles are therefore taken from the write
+  // port and the two registers behind it, newest first.
   write_t    last_write;
   write_t    older_write;
   map_word_t base_word;
@@ -159,23 +159,30 @@ module pmt_coi_map
 
   always_ff @(posedge clk) begin
     if (reset) begin
+      write_port.valid  <= 1'b0;
       last_write.valid  <= 1'b0;
       older_write.valid <= 1'b0;
     end else begin
-      last_write.valid  <= ram_write;
+      write_port.valid  <= write_next.valid;
+      last_write.valid  <= write_port.valid;
       older_write.valid <= last_write.valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    last_write.address  <= ram_write_address;
-    last_write.word     <= ram_write_word;
+    write_port.address  <= write_next.address;
+    write_port.word     <= write_next.word;
+    last_write.address  <= write_port.address;
+    last_write.word     <= write_port.word;
     older_write.address <= last_write.address;
     older_write.word    <= last_write.word;
   end
 
   always_comb begin
-    if (last_write.valid && last_write.address == stage2.address) begin
+    if (write_port.valid && write_port.address == stage2.address) begin
+      base_word = write_port.word;
+      base_bad  = 1'b0;
+    end else if (last_write.valid && last_write.address == stage2.address) begin
       base_word = last_write.word;
       base_bad  = 1'b0;
     end else if (older_write.valid && older_write.address == stage2.address) begin
@@ -219,9 +226,9 @@ module pmt_coi_map
   end
 
   always_comb begin
-    ram_write         = clear_valid || (mark_here && mark_write);
-    ram_write_address = clear_valid ? clear_address : stage2.address;
-    ram_write_word    = clear_valid ? map_word_t'('0) : merged_word;
+    write_next.valid   = clear_valid || (mark_here && mark_write);
+    write_next.address = clear_valid ? clear_address : stage2.address;
+    write_next.word    = clear_valid ? map_word_t'('0) : merged_word;
   end
 
   assign mark_damaged    = mark_here && base_bad;

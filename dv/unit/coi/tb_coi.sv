@@ -8,7 +8,7 @@ module tb_coi;
 
   // Counter ids and message layout from the coincidence specification
   localparam int VETOED = 0, SENT = 1, HELD_OFF = 2, DROPPED = 3, MAP_ERRORS = 4;
-  localparam int RECORDS_LOST = 6, LATE = 7, DEADLINE = 8;
+  localparam int RECORDS_LOST = 6, LATE = 7, DEADLINE = 8, FORCED = 9;
   localparam logic [7:0] LOG_MAP_READ = 8'h01, LOG_RECORD_LOST = 8'h03;
   localparam int COUNTERS = 10;
   localparam int CLEAR_CYCLES = 2048;
@@ -494,8 +494,8 @@ module tb_coi;
     records.push_back(make_record(0, at(45, 9), 70, 1));
     records.push_back(make_record(0, at(45, 12), 90, 1));
     beam_block(0, 46, records);
-    slot = int'(dut.hold_write_pointer) - 1;
-    dut.u_hold_ram.u_ram.storage[slot] ^= 'b11000;
+    slot = int'(dut.u_decide.hold_write_pointer) - 1;
+    dut.u_decide.u_hold_ram.u_ram.storage[slot] ^= 'b11000;
     model_decide(records[0], 1);
     expected_counts[RECORDS_LOST][0]++;
     for (int b = 1; b < NUM_BEAMS; b++) beam_block(b, 46, none);
@@ -512,6 +512,40 @@ module tb_coi;
       if (seen_logs[1].code != LOG_RECORD_LOST || seen_logs[1].info != 32'd46) begin
         fail($sformatf("double-bit errors: record entry %p", seen_logs[1]));
       end
+    end
+  endtask
+
+  // Double-bit error in a beam-block descriptor held in the queue RAM
+  task automatic damaged_descriptor();
+    record_t records [NUM_BEAMS] [$];
+    record_t none    [        $];
+    int      address;
+
+    for (int b = 0; b < NUM_BEAMS - 1; b++) begin
+      send_mark(b, at(70, 4 + 8 * b), 20 + 16 * b);
+      records[b].push_back(make_record(b, at(70, 4 + 8 * b), 20 + 16 * b, 1));
+    end
+
+    // Beam 3 holds the head, so beam 2's descriptor waits in the RAM
+    for (int b = 0; b < NUM_BEAMS - 1; b++) beam_block(b, 70, records[b]);
+    repeat (5) @(negedge clk);
+    if (dut.u_decide.u_group_queue.ram_count != 1) fail("descriptor: beam 2 not in the queue RAM");
+    address = (int'(dut.u_decide.u_group_queue.ram_write_address) + NUM_BEAMS * 2 - 3) %
+        (NUM_BEAMS * 2 - 2);
+    dut.u_decide.u_group_queue.u_ram.u_ram.storage[address] ^= 'b1001;
+
+    model_decide(records[0][0]);
+    model_decide(records[1][0]);
+    expected_counts[RECORDS_LOST][2]++;
+    expected_counts[FORCED][2]++;
+    seen_logs.delete();
+    beam_block(NUM_BEAMS - 1, 70, none);
+    settle();
+    compare_outputs("damaged descriptor");
+    if (seen_logs.size() != 1 || seen_logs[0].code != LOG_RECORD_LOST || seen_logs[0].beam != 8'd2 ||
+        seen_logs[0].info != 32'd0) begin
+      fail($sformatf("damaged descriptor: %0d log entries, first %p", seen_logs.size(), seen_logs[0]
+           ));
     end
   endtask
 
@@ -594,6 +628,7 @@ module tb_coi;
     continuation_held_off();
     deadline_and_lost();
     double_bit_errors();
+    damaged_descriptor();
     reset_mid_message();
 
     if (errors == 0) $display("TEST PASSED");
