@@ -13,6 +13,7 @@ REACH_LIMIT = 15
 MESSAGE_QUEUE = 4
 MESSAGE_FORMAT = 0x01
 
+FLAG_CONTINUATION = 1 << 0
 FLAG_VETOED = 1 << 1
 FLAG_TRIGGERED = 1 << 2
 FLAG_COUNT_UNKNOWN = 1 << 6
@@ -159,7 +160,8 @@ class Coincidence:
         if candidate and not vetoed and not unknown:
             peak = record["peak_seq"]
             last = self.last_peak[beam]
-            held = last is not None and 0 <= _serial32(peak, last) < self.settings.trigger_holdoff
+            held = bool(record["flags"] & FLAG_CONTINUATION) \
+                or (last is not None and 0 <= _serial32(peak, last) < self.settings.trigger_holdoff)
             if held:
                 self.count(TRIGGERS_HELD_OFF, beam)
             else:

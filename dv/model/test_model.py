@@ -449,6 +449,20 @@ def test_holdoff_and_full_queue():
     assert coincidence.counts == {(1, 0): 4, (2, 0): 1, (3, 0): 2}
 
 
+def test_continuation_never_triggers():
+    settings = pmt_model_coi.CoincidenceSettings(veto_beams=2, trigger_holdoff=0)
+    coincidence = pmt_model_coi.Coincidence(1, 128, settings)
+    coincidence.beam_block(0, 11, [_record(0, 330, 40, flags=(1 << 2) | 1)], [(330, 40)])
+    coincidence.beam_block(0, 12, [_record(0, 390, 40, sequence=1)], [(390, 40)])
+    flags = [record["flags"] for record in coincidence.records[0]]
+    # The continuation keeps its own count and CONTINUATION, loses TRIGGERED,
+    # and starts no holdoff
+    assert flags == [1, 1 << 2]
+    assert coincidence.records[0][0]["coincidence_count"] == 1
+    assert [message["sequence"] for message in coincidence.messages] == [0]
+    assert coincidence.counts == {(2, 0): 1, (1, 0): 1}
+
+
 def test_message_layout():
     record = _record(3, 0x00012345, 100, flags=(1 << 2) | 1, sequence=0xBEEF)
     record["coincidence_count"] = 1
