@@ -331,3 +331,8 @@ below, and the field meanings in the Datapath Specification section on clusterin
 =============
 
 .. include:: parts/registers.rst
+
+11. Working memories
+====================
+
+.. include:: parts/memories.rst

@@ -298,7 +298,8 @@ base + 15 of the latest load.
 For group g and subband s of block B, let X = 32B - base - 15 and a = X mod
 16. One window request is issued with trial k(g, s), first sequence X - a, 3
 beats if a <= 1 and 4 beats otherwise, and tag 32q + s, where q is the window
-cache slot (g mod 3). Beat m holds the coarse samples of sequences X - a + 16m
+cache slot. Groups take the three slots in turn from reset, across beam-blocks,
+so after n beam-blocks q = (n x NUM_GROUPS + g) mod 3. Beat m holds the coarse samples of sequences X - a + 16m
 to X - a + 16m + 15. Requests are issued for g ascending and s ascending,
 one at most every three cycles, as long as a cache slot is free, so up to two
 groups are fetched ahead of the group being summed. A slot becomes free when

@@ -309,8 +309,10 @@ follows.
   64 history samples of that trial invalid, (0, 0, 1), for block B, and is counted and logged. The
   word is not repaired. A corrupted word holding samples of block B - 2 is overwritten by block B.
   A corrupted word holding samples of block B - 1 is read again for block B + 1, invalidates that
-  history again, and is then overwritten by block B + 1. Errors in words that section 3.2 flags are
-  ignored, because such words are not read.
+  history again, and is then overwritten by block B + 1. The invalid mark applies to the history as
+  read for one beam-block and is never stored, so block B + 2 reads the samples that blocks B and
+  B + 1 wrote and uses them as they are. Errors in words that section 3.2 flags are ignored,
+  because such words are not read.
 - Statistics: the entry is replaced by the reset values of section 3.4 for that block, counted and
   logged.
 - Cluster table: a saved slot whose word has a double-bit error on restore becomes FREE and its

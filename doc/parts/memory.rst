@@ -319,6 +319,12 @@ A read beat with RRESP SLVERR (2) or DECERR (3) is answered invalid. The other
 beats of the burst are unchanged. TILE_READ_ERROR or WINDOW_READ_ERROR is
 counted and logged once per burst. EXOKAY is treated as OKAY.
 
+The log entry names the block B' that the burst read (section 6.3), not the
+block B of the token being processed, so for a history read B' lies up to H
+blocks before B. The segments of a window request that are read from DRAM
+share one burst unless the ring wrap or a 4 KB boundary lies between them, and
+such a burst names the block of its first segment.
+
 A write with BRESP SLVERR or DECERR marks the slot of its block bad, and
 INPUT_WRITE_ERROR or SERIES_WRITE_ERROR is counted and logged. The block still
 becomes readable and its token is still sent. Every later read of the slot is
@@ -458,7 +464,8 @@ Code  Event                Beam   Info
 3     INPUT_WRITE_ERROR    beam   bits 31:30 BRESP, bits 26:0 block
 4     SERIES_WRITE_ERROR   beam   bits 31:30 BRESP, bits 26:0 block
 5     SERIES_REJECTED      beam   bits 26:0 block of the write
-6     TILE_READ_ERROR      beam   bits 31:30 RRESP of the first error beat, bits 26:0 block
+6     TILE_READ_ERROR      beam   bits 31:30 RRESP of the first error beat, bits 26:0 block B'
+                                  read by the burst (section 7.1)
 7     WINDOW_READ_ERROR    beam   as code 6
 12    TILE_GUARD           beam   bits 26:0 block read
 13    WINDOW_GUARD         beam   bits 26:0 block of the first segment outside the guard

@@ -150,7 +150,7 @@ Rank  Condition                                                       Counter   
 4     beam lost, q not at a block boundary                            REJOIN_DROP  rejoin starts (section 8), dropped
 5     beam rejoining, q before its rejoin sequence R                  REJOIN_DROP  dropped
 6     slot q already holds this channel block                         DUPLICATE    dropped
-7     slot q holds a buffer, or a buffer could be taken at the header WRITTEN      block written, present set
+7     slot q holds a buffer, or one could be taken at the header      WRITTEN      block written, present set
 8     otherwise                                                       OVERRUN      dropped, the slot leaves flagged
 ====  ==============================================================  ===========  ========================================
 
@@ -328,7 +328,31 @@ a packet that needs such a buffer and finds no other ends as an overrun
 behind the clear address, so a pushed entry is never overwritten. Traffic is
 accepted from the first cycle after reset.
 
-10.2 Double-bit errors in the free list and the queue
+10.2 Pool exhaustion
+~~~~~~~~~~~~~~~~~~~~
+
+Every buffer is in exactly one of these places: free (in the free list or
+never used since reset), the spare buffer, a window slot, the data queue,
+held by pmt_nrm (from the token until free_valid), or quarantined. pmt_nrm
+returns a buffer once its first pass has read it, so while its spectrum port
+is stalled it holds none: it takes tokens until both halves of its spectrum
+buffer are full and has returned their buffers by then. A stalled input ring
+therefore leaves every buffer that is not free in the window, the queue or
+the spare.
+
+A packet overruns when, at its header lookup, its slot holds no buffer, no
+spare buffer is kept, the free list is empty and every buffer has been used
+since reset. The first packet of every later spectrum then overruns as well,
+and so does every other packet of a spectrum whose first packet overran,
+until a buffer is returned. Each overrun is counted (OVERRUN) on the packet's
+beam and is not logged. A slot that no packet could write leaves flagged
+without a buffer, in its place in the sequence. A slot that took a buffer
+before the pool ran out keeps it, and its written channel blocks leave as
+data. When pmt_nrm takes tokens again, each returned buffer serves the next
+packet that needs one, in the order of the free list, and overruns stop
+without any other action.
+
+10.3 Double-bit errors in the free list and the queue
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A free list or data queue entry read with a double-bit error is never used.
@@ -379,7 +403,7 @@ Id   Name           Event
 10   STREAM_RESYNC  resynchronization
 11   FREE_ERROR     return of a buffer not held by pmt_nrm (beam 0)
 12   LOG_DROPPED    log event dropped because the log FIFO was full (beam of the event)
-13   QUARANTINE     buffer taken out of use after a double-bit error (section 10.2)
+13   QUARANTINE     buffer taken out of use after a double-bit error (section 10.3)
 ===  =============  ==============================================================
 
 The log codes are given in the next table, with the meaning of the 32-bit
@@ -446,7 +470,7 @@ exactly-once order per beam with epoch starts, buffer ownership and data
 (the consumer checks that a buffer holds the slot it is sent for), and that a
 window with no step left to take has released everything behind it. At most
 one free list or queue entry per run is lost to a double-bit error (section
-10.2), and the model checks that the quarantined buffer is never referenced
+10.3), and the model checks that the quarantined buffer is never referenced
 again and that the slot of a lost queue entry still leaves once, in order. A
 beam times out only while it is live (section 8). Beams are a symmetric set,
 and every state is shifted so that the time base lies in block zero. The

@@ -1,0 +1,222 @@
+Every working memory of the block is a SECDED RAM behind the ECC wrapper
+(pmt_ecc_ram), or behind the mirrored wrapper (pmt_ecc_ram_mirror) for the two
+search tables. This section gives the word layout of each memory, when its
+words are read, and what a double-bit error in one word damages, so that an
+error placed in one word of one beam has a known effect.
+
+1. Protection
+-------------
+
+A word of DATA_W bits is stored as an extended Hamming codeword of DATA_W + c
++ 1 bits, with c the smallest number of check bits for which 2^c >= DATA_W +
+c + 1. Codeword bit p - 1 holds Hamming position p for p = 1 to DATA_W + c.
+The check bits sit at the positions that are powers of two, the data bits at
+the other positions in ascending order, and the top codeword bit is the parity
+of all the others. One inverted codeword bit is corrected, and any two
+inverted bits are detected as a double-bit error.
+
+A double-bit error is handled by the unit that reads the word, as given in
+section 3. The word keeps its error until it is written again. A scrub step
+that finds the error reports it on the scrub port of the unit (ECC_UNCORRECTABLE
+of the register block, IRQ_STATUS.ECC and a log entry) and leaves the word
+unchanged, so it adds a report but does not change the effect.
+
+2. Word layouts
+---------------
+
+The memories are listed in the next table with their depth at the full and
+reduced sizes and their data width without check bits. NB, NC and NT are
+NUM_BEAMS, NUM_CHANNELS and NUM_FINE_TRIALS, S is NUM_SUBBANDS and P is
+POOL_BUFFERS (NB x 17).
+
+====================  ========  =========================  =========  ========  ========
+Memory                Unit      Address                    Full       Reduced   Data
+====================  ========  =========================  =========  ========  ========
+statistics            pmt_nrm   NC/2 x beam + pair         16,384     512       114
+spectrum buffer       pmt_nrm   NC/32 x half + beat        64         16        256
+pool                  pmt_rob   reorder section 10         69,632     2,176     64
+free list             pmt_rob   FIFO position              544        68        10, 7
+queue                 pmt_rob   FIFO position              544        68        51, 42
+queue beams           pmt_rob   FIFO position              544        68        5, 2
+tile buffer           pmt_sb1   64 x slot + 4 x row + m    128        128       256
+window cache          pmt_sb2   2 x (S x q + s) + h        256        64        16
+window parameters     pmt_sb2   S x q + s                  128        32        36
+history               pmt_box   16 x (NT x beam + trial)   524,288    8,192     108
+                                + 8 x half + word
+box statistics        pmt_box   NT x beam + trial          32,768     512       32
+cluster table         pmt_cnd   16 x beam + slot           512        64        172, 163
+counters              pmt_csr   NB x id + beam             1,024      128       32
+====================  ========  =========================  =========  ========  ========
+
+Where two data widths are given, the first is for the full size and the
+second for the reduced size. The tile buffer has 16 banks of two copies each
+and the window cache 32 banks, and their depths are per bank. The counters have one RAM per unit. The
+coincidence map and record queue are described in section 9. The plan table
+and the delay table keep every word in two copies (section 4 of the
+dedispersion part), at RAM address PLAN_DEPTH x bank + address for the plan,
+and with the even and the odd word of delay entry e in two RAMs at address
+bank x 2^k + e, where 2^k is the entries of one bank.
+
+The fields of each word are given below, from bit 0 upwards. Unsigned fields
+are integers, and signed ones two's complement.
+
+==================  ===========================================================
+Memory              Fields
+==================  ===========================================================
+statistics          channel 2 x pair in bits 56:0 and channel 2 x pair + 1 in
+                    bits 113:57, each as variance (32 bits, U16.16), mean (24
+                    bits, U8.16) and seeded (1 bit) from the low end
+spectrum buffer     normalized channel 32 x beat + i in bits 8i+7:8i
+pool                channel 256k + 8w + i of word w of channel block k in bits
+                    8i+7:8i
+free list           buffer number
+queue               channel blocks present (CHANNEL_BLOCKS bits), buffer
+                    number, sequence (32 bits), beam, from the low end
+queue beams         beam of the queue entry at the same FIFO position
+tile buffer         channel 128T + 32m + i of the tile in bits 8i+7:8i
+window cache        coarse sample: count in bits 5:0, sum in bits 15:6
+window parameters   eight 4-bit offsets, trial 8g + i of the group in bits
+                    4i+3:4i, and the window phase a in bits 35:32
+history             sample 4 x word + i of one beam-block in bits 27i+26:27i,
+                    as sum (15 bits), count (11 bits) and invalid (1 bit) from
+                    the low end
+box statistics      variance v in bits 15:0, baseline mu in bits 31:16
+cluster table       min_fraction (8), member_count (16), snr (16),
+                    width_index (3), peak_trial, trial_last, trial_first (one
+                    trial each), peak_seq, end_seq, start_seq (32 each),
+                    continuation (1), state (2: 0 FREE, 1 OPEN, 2 CLOSED)
+counters            count (32 bits)
+==================  ===========================================================
+
+The indices that place a beam or a block in a word are defined as follows.
+
+- Spectrum buffer: half is the half that the first pass of the spectrum
+  wrote.
+- Tile buffer: tile T of a beam-block takes slot T mod 2, because every
+  beam-block loads an even number of tiles. The spectrum of sequence 32B + t,
+  for t = -H_T to 31, lies in bank t mod 16 at row 1 - floor(t / 16) (0 to
+  11), and beat m (subband 4T + m) of its read at m. Copies a and b hold the
+  same data for the two read ports.
+- Window cache: q is the cache slot of the group (dedispersion section 5.2),
+  s the subband and h = p div 32 for window position p. Position p of the
+  window lies in bank p mod 32 and holds the coarse sample of sequence X - a +
+  p.
+- History: half is the half that the beam-block wrote. The n-th beam-block of
+  a beam after reset (n = 0, 1, ...) writes half (n + 1) mod 2, and it reads
+  the other half for the beam-block before it and its own half for the one
+  before that.
+- Cluster table: the 16 words of a beam hold its slots 0 to 15 as they were at
+  the last save of the beam.
+- Counters: id and beam of the counter, in the RAM of its unit.
+
+3. Effect of a double-bit error
+-------------------------------
+
+The next table gives when each word is read and what a double-bit error found
+there damages. A word is harmed only if the error is present when it is read.
+Every damage stays inside the beam and block named.
+
+==================  =============================  ==========================================
+Memory              Word read                      Damage and report
+==================  =============================  ==========================================
+statistics          by every spectrum with a       both channels of the word seeded again
+                    buffer of the beam             (normalization section 6), STATISTICS_ECC
+spectrum buffer     by the second pass, after the  the spectrum is invalid, BUFFER_ECC
+                    first pass wrote it
+pool                by pmt_nrm, after the packet   the spectrum is invalid, READ_ERROR, and
+                    that wrote it                  its input ring block is marked bad, so
+                                                   every tile that reads it is invalid
+free list, queue    when the entry reaches the     the buffer is quarantined (reorder section
+                    head of its FIFO               10.3)
+tile buffer         by the FDMT of the tile,       series of the tile written from then on
+                    after the tile is loaded       are invalid (dedispersion section 3.1)
+window cache,       by the summation of the        the trial group of that beam-block is
+window parameters   group, after the window has    invalid (dedispersion section 5.2)
+                    arrived
+history             at the start of each trial of  the trial history is invalid for that
+                    a beam-block of age 1 or 2     beam-block (detection section 5)
+box statistics      at the start of each trial of  reset values for that trial and
+                    a beam-block of age 1 or 2     beam-block (detection section 5)
+cluster table       at the restore of the beam,    the slot becomes FREE and its cluster is
+                    when a beam-block of it        lost (detection section 5)
+                    follows one of another beam
+counters            by an increment or a read      the counter restarts (registers section
+                                                   6.4)
+==================  =============================  ==========================================
+
+The timing below decides whether an error that is placed while the block runs
+is read at all.
+
+- The spectrum buffer, pool, tile buffer and window cache are written before
+  every read of the same word, so an error placed while the pipeline is idle
+  is overwritten unread. A test places it after the write and before the read:
+  a pool word between the packet and the token's pool read (for example
+  while the spectrum port is stalled and the token waits in the queue), a
+  tile word while the slot is loaded and its FDMT has not ended, and a window
+  cache word in the cycle after beat 1 of its window is written. Summation of
+  a window starts only after its last beat, and window position 31 is read by
+  every trial of the group, so an error there always makes the group invalid.
+- A statistics word is read by the next spectrum of its beam that has a
+  buffer. A channel of the word that is valid in that spectrum (present and
+  not masked) is seeded by it, so its normalized sample there is 0, and a
+  flagged one is left not seeded.
+- A history word of a beam with age 2 is read by the next two beam-blocks of
+  the beam: the word of the older half by the next one only, before that
+  beam-block overwrites it, and the word of the newer half by both. An error
+  in the newer half therefore invalidates the trial for two beam-blocks, and
+  one in the older half for one. Box statistics words are read by the next
+  beam-block of the beam and then rewritten.
+- A cluster table word of the beam whose table is loaded (the beam of the
+  latest beam-block) is rewritten by the next save before it is read again,
+  so an error there has no effect. Every other beam restores its 16 words at
+  its next beam-block. Each word found in error counts in table_words_lost,
+  whatever the state of its slot, and the restore logs one table_ecc entry
+  with their mask.
+- FIFO words of pmt_rob are read only between the read and write pointers of
+  their FIFO. The entry at the head sits in a register and cannot be hit.
+
+4. Verification notes
+---------------------
+
+In simulation the codewords lie in the behavioural array of the RAM wrapper
+(pmt_ram_1r1w, array ``storage``, one codeword per address). The paths inside
+pmt_top are listed in the next table. A path with [b] names one of the banks,
+and the two copies of a mirrored RAM are g_copy[0] and g_copy[1].
+
+==================  ==============================================================
+Memory              Path of the codeword array
+==================  ==============================================================
+statistics          u_nrm.u_stats.u_ram.u_ram.storage
+spectrum buffer     u_nrm.u_buffer.u_ram.storage
+pool                u_rob.u_pool.u_ram.u_ram.storage
+free list           u_rob.u_free_list.u_ram.u_ram.storage
+queue               u_rob.u_queue.u_ram.u_ram.storage
+queue beams         u_rob.u_queue_tag.u_ram.u_ram.storage
+tile buffer         u_sb1.u_lanes.g_bank[b].u_tile_a.u_ram.storage and u_tile_b
+plan table          u_sb1.u_table.u_entries.g_copy[c].u_ram.storage
+window cache        u_sb2.u_sum.g_cache[b].u_cache.u_ram.storage
+window parameters   u_sb2.u_sum.u_params.u_ram.storage
+delay table         u_sb2.u_table.u_first.g_copy[c].u_ram.storage and u_second
+history             u_box.u_history.u_history_ram.u_ram.storage
+box statistics      u_box.u_history.u_statistics_ram.u_ram.storage
+cluster table       u_cnd.u_table_ram.u_ram.storage
+coincidence map     g_coincidence.u_coi.u_map.u_ram.u_ram.storage
+record queue        g_coincidence.u_coi.u_hold_ram.u_ram.storage
+counters            u_csr.u_counters.g_bank[u - 1].u_bank.u_ram.u_ram.storage for
+                    unit u
+==================  ==============================================================
+
+The signals below show a test when to place an error.
+
+==================  ==============================================================
+Signal              Meaning
+==================  ==============================================================
+u_rob.u_free_list   read_pointer and write_pointer: words from read_pointer up to
+u_rob.u_queue       write_pointer (exclusive, modulo P) hold entries behind the
+                    head
+u_sb1.u_fetch       slot_loaded[s]: slot s holds a loaded tile
+u_sb2.u_sum         cache writes: cache_write, cache_upper, cache_address
+==================  ==============================================================
+
+A test that compares the ECC counters exactly writes SCRUB_INTERVAL to 0
+while its errors are in place, so that no scrub step reaches them first.
