@@ -105,9 +105,10 @@ next block_done. They include the records released at an epoch start of that bea
 them in a record queue of HOLD_DEPTH = 64 x NUM_BEAMS entries (2,048 at full size, 256 at reduced
 size), and queues one descriptor per beam-block in a beam-block queue of 2 x NUM_BEAMS entries. A
 beam-block with no record still gets a descriptor. The first two descriptors of the queue are held in
-registers and the rest in a SECDED RAM with a scrub port, which holds the block and the time of the
-block_done of each descriptor. The beam and the record count of every descriptor are held in flops
-beside the RAM.
+registers and the rest in a SECDED RAM with a scrub port of 2 x NUM_BEAMS - 2 words, filled and read
+in queue order from address 0. A RAM word holds the core cycle count since reset at the block_done in
+bits 31:0 and the block in bits 58:32. The beam and the record count of every descriptor are held in
+flops beside the RAM.
 
 For each beam c, pmt_coi keeps the block of the last block_done of c since reset. Beam c has reached
 block B when it has had a block_done since reset and that block is B or up to 15 blocks newer

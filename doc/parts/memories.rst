@@ -51,7 +51,8 @@ counters              pmt_csr   NB x id + beam             1,024      128       
 Where two data widths are given, the first is for the full size and the
 second for the reduced size. The tile buffer has 16 banks of two copies each
 and the window cache 32 banks, and their depths are per bank. The counters have one RAM per unit. The
-coincidence map and record queue are described in section 9. The plan table
+coincidence map, record queue and beam-block queue are described in sections 2, 3.1 and 7 of
+the coincidence part. The plan table
 and the delay table keep every word in two copies (section 4 of the
 dedispersion part), at RAM address PLAN_DEPTH x bank + address for the plan,
 and with the even and the odd word of delay entry e in two RAMs at address
@@ -201,7 +202,8 @@ history             u_box.u_history.u_history_ram.u_ram.storage
 box statistics      u_box.u_history.u_statistics_ram.u_ram.storage
 cluster table       u_cnd.u_table_ram.u_ram.storage
 coincidence map     g_coincidence.u_coi.u_map.u_ram.u_ram.storage
-record queue        g_coincidence.u_coi.u_hold_ram.u_ram.storage
+record queue        g_coincidence.u_coi.u_decide.u_hold_ram.u_ram.storage
+beam-block queue    g_coincidence.u_coi.u_decide.u_group_queue.u_ram.u_ram.storage
 counters            u_csr.u_counters.g_bank[u - 1].u_bank.u_ram.u_ram.storage for
                     unit u
 ==================  ==============================================================
@@ -216,6 +218,9 @@ u_rob.u_queue       write_pointer (exclusive, modulo P) hold entries behind the
                     head
 u_sb1.u_fetch       slot_loaded[s]: slot s holds a loaded tile
 u_sb2.u_sum         cache writes: cache_write, cache_upper, cache_address
+g_coincidence.      ram_read_address and ram_write_address: words from the first up
+u_coi.u_decide.     to the second (exclusive, modulo 2 x NB - 2) hold the descriptors
+u_group_queue       behind the two held in registers, and ram_count counts them
 ==================  ==============================================================
 
 A test that compares the ECC counters exactly writes SCRUB_INTERVAL to 0

@@ -28,7 +28,9 @@ module pmt_coi_decide_checker
     input logic                      issue_valid,
     input logic                      prefetch_room,
     input logic  [              2:0] prefetch_count,
-    input logic  [              2:0] lookup_count
+    input logic  [              2:0] lookup_count,
+    input logic                      queue_next_valid,
+    input logic                      queue_returning
 );
 
   // Records between two block ends belong to one beam
@@ -59,6 +61,9 @@ module pmt_coi_decide_checker
 
   group_head_filled :
   assert property (@(posedge clk) disable iff (reset) head_valid == (group_count != '0));
+
+  returned_word_has_a_place :
+  assert property (@(posedge clk) disable iff (reset) !(queue_next_valid && queue_returning));
 
   damaged_head_forced :
   assert property (@(posedge clk) disable iff (reset) group_pop && head_damaged |-> forced);

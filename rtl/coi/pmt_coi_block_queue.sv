@@ -158,16 +158,21 @@ module pmt_coi_block_queue
 
   assign incoming = '{group: in_data, damaged: 1'b0};
 
+  // A returning word never meets a valid next entry, because its read was
+  // issued only when one of the two places would be free
   always_comb begin
+    second = incoming;
     if (head_kept) begin
-      first  = head;
-      second = next_valid ? next : returning ? returned : incoming;
+      first = head;
+      if (next_valid) begin
+        second = next;
+      end else if (returning) begin
+        second = returned;
+      end
     end else if (next_valid) begin
-      first  = next;
-      second = returning ? returned : incoming;
+      first = next;
     end else begin
-      first  = returning ? returned : incoming;
-      second = incoming;
+      first = returning ? returned : incoming;
     end
   end
 

@@ -45,14 +45,14 @@ module pmt_coi_judge
   // ---------------------------------------------------------------------------
   // Lookup issue
   // ---------------------------------------------------------------------------
+  // An item is taken only while the counter queue has room for one event
+  // from it and from each of the five items already past this point
   logic count_gate;
-  logic lookup_needed;
 
   assign count_gate = 32'(count_queue_count) <= COUNT_QUEUE_DEPTH - 7;
-  assign lookup_needed = item_lookup;
-  assign lookup_valid = item_valid && count_gate && lookup_needed;
+  assign lookup_valid = item_valid && count_gate && item_lookup;
   assign lookup_address = item_address;
-  assign item_pop = item_valid && count_gate && (!lookup_needed || lookup_grant);
+  assign item_pop = item_valid && count_gate && (!item_lookup || lookup_grant);
 
   // Items travel beside the map pipeline for three cycles
   logic                         stage_valid  [1:3];
@@ -264,8 +264,6 @@ module pmt_coi_judge
   // ---------------------------------------------------------------------------
   // Counter events
   // ---------------------------------------------------------------------------
-  // Events are registered once more before the counter queue, which the
-  // count gate allows for.
   logic         judge_count_push;
   count_event_t judge_count_entry;
 
