@@ -231,12 +231,6 @@ top_coi_reset_PRE   := $(TB_CASES) dv/tests/cases/top_coi_reset/case_a.json $(ca
 top_coi_reset_ARGS  := +test=reset_trigger +case=$(call TB_DIR,top_coi_reset)/a \
                        +case_b=$(call TB_DIR,top_coi_reset)/b +seed=47 +lpddr5_seed=47 +lpddr5_stall=20
 
-# Known issue: the interference in top_coi_boundary sends a trigger. The
-# cluster of beam 0 closes at the end of the block after its peak, and the
-# tail of its wide boxes opens a continuation cluster whose peak cell only
-# beam 0 marks, so it passes the veto
-KNOWN_ISSUES += top_coi_boundary
-
 # -----------------------------------------------------------------------------
 # Trigger latency at the full-load pace (make latency, outside CI)
 # -----------------------------------------------------------------------------
