@@ -265,9 +265,8 @@ new messages (section 3.4), so backpressure on TREADY never reaches the search.
 ---------------------------
 
 The map, the record queue and the RAM part of the beam-block queue are SECDED RAMs with a scrub
-port. Single-bit errors are corrected and
-reported on the scrub port. Double-bit errors are handled as follows and are reported on the scrub
-port as well.
+port. Single-bit errors are corrected and reported on the scrub port. Double-bit errors are handled
+as follows and are reported on the scrub port as well.
 
 - Map read for a mark: the word is rewritten as DAMAGED (section 2.2) and a map_mark entry is
   logged.
@@ -277,9 +276,8 @@ port as well.
 - Beam-block queue: the block and the block_done time of the beam-block are unknown, so it is decided
   by rule 4 as soon as it is at the head of the queue, counted in blocks_forced, and the beam-block
   decided most recently (rule 2) is left unchanged. Every record of the beam-block is then lost as for
-  a record queue error. Its beam and record count are
-  held outside the RAM, so later beam-blocks are decided and sent as usual. A beam-block without
-  records is reported on the scrub port only.
+  a record queue error. Its beam and record count are held outside the RAM, so later beam-blocks are
+  decided and sent as usual. A beam-block without records is reported on the scrub port only.
 
 The counters of pmt_coi (unit 9) are listed below, each per beam.
 
@@ -318,17 +316,17 @@ record_lost the block of the beam-block, or 0 when its descriptor had a double-b
 8. Reset
 --------
 
-A core reset empties the record and beam-block queues, the message queue and every pipeline, forgets the last block of
-every beam, the decided block and every holdoff, and restarts the message sequence at 0. Records,
-offers and messages in flight are lost. The core reset is also ARESETn of the trigger stream, so
+A core reset empties the record and beam-block queues, the message queue and every pipeline,
+forgets the last block of every beam, the decided block and every holdoff, and restarts the message
+sequence at 0. Records, offers and messages in flight are lost. The core reset is also ARESETn of the trigger stream, so
 TVALID is low from the first cycle of reset, even in the middle of a message. The receiver is reset
 with the core, so it discards a message cut short this way. After reset the stream starts with
 beat 0 of a new message.
 
 After reset, pmt_coi writes every word of the map, of the record queue and of the beam-block queue
-RAM once, one word of each per cycle, which takes 2,048 cycles (MAP_WORDS). Records and offers are not taken until then. No mark or
-block_done can arrive in that time, because pmt_cnd cannot finish a beam-block within 2,048 cycles
-of reset, and an assertion checks it.
+RAM once, one word of each per cycle, which takes 2,048 cycles (MAP_WORDS). Records and offers are
+not taken until then. No mark or block_done can arrive in that time, because pmt_cnd cannot finish
+a beam-block within 2,048 cycles of reset, and an assertion checks it.
 
 9. Build without the coincidence unit
 -------------------------------------
