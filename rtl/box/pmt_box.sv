@@ -25,16 +25,6 @@ module pmt_box
   localparam int COUNTERS = 4;
   localparam fine_trial_t LAST_TRIAL = fine_trial_t'(NUM_FINE_TRIALS - 1);
 
-  localparam logic [7:0] LOG_HISTORY_ECC = 8'h01;
-  localparam logic [7:0] LOG_STATISTICS_ECC = 8'h02;
-
-  typedef enum logic [1:0] {
-    COUNT_HISTORY_LOST     = 2'd0,
-    COUNT_STATISTICS_RESET = 2'd1,
-    COUNT_INVALID_TRIALS   = 2'd2,
-    COUNT_EPOCH_STARTS     = 2'd3
-  } counter_id_t;
-
   typedef struct packed {
     beam_t                 beam;
     block_t                block;
@@ -534,91 +524,26 @@ module pmt_box
   assign box.valid_fraction = output_entry.valid_fraction;
 
   // ---------------------------------------------------------------------------
-  // Counters: one pending increment per counter, lowest id first
+  // Counters and error log
   // ---------------------------------------------------------------------------
-  logic  count_event  [COUNTERS];
-  beam_t count_beam_in[COUNTERS];
-  logic  pending      [COUNTERS];
-  beam_t pending_beam [COUNTERS];
-  logic  drain        [COUNTERS];
-
-  assign count_event[COUNT_HISTORY_LOST] = history_lost;
-  assign count_beam_in[COUNT_HISTORY_LOST] = lost_beam;
-  assign count_event[COUNT_STATISTICS_RESET] = statistics_lost;
-  assign count_beam_in[COUNT_STATISTICS_RESET] = lost_beam;
-  assign count_event[COUNT_INVALID_TRIALS] = invalid_trial;
-  assign count_beam_in[COUNT_INVALID_TRIALS] = invalid_beam;
-  assign count_event[COUNT_EPOCH_STARTS] = pop && trial_start && head.first && ready_age == 2'd0;
-  assign count_beam_in[COUNT_EPOCH_STARTS] = head.beam;
-
-  always_comb begin
-    logic taken;
-    taken = 1'b0;
-    for (int i = 0; i < COUNTERS; i++) begin
-      drain[i] = pending[i] && !taken;
-      taken    = taken || pending[i];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (reset) begin
-      for (int i = 0; i < COUNTERS; i++) begin
-        pending[i] <= 1'b0;
-      end
-      count.valid <= 1'b0;
-    end else begin
-      for (int i = 0; i < COUNTERS; i++) begin
-        pending[i] <= count_event[i] || (pending[i] && !drain[i]);
-      end
-      count.valid <= 1'b0;
-      for (int i = COUNTERS - 1; i >= 0; i--) begin
-        if (drain[i]) begin
-          count.valid <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < COUNTERS; i++) begin
-      if (count_event[i]) begin
-        pending_beam[i] <= count_beam_in[i];
-      end
-    end
-    for (int i = COUNTERS - 1; i >= 0; i--) begin
-      if (drain[i]) begin
-        count.counter <= COUNTER_ID_W'(unsigned'(i));
-        count.beam    <= pending_beam[i];
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Error log
-  // ---------------------------------------------------------------------------
-  log_event_t log_entry;
-  logic       log_room_now;
-
-  assign log_entry = '{
-          unit: UNIT_BOX,
-          code: history_lost ? LOG_HISTORY_ECC : LOG_STATISTICS_ECC,
-          beam: 8'(lost_beam),
-          info: {16'(lost_trial), lost_block}
-      };
-
-  pmt_sync_fifo #(
-      .WIDTH($bits(log_event_t)),
-      .DEPTH(LOG_DEPTH)
-  ) u_log_queue (
-      .clk      (clk),
-      .reset    (reset),
-      .in_valid (history_lost || statistics_lost),
-      .in_ready (log_room_now),
-      .in_data  (log_entry),
-      .out_valid(log.valid),
-      .out_ready(log.ready),
-      .out_data (log.event_entry),
-      .count    (log_count)
+  pmt_box_report #(
+      .LOG_DEPTH(LOG_DEPTH),
+      .COUNTERS (COUNTERS)
+  ) u_report (
+      .clk            (clk),
+      .reset          (reset),
+      .history_lost   (history_lost),
+      .statistics_lost(statistics_lost),
+      .lost_beam      (lost_beam),
+      .lost_block     (lost_block),
+      .lost_trial     (lost_trial),
+      .invalid_trial  (invalid_trial),
+      .invalid_beam   (invalid_beam),
+      .epoch_start    (pop && trial_start && head.first && ready_age == 2'd0),
+      .epoch_beam     (head.beam),
+      .count          (count),
+      .log            (log),
+      .log_count      (log_count)
   );
 
 endmodule

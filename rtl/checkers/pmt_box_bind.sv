@@ -4,8 +4,7 @@
 
 bind pmt_box pmt_box_checker #(
     .OUTPUT_DEPTH (OUTPUT_DEPTH),
-    .OUTSTANDING_W(OUTSTANDING_W),
-    .COUNTERS     (COUNTERS)
+    .OUTSTANDING_W(OUTSTANDING_W)
 ) u_checker (
     .clk            (clk),
     .reset          (reset),
@@ -20,6 +19,15 @@ bind pmt_box pmt_box_checker #(
     .output_room    (output_room),
     .outstanding    (outstanding),
     .output_count   (output_count),
+    .history_lost   (history_lost),
+    .statistics_lost(statistics_lost)
+);
+
+bind pmt_box_report pmt_box_report_checker #(
+    .COUNTERS(COUNTERS)
+) u_checker (
+    .clk            (clk),
+    .reset          (reset),
     .history_lost   (history_lost),
     .statistics_lost(statistics_lost),
     .log_room_now   (log_room_now),

@@ -1,13 +1,12 @@
 // =============================================================================
-// pmt_box_checker.sv : sample order, credits and event rules of pmt_box
+// pmt_box_checker.sv : sample order, credits and error reports of pmt_box
 // =============================================================================
 
 module pmt_box_checker
   import pmt_pkg::*;
 #(
-    parameter int OUTPUT_DEPTH = 24,
-    parameter int OUTSTANDING_W = 5,
-    parameter int COUNTERS = 4
+    parameter int OUTPUT_DEPTH  = 24,
+    parameter int OUTSTANDING_W = 5
 ) (
     input logic                              clk,
     input logic                              reset,
@@ -23,11 +22,7 @@ module pmt_box_checker
     input logic          [OUTSTANDING_W-1:0] outstanding,
     input logic          [OUTSTANDING_W-1:0] output_count,
     input logic                              history_lost,
-    input logic                              statistics_lost,
-    input logic                              log_room_now,
-    input logic                              count_event    [COUNTERS],
-    input logic                              pending        [COUNTERS],
-    input logic                              drain          [COUNTERS]
+    input logic                              statistics_lost
 );
 
   localparam fine_trial_t LAST_TRIAL = fine_trial_t'(NUM_FINE_TRIALS - 1);
@@ -83,15 +78,9 @@ module pmt_box_checker
   assert property (@(posedge clk) disable iff (reset) best_valid |-> output_room);
 
   // ---------------------------------------------------------------------------
-  // No counter increment or log entry is lost
+  // One error report at a time
   // ---------------------------------------------------------------------------
-  log_finds_room :
-  assert property (@(posedge clk) disable iff (reset)
-                   history_lost || statistics_lost |-> log_room_now && !(history_lost && statistics_lost));
-
-  for (genvar i = 0; i < COUNTERS; i++) begin : g_counter
-    counter_not_overwritten :
-    assert property (@(posedge clk) disable iff (reset) count_event[i] |-> !pending[i] || drain[i]);
-  end
+  one_loss_at_a_time :
+  assert property (@(posedge clk) disable iff (reset) !(history_lost && statistics_lost));
 
 endmodule
