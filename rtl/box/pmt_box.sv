@@ -24,6 +24,7 @@ module pmt_box
   localparam int LOG_DEPTH = 4;
   localparam int COUNTERS = 4;
   localparam fine_trial_t LAST_TRIAL = fine_trial_t'(NUM_FINE_TRIALS - 1);
+  localparam sample_index_t LAST_SAMPLE = sample_index_t'(BLOCK_SPECTRA - 1);
 
   typedef struct packed {
     beam_t                 beam;
@@ -113,6 +114,7 @@ module pmt_box
   logic                                    active_newer;
   box_mean_t                               active_mean;
   box_variance_t                           active_variance;
+  box_hold_t                               active_hold;
 
   // ---------------------------------------------------------------------------
   // Prefetch control
@@ -131,6 +133,7 @@ module pmt_box
   box_bad_t                                loaded_bad      [NUM_BOX_WIDTHS];
   box_mean_t                               loaded_mean;
   box_variance_t                           loaded_variance;
+  box_hold_t                               loaded_hold;
 
   logic                                    trial_start;
   logic                                    prefetch_match;
@@ -199,6 +202,7 @@ module pmt_box
   fine_trial_t          statistics_write_trial;
   box_mean_t            statistics_write_mean;
   box_variance_t        statistics_write_variance;
+  box_hold_t            statistics_write_hold;
   logic                 history_lost;
   logic                 statistics_lost;
   beam_t                lost_beam;
@@ -234,6 +238,7 @@ module pmt_box
       .initial_bad              (loaded_bad),
       .mean                     (loaded_mean),
       .variance                 (loaded_variance),
+      .hold                     (loaded_hold),
       .history_write            (history_write),
       .history_write_beam       (history_write_beam),
       .history_write_trial      (history_write_trial),
@@ -245,6 +250,7 @@ module pmt_box
       .statistics_write_trial   (statistics_write_trial),
       .statistics_write_mean    (statistics_write_mean),
       .statistics_write_variance(statistics_write_variance),
+      .statistics_write_hold    (statistics_write_hold),
       .history_lost             (history_lost),
       .statistics_lost          (statistics_lost),
       .lost_beam                (lost_beam),
@@ -278,6 +284,7 @@ module pmt_box
     if (pop && trial_start) begin
       active_mean     <= loaded_mean;
       active_variance <= loaded_variance;
+      active_hold     <= loaded_hold;
     end
   end
 
@@ -322,6 +329,7 @@ module pmt_box
   fine_sample_t  sample_value;
   box_mean_t     sample_mean;
   box_variance_t sample_variance;
+  box_hold_t     sample_hold;
   logic          sample_half;
 
   always_ff @(posedge clk) begin
@@ -347,6 +355,7 @@ module pmt_box
       sample_value <= head_sample;
       sample_mean <= trial_start ? loaded_mean : active_mean;
       sample_variance <= trial_start ? loaded_variance : active_variance;
+      sample_hold <= trial_start ? loaded_hold : active_hold;
       sample_half <= trial_start ? !ready_newer : !active_newer;
     end
   end
@@ -386,6 +395,8 @@ module pmt_box
   // ---------------------------------------------------------------------------
   logic  invalid_trial;
   beam_t invalid_beam;
+  logic  event_valid;
+  logic  trial_event;
 
   pmt_box_stats u_stats (
       .clk           (clk),
@@ -399,11 +410,15 @@ module pmt_box
       .bank          (sample_meta.bank),
       .mean          (sample_mean),
       .variance      (sample_variance),
+      .hold          (sample_hold),
+      .event_valid   (event_valid),
+      .trial_event   (trial_event),
       .write         (statistics_write),
       .write_beam    (statistics_write_beam),
       .write_trial   (statistics_write_trial),
       .write_mean    (statistics_write_mean),
       .write_variance(statistics_write_variance),
+      .write_hold    (statistics_write_hold),
       .invalid_trial (invalid_trial),
       .invalid_beam  (invalid_beam)
   );
@@ -467,6 +482,30 @@ module pmt_box
   end
 
   // ---------------------------------------------------------------------------
+  // Events of the trial, for the statistics hold
+  // ---------------------------------------------------------------------------
+  meta_t result_meta;
+  logic  result_event;
+
+  assign result_meta = meta_delay[RESULT_LATENCY-1];
+  assign result_event = best_snr_valid &&
+      best_snr >= cfg_search[result_meta.bank].detect.candidate_threshold;
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      event_valid <= 1'b0;
+    end else begin
+      event_valid <= best_valid && result_meta.sample == LAST_SAMPLE;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (best_valid) begin
+      trial_event <= (result_meta.sample != '0 && trial_event) || result_event;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Output queue with credits for every sample in flight
   // ---------------------------------------------------------------------------
   result_t result;
@@ -477,7 +516,7 @@ module pmt_box
   logic [$clog2(OUTPUT_DEPTH+1)-1:0] output_count;
 
   assign result = '{
-          meta: meta_delay[RESULT_LATENCY-1],
+          meta: result_meta,
           width_index: best_width_index,
           snr: best_snr,
           snr_valid: best_snr_valid,

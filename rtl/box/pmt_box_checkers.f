@@ -1,4 +1,5 @@
 rtl/checkers/pmt_box_checker.sv
 rtl/checkers/pmt_box_history_checker.sv
 rtl/checkers/pmt_box_report_checker.sv
+rtl/checkers/pmt_box_stats_checker.sv
 rtl/checkers/pmt_box_bind.sv

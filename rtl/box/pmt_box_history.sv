@@ -35,6 +35,7 @@ module pmt_box_history
     output box_bad_t            initial_bad     [NUM_BOX_WIDTHS],
     output box_mean_t           mean,
     output box_variance_t       variance,
+    output box_hold_t           hold,
 
     // History word write, four samples
     input logic               history_write,
@@ -50,6 +51,7 @@ module pmt_box_history
     input fine_trial_t   statistics_write_trial,
     input box_mean_t     statistics_write_mean,
     input box_variance_t statistics_write_variance,
+    input box_hold_t     statistics_write_hold,
 
     // Double-bit error reports, one cycle each
     output logic               history_lost,
@@ -72,7 +74,7 @@ module pmt_box_history
   localparam int HISTORY_DEPTH = 1 << HISTORY_ADDR_W;
   localparam int STATISTICS_ADDR_W = BEAM_W + FINE_TRIAL_W;
   localparam int STATISTICS_DEPTH = 1 << STATISTICS_ADDR_W;
-  localparam int STATISTICS_DATA_W = 32;
+  localparam int STATISTICS_DATA_W = $bits(box_hold_t) + 32;
   localparam int READS = 16;
 
   localparam fine_sample_t LOST_SAMPLE = '{invalid: 1'b1, count: '0, sum: '0};
@@ -216,7 +218,9 @@ module pmt_box_history
       .write_enable(statistics_write || statistics_clear),
       .write_address      (statistics_clear ? STATISTICS_ADDR_W'(clear_address) :
                                               {statistics_write_beam, statistics_write_trial}),
-      .write_data(statistics_clear ? '0 : {statistics_write_mean, statistics_write_variance}),
+      .write_data(statistics_clear ? '0 : {
+        statistics_write_hold, statistics_write_mean, statistics_write_variance
+      }),
       .read_enable(issuing && read_index == '0 && request_age != 2'd0),
       .read_address({request_beam, request_trial}),
       .read_data(statistics_read_data),
@@ -239,6 +243,7 @@ module pmt_box_history
   logic                lost_flag;
   box_mean_t           mean_buffer;
   box_variance_t       variance_buffer;
+  box_hold_t           hold_buffer;
   box_mean_t           reset_mean;
   box_variance_t       reset_variance;
 
@@ -284,9 +289,9 @@ module pmt_box_history
       if (request_age == 2'd0 || statistics_read_uncorrectable) begin
         mean_buffer     <= reset_mean;
         variance_buffer <= reset_variance;
+        hold_buffer     <= '0;
       end else begin
-        mean_buffer     <= box_mean_t'(statistics_read_data[31:16]);
-        variance_buffer <= box_variance_t'(statistics_read_data[15:0]);
+        {hold_buffer, mean_buffer, variance_buffer} <= statistics_read_data;
       end
     end
   end
@@ -401,6 +406,7 @@ module pmt_box_history
 
   assign mean     = mean_buffer;
   assign variance = variance_buffer;
+  assign hold     = hold_buffer;
 
   // ---------------------------------------------------------------------------
   // Error reports

@@ -16,11 +16,15 @@ module pmt_box_stats
     input  logic          bank,
     input  box_mean_t     mean,
     input  box_variance_t variance,
+    input  box_hold_t     hold,
+    input  logic          event_valid,
+    input  logic          trial_event,
     output logic          write,
     output beam_t         write_beam,
     output fine_trial_t   write_trial,
     output box_mean_t     write_mean,
     output box_variance_t write_variance,
+    output box_hold_t     write_hold,
     output logic          invalid_trial,
     output beam_t         invalid_beam
 );
@@ -42,6 +46,7 @@ module pmt_box_stats
   logic                 r_bank;
   box_mean_t            r_mean;
   box_variance_t        r_variance;
+  box_hold_t            r_hold;
 
   always_ff @(posedge clk) begin
     if (reset) begin
@@ -66,6 +71,7 @@ module pmt_box_stats
     r_bank <= bank;
     r_mean <= mean;
     r_variance <= variance;
+    r_hold <= hold;
   end
 
   // ---------------------------------------------------------------------------
@@ -121,6 +127,7 @@ module pmt_box_stats
   logic                 held_bank;
   box_mean_t            held_mean;
   box_variance_t        held_variance;
+  box_hold_t            held_hold;
 
   always_ff @(posedge clk) begin
     if (r_valid && r_last) begin
@@ -131,6 +138,7 @@ module pmt_box_stats
       held_bank        <= r_bank;
       held_mean        <= r_mean;
       held_variance    <= r_variance;
+      held_hold        <= r_hold;
     end
   end
 
@@ -255,30 +263,68 @@ module pmt_box_stats
 
   assign variance_next = 47'($signed({1'b0, held_variance})) + 47'(u3_variance_step);
 
+  // Clamped mu' and v', waiting for the trial's event flag
+  logic          update_pending;
+  box_mean_t     next_mean;
+  box_variance_t next_variance;
+
   always_ff @(posedge clk) begin
     if (reset) begin
-      write <= 1'b0;
-    end else begin
-      write <= u3_valid;
+      update_pending <= 1'b0;
+    end else if (u3_valid) begin
+      update_pending <= 1'b1;
+    end else if (event_valid) begin
+      update_pending <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    write_beam  <= held_beam;
-    write_trial <= held_trial;
-    if (u3_mean > 22'sd32767) begin
-      write_mean <= 16'sd32767;
-    end else if (u3_mean < -22'sd32768) begin
-      write_mean <= -16'sd32768;
-    end else begin
-      write_mean <= 16'(u3_mean);
+    if (u3_valid) begin
+      if (u3_mean > 22'sd32767) begin
+        next_mean <= 16'sd32767;
+      end else if (u3_mean < -22'sd32768) begin
+        next_mean <= -16'sd32768;
+      end else begin
+        next_mean <= 16'(u3_mean);
+      end
+      if (variance_next > 47'sd65535) begin
+        next_variance <= 16'hFFFF;
+      end else if (variance_next < 47'(VARIANCE_MIN)) begin
+        next_variance <= 16'(VARIANCE_MIN);
+      end else begin
+        next_variance <= 16'($unsigned(variance_next));
+      end
     end
-    if (variance_next > 47'sd65535) begin
-      write_variance <= 16'hFFFF;
-    end else if (variance_next < 47'(VARIANCE_MIN)) begin
-      write_variance <= 16'(VARIANCE_MIN);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Entry write: hold the statistics of a trial with an event
+  // ---------------------------------------------------------------------------
+  logic hold_entry;
+
+  assign hold_entry = trial_event && held_hold < cfg_search[held_bank].detect.hold_limit;
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      write <= 1'b0;
     end else begin
-      write_variance <= 16'($unsigned(variance_next));
+      write <= event_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (event_valid) begin
+      write_beam  <= held_beam;
+      write_trial <= held_trial;
+      if (hold_entry) begin
+        write_mean     <= held_mean;
+        write_variance <= held_variance;
+        write_hold     <= held_hold + 1'b1;
+      end else begin
+        write_mean     <= next_mean;
+        write_variance <= next_variance;
+        write_hold     <= '0;
+      end
     end
   end
 

@@ -6,21 +6,28 @@ bind pmt_box pmt_box_checker #(
     .OUTPUT_DEPTH (OUTPUT_DEPTH),
     .OUTSTANDING_W(OUTSTANDING_W)
 ) u_checker (
-    .clk            (clk),
-    .reset          (reset),
-    .pop            (pop),
-    .head_beam      (head.beam),
-    .head_trial     (head.trial),
-    .head_sample    (head.sample),
-    .head_first     (head.first),
-    .head_last      (head.last),
-    .input_count    (input_count),
-    .best_valid     (best_valid),
-    .output_room    (output_room),
-    .outstanding    (outstanding),
-    .output_count   (output_count),
-    .history_lost   (history_lost),
-    .statistics_lost(statistics_lost)
+    .clk                   (clk),
+    .reset                 (reset),
+    .pop                   (pop),
+    .head_beam             (head.beam),
+    .head_trial            (head.trial),
+    .head_sample           (head.sample),
+    .head_first            (head.first),
+    .head_last             (head.last),
+    .input_count           (input_count),
+    .best_valid            (best_valid),
+    .output_room           (output_room),
+    .outstanding           (outstanding),
+    .output_count          (output_count),
+    .history_lost          (history_lost),
+    .statistics_lost       (statistics_lost),
+    .result_valid          (best_valid),
+    .result_beam           (result_meta.beam),
+    .result_trial          (result_meta.trial),
+    .result_sample         (result_meta.sample),
+    .statistics_write      (statistics_write),
+    .statistics_write_beam (statistics_write_beam),
+    .statistics_write_trial(statistics_write_trial)
 );
 
 bind pmt_box_report pmt_box_report_checker #(
@@ -56,4 +63,21 @@ bind pmt_box_history pmt_box_history_checker #(
     .statistics_read_address({request_beam, request_trial}),
     .statistics_write(statistics_write),
     .statistics_write_address({statistics_write_beam, statistics_write_trial})
+);
+
+bind pmt_box_stats pmt_box_stats_checker u_checker (
+    .clk           (clk),
+    .reset         (reset),
+    .update_ready  (u3_valid),
+    .update_pending(update_pending),
+    .event_valid   (event_valid),
+    .trial_event   (trial_event),
+    .hold_limit    (cfg_search[held_bank].detect.hold_limit),
+    .held_mean     (held_mean),
+    .held_variance (held_variance),
+    .held_hold     (held_hold),
+    .write         (write),
+    .write_mean    (write_mean),
+    .write_variance(write_variance),
+    .write_hold    (write_hold)
 );

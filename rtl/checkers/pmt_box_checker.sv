@@ -22,7 +22,14 @@ module pmt_box_checker
     input logic          [OUTSTANDING_W-1:0] outstanding,
     input logic          [OUTSTANDING_W-1:0] output_count,
     input logic                              history_lost,
-    input logic                              statistics_lost
+    input logic                              statistics_lost,
+    input logic                              result_valid,
+    input beam_t                             result_beam,
+    input fine_trial_t                       result_trial,
+    input sample_index_t                     result_sample,
+    input logic                              statistics_write,
+    input beam_t                             statistics_write_beam,
+    input fine_trial_t                       statistics_write_trial
 );
 
   localparam fine_trial_t LAST_TRIAL = fine_trial_t'(NUM_FINE_TRIALS - 1);
@@ -82,5 +89,32 @@ module pmt_box_checker
   // ---------------------------------------------------------------------------
   one_loss_at_a_time :
   assert property (@(posedge clk) disable iff (reset) !(history_lost && statistics_lost));
+
+  // ---------------------------------------------------------------------------
+  // A statistics entry is written two cycles after its trial's last result
+  // ---------------------------------------------------------------------------
+  logic        [1:0] last_result;
+  beam_t             last_result_beam [2];
+  fine_trial_t       last_result_trial[2];
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      last_result <= '0;
+    end else begin
+      last_result <= {last_result[0], result_valid && result_sample == LAST_SAMPLE};
+    end
+    last_result_beam[0]  <= result_beam;
+    last_result_trial[0] <= result_trial;
+    last_result_beam[1]  <= last_result_beam[0];
+    last_result_trial[1] <= last_result_trial[0];
+  end
+
+  statistics_follow_results :
+  assert property (@(posedge clk) disable iff (reset) statistics_write == last_result[1]);
+
+  statistics_write_names_trial :
+  assert property (@(posedge clk) disable iff (reset)
+                   statistics_write |-> statistics_write_beam == last_result_beam[1] &&
+                   statistics_write_trial == last_result_trial[1]);
 
 endmodule

@@ -326,6 +326,7 @@ package pmt_csr_map_pkg;
   localparam logic [15:0] RESET_TRIGGER_THRESHOLD = 16'h0500;
   localparam logic [7:0] RESET_MIN_VALID_FRACTION = 8'd128;
   localparam logic [3:0] RESET_BASELINE_SHIFT = 4'd4;
+  localparam logic [1:0] RESET_HOLD_LIMIT = 2'd0;
   localparam logic [15:0] RESET_CLUSTER_TRIAL_GAP = 16'd8;
   localparam logic [7:0] RESET_CLUSTER_TIME_GAP = 8'd8;
   localparam logic [31:0] RESET_INITIAL_VARIANCE = 32'h0100_0000;

@@ -181,7 +181,11 @@ module pmt_csr_regs
         };
       end
       3'd1: search_view = {bank.detect.trigger_threshold, bank.detect.candidate_threshold};
-      3'd2: search_view = {20'h0, bank.detect.baseline_shift, bank.detect.min_valid_fraction};
+      3'd2: begin
+        search_view = {
+          18'h0, bank.detect.hold_limit, bank.detect.baseline_shift, bank.detect.min_valid_fraction
+        };
+      end
       3'd3: search_view = {8'h0, bank.detect.cluster_time_gap, bank.detect.cluster_trial_gap};
       3'd4: search_view = bank.normalize.initial_variance;
       default: search_view = {bank.detect.variance_reset, bank.detect.mean_reset};
@@ -439,6 +443,7 @@ module pmt_csr_regs
         cfg_search[bank].detect.trigger_threshold   <= RESET_TRIGGER_THRESHOLD;
         cfg_search[bank].detect.min_valid_fraction  <= RESET_MIN_VALID_FRACTION;
         cfg_search[bank].detect.baseline_shift      <= RESET_BASELINE_SHIFT;
+        cfg_search[bank].detect.hold_limit          <= RESET_HOLD_LIMIT;
         cfg_search[bank].detect.cluster_trial_gap   <= RESET_CLUSTER_TRIAL_GAP;
         cfg_search[bank].detect.cluster_time_gap    <= RESET_CLUSTER_TIME_GAP;
         cfg_search[bank].detect.mean_reset          <= RESET_MEAN_RESET;
@@ -507,6 +512,7 @@ module pmt_csr_regs
                 3'd2: begin
                   cfg_search[search_bank].detect.min_valid_fraction <= merged[7:0];
                   cfg_search[search_bank].detect.baseline_shift     <= merged[11:8];
+                  cfg_search[search_bank].detect.hold_limit         <= merged[13:12];
                 end
                 3'd3: begin
                   cfg_search[search_bank].detect.cluster_trial_gap <= merged[15:0];

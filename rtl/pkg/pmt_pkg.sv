@@ -189,6 +189,7 @@ package pmt_pkg;
   typedef logic [BOX_BAD_W-1:0]        box_bad_t;
   typedef logic signed [15:0]          box_mean_t;
   typedef logic [15:0]                 box_variance_t;
+  typedef logic [1:0]                  box_hold_t;
 
   // Open-cluster slot of clustering, saved and restored per beam
   typedef enum logic [1:0] {
@@ -347,6 +348,7 @@ package pmt_pkg;
     snr_t        trigger_threshold;
     logic [7:0]  min_valid_fraction;
     logic [3:0]  baseline_shift;
+    logic [1:0]  hold_limit;
     logic [15:0] cluster_trial_gap;
     logic [7:0]  cluster_time_gap;
     logic [15:0] mean_reset;

@@ -69,7 +69,7 @@ def signed16(value):
 
 class Bank:
     def __init__(self, candidate=896, trigger=1280, min_fraction=128, shift=4,
-                 trial_gap=2, time_gap=2, mean_reset=0, variance_reset=1025):
+                 trial_gap=2, time_gap=2, mean_reset=0, variance_reset=1025, hold_limit=0):
         self.candidate = candidate
         self.trigger = trigger
         self.min_fraction = min_fraction
@@ -78,11 +78,13 @@ class Bank:
         self.time_gap = time_gap
         self.mean_reset = mean_reset
         self.variance_reset = variance_reset
+        self.hold_limit = hold_limit
 
     def line(self):
-        return "%d %d %d %d %d %d %d %d" % (
+        return "%d %d %d %d %d %d %d %d %d" % (
             self.candidate & 0xFFFF, self.trigger & 0xFFFF, self.min_fraction, self.shift,
-            self.trial_gap, self.time_gap, self.mean_reset & 0xFFFF, self.variance_reset)
+            self.trial_gap, self.time_gap, self.mean_reset & 0xFFFF, self.variance_reset,
+            self.hold_limit)
 
 
 class BoxModel:
@@ -149,17 +151,19 @@ class BoxModel:
             if age == 0 or (trial in stats_lost):
                 mu = signed16(bank.mean_reset)
                 v = clamp(bank.variance_reset, VARIANCE_MIN, 65535)
+                hold = 0
                 if age != 0:
                     self.count(COUNT_STATISTICS_RESET, beam)
                     self.logs.append((LOG_STATISTICS_ECC, beam, (trial << 16) | (block & 0xFFFF)))
             else:
-                mu, v = self.stats[key]
+                mu, v, hold = self.stats[key]
             current = [self.clean(x) for x in samples[trial]]
             window = list(history) + current
             totals = [[0], [0], [0]]
             for x in window:
                 for k in range(3):
                     totals[k].append(totals[k][-1] + x[k])
+            event = False
             for s in range(BLOCK):
                 best = None
                 for index in range(WIDTHS):
@@ -175,6 +179,7 @@ class BoxModel:
                 else:
                     results.append((beam, block, trial, s, 1, best[0], best[1], best[2],
                                     int(first), int(last)))
+                    event = event or best[1] >= signed16(bank.candidate)
             # Statistics update from this block
             big_l = 5 + LC + bank.shift
             a = q = c = 0
@@ -186,7 +191,12 @@ class BoxModel:
                 c += count
             mu_next = clamp(mu + rnd(a, big_l), -32768, 32767)
             v_next = clamp(v + rnd(q * 256 - v * c, big_l), VARIANCE_MIN, 65535)
-            self.stats[key] = (mu_next, v_next)
+            # A trial with an event keeps the statistics it used, for at most
+            # hold_limit blocks in a row
+            if event and hold < bank.hold_limit:
+                self.stats[key] = (mu, v, hold + 1)
+            else:
+                self.stats[key] = (mu_next, v_next, 0)
             if any(x[2] for x in current):
                 self.count(COUNT_INVALID_TRIALS, beam)
             self.before[key] = self.previous.get(key, flagged)
@@ -251,7 +261,11 @@ def write_scenario(name, outdir):
     if name == "full":
         NUM_BEAMS, NUM_CHANNELS, LC, NUM_TRIALS = 32, 1024, 10, 1024
     rng = random.Random(sum(ord(c) for c in name))
-    banks = [Bank(shift=2), Bank(min_fraction=200, shift=3, mean_reset=-300, variance_reset=900)]
+    # Statistics hold limits of the two banks: off in one bank of the fraction
+    # scenario, the largest limit in the other
+    limits = {"fraction": (0, 3), "basic": (2, 1)}.get(name, (2, 2))
+    banks = [Bank(shift=2, hold_limit=limits[0]),
+             Bank(min_fraction=200, shift=3, mean_reset=-300, variance_reset=900, hold_limit=limits[1])]
     model = BoxModel(banks)
     series = Series(rng)
     stim = []
@@ -278,6 +292,8 @@ def write_scenario(name, outdir):
             series.pulses.append((k % 2, 100 * 32 + 40 + 9 * k, 10 + 9 * k, 1 << (k % 7),
                                   rng.choice([200, 400, 800, 1600, 6000])))
         series.pulses.append((2, 101 * 32 + 5, 60, 64, 30000))
+        # Events in every block of one trial, so its hold reaches the limit
+        series.pulses.append((0, 105 * 32 + 31, 90, 192, 600))
         # A bright pulse inside a trial group made invalid by a double-bit error upstream
         series.pulses.append((3, 101 * 32 + 10, 42, 4, 8000))
         order = [0, 1, 2, 3]

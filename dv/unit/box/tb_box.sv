@@ -58,13 +58,13 @@ module tb_box;
 
   task automatic load_config();
     int handle;
-    int values [8];
+    int values [9];
     handle = $fopen({directory, "/cfg.txt"}, "r");
     if (handle == 0) fail("no cfg.txt");
     for (int b = 0; b < 2; b++) begin
       if ($fscanf(
               handle,
-              "%d %d %d %d %d %d %d %d",
+              "%d %d %d %d %d %d %d %d %d",
               values[0],
               values[1],
               values[2],
@@ -72,8 +72,9 @@ module tb_box;
               values[4],
               values[5],
               values[6],
-              values[7]
-          ) != 8) begin
+              values[7],
+              values[8]
+          ) != 9) begin
         fail("bad cfg.txt");
       end
       cfg_search[b] = '0;
@@ -85,6 +86,7 @@ module tb_box;
       cfg_search[b].detect.cluster_time_gap = 8'(values[5]);
       cfg_search[b].detect.mean_reset = 16'(values[6]);
       cfg_search[b].detect.variance_reset = 16'(values[7]);
+      cfg_search[b].detect.hold_limit = 2'(values[8]);
     end
     $fclose(handle);
   endtask
