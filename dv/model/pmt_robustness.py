@@ -16,7 +16,9 @@ record of the lossy run is extra when no loss-free record of its beam lies
 within the clustering gaps of it in time and trial. Only records at or above
 7 sigma count. The target is met when the extra records of all seeds are at
 most two and, in the third run, the records of the beams that lost nothing
-are bit-identical to the loss-free ones. The exit status is 0 when it is met.
+are bit-identical to the loss-free ones in every field that the beam decides
+alone. The coincidence count and the vetoed, triggered and unknown-count
+flags are left out, because the map counts every beam's events. The exit status is 0 when it is met.
 """
 
 import argparse
@@ -33,13 +35,23 @@ sys.path.insert(0, HERE)
 
 import pmt_model  # noqa: E402
 from pmt_arith import serial  # noqa: E402
+from pmt_model_coi import FLAG_COUNT_UNKNOWN, FLAG_TRIGGERED, FLAG_VETOED  # noqa: E402
 
 SEVEN_SIGMA = 7 * 128
 MAX_BURST = 64
 
+# Veto, trigger and unknown count follow the coincidence map, which every
+# beam's events enter
+CROSS_BEAM_FLAGS = FLAG_VETOED | FLAG_TRIGGERED | FLAG_COUNT_UNKNOWN
+
 
 def snr_of(record):
     return record["snr"] - 0x10000 if record["snr"] & 0x8000 else record["snr"]
+
+
+def own_fields(record):
+    """The packed record without the fields that other beams' events decide."""
+    return pmt_model.pack_record(dict(record, coincidence_count=0, flags=record["flags"] & ~CROSS_BEAM_FLAGS))
 
 
 def near(a, b, time_gap, trial_gap):
@@ -97,8 +109,8 @@ def run_seed(job):
                                   width=1 << record["width_index"], snr=snr_of(record) / 128.0,
                                   min_valid_fraction=record["min_valid_fraction"]))
     untouched = [beam for beam in range(beams) if beam not in (0, 1)]
-    identical = all([pmt_model.pack_record(r) for r in partial["records"][beam]]
-                    == [pmt_model.pack_record(r) for r in clean["records"][beam]] for beam in untouched)
+    identical = all([own_fields(r) for r in partial["records"][beam]]
+                    == [own_fields(r) for r in clean["records"][beam]] for beam in untouched)
     lost = lossy["model"].counter_values()
     flagged = sum(value for (unit, counter, _), value in lost.items() if unit == 2 and counter == 8)
     return dict(seed=seed, clean=[len(r) for r in clean["records"]], lossy=[len(r) for r in lossy["records"]],
