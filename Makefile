@@ -187,7 +187,7 @@ pnr:
 # -----------------------------------------------------------------------------
 # The model is bit-exact to the specification, and the top-level tests hold
 # the RTL to the model at the reduced size.
-TARGET_SETTINGS := '{"mean_shift": 10, "variance_shift": 10, "baseline_shift": 8, "initial_variance": 9437184}'
+TARGET_SETTINGS := '{"mean_shift": 10, "variance_shift": 10, "baseline_shift": 8, "hold_limit": 2, "initial_variance": 9437184}'
 
 # latency: the trigger latency on pmt_top at the throughput size and full-load
 # input pace, with the part for the full chip's other beams computed

@@ -70,6 +70,7 @@ candidate_threshold  16 s    event threshold, S/N with 7 fraction bits
 trigger_threshold    16 s    trigger offer threshold, S/N with 7 fraction bits
 min_valid_fraction   8       smallest valid fraction f of a box, in 1/256
 baseline_shift       4       update rate k of baseline and variance
+hold_limit           2       blocks in a row that a trial with an event keeps its statistics
 cluster_trial_gap    16      trial gap G_T of the membership rule
 cluster_time_gap     8       time gap G_S of the membership rule, in samples
 mean_reset           16 s    baseline mu at an epoch start, 11 fraction bits, reset value 0
@@ -145,7 +146,29 @@ moves the statistics. Because 2^(5 + LC) is the channel count of a whole block, 
 mu' = mu + 2^-k (block mean - mu) times the valid fraction of the block, and no divide is needed.
 mu' and v' are used by the next beam-block of the beam.
 
-3.5 Signal-to-noise ratio
+3.5 Statistics hold
+~~~~~~~~~~~~~~~~~~~
+
+A pulse that spans a block boundary would otherwise enter the baseline and variance that its own
+later boxes use. Each entry therefore also keeps a hold count h (0 to 3). The trial has an event in
+the block when the result of at least one of its samples 0 .. 31 is an event as defined in section
+4.1 (snr_valid set and snr >= candidate_threshold of the block's bank). With L = hold_limit, the
+entry written after the last sample of the trial is:
+
+======================  =====================  =====================  ==========
+Condition               mu written             v written              h written
+======================  =====================  =====================  ==========
+event and h < L         mu as used             v as used              h + 1
+otherwise               mu'                    v'                     0
+======================  =====================  =====================  ==========
+
+h is read with mu and v, and it is 0 wherever the block uses the reset values of section 3.4
+(a = 0 or a statistics entry with a double-bit error). "As used" means the values the block used,
+so a held entry after an epoch start keeps the reset values. The limit bounds the hold: a trial
+that has events in every block, for example after a rise in the noise level, still updates in one
+block out of L + 1 and cannot lock. hold_limit = 0 turns the hold off.
+
+3.6 Signal-to-noise ratio
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The S/N of a valid box is computed as follows. (m, e) is the result of the inverse square root
@@ -161,7 +184,7 @@ defined in the section "Inverse square root", for which 1/sqrt(X) is about m * 2
 
 snr is (S - mu N) / sqrt(v N) with 7 fraction bits (SNR_FRAC_BITS). An invalid box has no S/N.
 
-3.6 Best width and box result
+3.7 Best width and box result
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every fine sample gives exactly one box result, with the beam, block, bank, epoch_start, trial,
@@ -311,8 +334,8 @@ follows.
   A corrupted word holding samples of block B - 1 is read again for block B + 1, invalidates that
   history again, and is then overwritten by block B + 1. Errors in words that section 3.2 flags are
   ignored, because such words are not read.
-- Statistics: the entry is replaced by the reset values of section 3.4 for that block, counted and
-  logged.
+- Statistics: the entry is replaced by the reset values of section 3.4, with h = 0, for that
+  block, counted and logged.
 - Cluster table: a saved slot whose word has a double-bit error on restore becomes FREE and its
   cluster is lost without a record. Each lost slot is counted, and one log entry per restore names
   the lost slots.

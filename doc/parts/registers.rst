@@ -201,6 +201,7 @@ Offset Register         Bits   Field                                          Re
                         31:16  trigger_threshold                              0x0500
 0x08   DETECT           7:0    min_valid_fraction (1/256 steps)               128
                         11:8   baseline_shift                                 4
+                        13:12  hold_limit                                     0
 0x0C   CLUSTER          15:0   cluster_trial_gap                              8
                         23:16  cluster_time_gap                               8
 0x10   INITIAL_VARIANCE 31:0   initial_variance (U16.16)                      0x01000000
@@ -222,6 +223,8 @@ Field              Survey value  Reason
 mean_shift         10            channel mean over about 1,024 spectra (134 ms)
 variance_shift     10            channel variance over the same span
 baseline_shift     8             trial baseline and variance over about 256 blocks (1.07 s)
+hold_limit         2             a box of 64 samples spans at most three blocks, so the two
+                                 blocks before the one holding its end keep their statistics
 initial_variance   0x00900000    144.0, a standard deviation of 12 codes, near that of the
                                  8-bit input, so a seeded channel starts close to its gain
 =================  ============  ============================================================

@@ -25,6 +25,7 @@ class DetectSettings:
     cluster_time_gap: int = 8
     mean_reset: int = 0
     variance_reset: int = 1025
+    hold_limit: int = 0
 
 
 def _signed16(value: int) -> int:
@@ -55,6 +56,7 @@ class Boxcar:
         self.history_bad = np.zeros(shape, dtype=np.int64)
         self.mean = np.zeros((num_beams, num_trials), dtype=np.int64)
         self.variance = np.zeros((num_beams, num_trials), dtype=np.int64)
+        self.held = np.zeros((num_beams, num_trials), dtype=np.int64)
 
         # Double-bit errors in every word: blocks left with an invalid history,
         # and beams whose next block starts from reset statistics
@@ -102,9 +104,11 @@ class Boxcar:
             self.statistics_faults.discard(beam)
             mu = np.full(trials, _signed16(settings.mean_reset), dtype=np.int64)
             v = np.full(trials, clamp(settings.variance_reset & 0xFFFF, 16, 65535), dtype=np.int64)
+            held = np.zeros(trials, dtype=np.int64)
         else:
             mu = self.mean[beam].copy()
             v = self.variance[beam].copy()
+            held = self.held[beam].copy()
 
         # Boxes ending at samples 0..31 (index 64 + s in the concatenation)
         end = np.arange(64, 96) + 1
@@ -144,8 +148,14 @@ class Boxcar:
         shift = 5 + self.log_channels + k
         new_mu = np.clip(mu + ((total_r + (1 << (shift - 1))) >> shift), -32768, 32767)
         new_v = np.clip(v + ((total_q * 256 - v * total_c + (1 << (shift - 1))) >> shift), 16, 65535)
-        self.mean[beam] = new_mu
-        self.variance[beam] = new_v
+
+        # A trial with an event in this block keeps its statistics, for at
+        # most hold_limit blocks in a row
+        event = (best_valid & (best_snr >= _signed16(settings.candidate_threshold))).any(axis=1)
+        hold = event & (held < (settings.hold_limit & 3))
+        self.mean[beam] = np.where(hold, mu, new_mu)
+        self.variance[beam] = np.where(hold, v, new_v)
+        self.held[beam] = np.where(hold, held + 1, 0)
 
         # History for the next block
         self.history_sum[beam] = all_sum[:, 32:]

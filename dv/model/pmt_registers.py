@@ -52,7 +52,8 @@ def search_words(normalize, detect) -> List[Tuple[int, int]]:
         (0x00, (normalize.mean_shift & 0xF) | ((normalize.variance_shift & 0xF) << 4)
          | ((normalize.clip_level & 0x7F) << 8) | ((normalize.zero_dm_enable & 1) << 16)),
         (0x04, (detect.candidate_threshold & 0xFFFF) | ((detect.trigger_threshold & 0xFFFF) << 16)),
-        (0x08, (detect.min_valid_fraction & 0xFF) | ((detect.baseline_shift & 0xF) << 8)),
+        (0x08, (detect.min_valid_fraction & 0xFF) | ((detect.baseline_shift & 0xF) << 8)
+         | ((detect.hold_limit & 0x3) << 12)),
         (0x0C, (detect.cluster_trial_gap & 0xFFFF) | ((detect.cluster_time_gap & 0xFF) << 16)),
         (0x10, normalize.initial_variance & 0xFFFFFFFF),
         (0x14, (detect.mean_reset & 0xFFFF) | ((detect.variance_reset & 0xFFFF) << 16)),

@@ -322,6 +322,31 @@ def test_box_single_sample():
     assert box.mean[0, 1] == 0 and box.variance[0, 1] == 1025 + ((-1025 * 8192 + 65536) >> 17)
 
 
+def test_statistics_hold():
+    box = pmt_model_detect.Boxcar(1, 256, 8)
+    fine_count = np.full((8, 32), 256, dtype=np.int64)
+    invalid = np.zeros((8, 32), dtype=bool)
+    settings = pmt_model_detect.DetectSettings(hold_limit=2)
+    quiet = np.zeros((8, 32), dtype=np.int64)
+    box.block(0, quiet, fine_count, invalid, True, settings)
+    # v' = 1025 + rnd(-1025 * 8192, 17) = 961
+    assert box.variance[0, 0] == 961 and box.held[0, 0] == 0
+
+    # Sum 256 in one sample is 256 / sqrt(961) = 8.3 sigma, an event in trial 0 only
+    pulse = quiet.copy()
+    pulse[0, 5] = 256
+    box.block(0, pulse, fine_count, invalid, False, settings)
+    assert (box.mean[0, 0], box.variance[0, 0], box.held[0, 0]) == (0, 961, 1)
+    assert box.variance[0, 1] == 961 + ((-961 * 8192 + 65536) >> 17) and box.held[0, 1] == 0
+    box.block(0, pulse, fine_count, invalid, False, settings)
+    assert (box.mean[0, 0], box.variance[0, 0], box.held[0, 0]) == (0, 961, 2)
+
+    # Third block in a row: the limit is reached, so the block updates.
+    # mu' = rnd(256 * 2048, 17) = 4, v' = 961 + rnd(256^2 * 256 - 961 * 8192, 17) = 1029
+    box.block(0, pulse, fine_count, invalid, False, settings)
+    assert (box.mean[0, 0], box.variance[0, 0], box.held[0, 0]) == (4, 1029, 0)
+
+
 def _result(events, trials=64):
     shape = (trials, 32)
     result = pmt_model_detect.BoxResult(np.zeros(shape, dtype=bool), np.zeros(shape, dtype=np.int64),
