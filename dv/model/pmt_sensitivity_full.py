@@ -42,8 +42,13 @@ mean        normalization: the normalized pulse (with-pulse minus noise-only
 stats       boxcar baseline and variance: model S/N of the best record over
             the S/N of the same box with the statistics of the block before
             the pulse
-rest        arithmetic and whatever the three above leave: model over the
-            product of the reference and the three shares
+arithmetic  S/N arithmetic: model S/N of the best record over the same box
+            and statistics in floating point
+rest        whatever the four above leave (printed as "other"): model over
+            the product of the reference and the four shares. It holds the
+            noise of the running statistics and the normalization tail that
+            earlier pulses leave, which the dense pulse train makes larger
+            than a single pulse would see
 model       record S/N over the brute-force S/N
 ==========  ===================================================================
 
@@ -375,8 +380,11 @@ class BoxcarRecorder:
 
         pmt_model_detect.Boxcar.block = block
 
-    def box_snr(self, block, sample, trial, width_index, stats_block):
-        """S/N of one box ending at (block, sample) with the statistics stats_block used, None if not kept."""
+    def box_snr(self, block, sample, trial, width_index, stats_block, exact=False):
+        """S/N of one box ending at (block, sample) with the statistics stats_block used, None if not kept.
+
+        With exact, the same box and statistics in floating point instead of the S/N arithmetic.
+        """
         width = 1 << width_index
         parts = [self.fine.get(block - back) for back in (2, 1, 0)]
         if any(part is None for part in parts) or stats_block not in self.used:
@@ -387,6 +395,8 @@ class BoxcarRecorder:
         total = int(sums[end - width:end].sum())
         count = int(counts[end - width:end].sum())
         mu, v = self.used[stats_block]
+        if exact:
+            return (total - int(mu[trial]) / 2048.0 * count) / math.sqrt(int(v[trial]) / 256.0 * count)
         difference = total * 2048 - int(mu[trial]) * count
         quantized = (difference + 256) >> 9
         mantissa, exponent = inv_sqrt(int(v[trial]) * count)
@@ -467,18 +477,22 @@ def run_job(job):
         record, _ = best_record(records, pulse)
         stats = None
         check = None
+        arithmetic = None
         if record is not None:
             block, sample = record["peak_seq"] >> 5, record["peak_seq"] & 31
             before = (pulse.arrival - 8) // 32
             check = recorder.box_snr(block, sample, record["peak_trial"], record["width_index"], block)
             clean = recorder.box_snr(block, sample, record["peak_trial"], record["width_index"], min(before, block))
+            exact = recorder.box_snr(block, sample, record["peak_trial"], record["width_index"], block, exact=True)
             if check is not None and clean:
                 stats = check / clean
+            if check is not None and exact:
+                arithmetic = check / exact
         results.append(dict(
             job=job["index"], seed=seed, trial=pulse.trial, width=pulse.width, arrival=pulse.arrival,
             injected=pulse.snr, reference=reference[0], reference_trial=reference[1],
             reference_width=reference[2], tree=realized[0] / reference[0], mean=kept[index],
-            stats=stats, check=check, found=found,
+            stats=stats, arithmetic=arithmetic, check=check, found=found,
             record=None if record is None else dict(peak_trial=record["peak_trial"],
                                                      width=1 << record["width_index"],
                                                      peak_seq=record["peak_seq"])))
@@ -497,10 +511,10 @@ def median(values):
 
 
 def rest(r):
-    """Loss that the three measured causes leave unexplained."""
-    if r["found"] is None or r["stats"] is None:
+    """Loss that the four measured causes leave unexplained."""
+    if r["found"] is None or r["stats"] is None or r.get("arithmetic") is None:
         return None
-    return r["found"] / (r["reference"] * r["tree"] * r["mean"] * r["stats"])
+    return r["found"] / (r["reference"] * r["tree"] * r["mean"] * r["stats"] * r["arithmetic"])
 
 
 def report(results, label):
@@ -512,7 +526,7 @@ def report(results, label):
     # Loss budget by width class: median loss of each cause, in percent of the brute-force S/N
     print("  loss budget, median loss of each cause in % of the brute-force S/N")
     print(f"  {'widths':6s}   {'pulses':>6s}   {'passed':>6s}   " + "".join(
-        f"{name:>15s}" for name in ("tree", "normalization", "baseline", "arithmetic", "model")))
+        f"{name:>15s}" for name in ("tree", "normalization", "baseline", "arithmetic", "other", "model")))
     for low, high in ((1, 1), (2, 2), (3, 4), (5, 16), (17, 64)):
         group = [r for r in results if low <= r["width"] <= high]
         if not group:
@@ -521,7 +535,7 @@ def report(results, label):
         kept = sum(1 for r in group if r in passed)
         losses = [100.0 * (1.0 - median(values)) for values in (
             [r["tree"] for r in group], [r["mean"] for r in group], [r["stats"] for r in group],
-            [rest(r) for r in group], model)]
+            [r.get("arithmetic") for r in group], [rest(r) for r in group], model)]
         print(f"  {low:2d}-{high:<2d}    {len(group):6d}   {kept:6d}   " + "".join(f"{loss:15.1f}" for loss in losses))
     tree_alone = sum(1 for r in results if r["tree"] < 0.9)
     mean_alone = sum(1 for r in results if r["mean"] < 0.9)
@@ -537,13 +551,13 @@ def report(results, label):
 
     # Misses with their largest loss
     misses = [r for r in results if r not in passed]
-    blame = {"tree": 0, "mean": 0, "stats": 0, "rest": 0, "none found": 0}
+    blame = {"tree": 0, "mean": 0, "stats": 0, "arithmetic": 0, "rest": 0, "none found": 0}
     for r in misses:
         if r["found"] is None:
             blame["none found"] += 1
         else:
             factors = {"tree": r["tree"], "mean": r["mean"], "stats": r["stats"] if r["stats"] else 1.0,
-                       "rest": rest(r) or 1.0}
+                       "arithmetic": r.get("arithmetic") or 1.0, "rest": rest(r) or 1.0}
             blame[min(factors, key=factors.get)] += 1
     print(f"  misses {len(misses)}, largest loss: " + ", ".join(f"{key} {value}" for key, value in blame.items()))
     for r in misses:
@@ -559,6 +573,7 @@ def main(argv=None) -> int:
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--pulses", type=int, default=200)
     parser.add_argument("--jobs", type=int, default=8)
+    parser.add_argument("--processes", type=int, help="processes run at once (default: one per job)")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--size", default="throughput", choices=sorted(pmt_model.SIZES))
     parser.add_argument("--config", default="{}", help="bank 1 setting overrides as JSON")
@@ -595,7 +610,7 @@ def main(argv=None) -> int:
           f"{geometry['trials']} trials, band {f_low:.1f}-{f_high:.1f} MHz, settings {json.dumps(config)}, "
           f"warm-up {args.warm_up} blocks", flush=True)
     outputs = []
-    with multiprocessing.get_context("fork").Pool(len(jobs)) as pool:
+    with multiprocessing.get_context("fork").Pool(min(len(jobs), args.processes or len(jobs))) as pool:
         for output in pool.imap_unordered(run_job, jobs, chunksize=1):
             outputs.append(output)
             print(f"  process done: {output['blocks']} blocks, model {output['model_seconds']:.0f} s, "
