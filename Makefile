@@ -201,7 +201,7 @@ latency:
 # Each job draws its own pulses, so the number of jobs is fixed to keep the
 # pulse set, and the figure, the same on every machine
 sensitivity:
-	python3 dv/model/pmt_sensitivity_full.py --pulses 200 --jobs 8 --warm-up 48 --check-every 25 \
+	python3 dv/model/pmt_sensitivity_full.py --pulses 200 --jobs 8 --processes $(JOBS) --warm-up 48 --check-every 25 \
 	  --config $(TARGET_SETTINGS)
 
 robustness:
