@@ -187,7 +187,7 @@ pnr:
 # -----------------------------------------------------------------------------
 # The model is bit-exact to the specification, and the top-level tests hold
 # the RTL to the model at the reduced size.
-TARGET_SETTINGS := '{"mean_shift": 10, "variance_shift": 10, "baseline_shift": 8, "initial_variance": 9437184}'
+TARGET_SETTINGS := '{"mean_shift": 10, "variance_shift": 10, "baseline_shift": 8, "hold_limit": 2, "initial_variance": 9437184}'
 
 # latency: the trigger latency on pmt_top at the throughput size and full-load
 # input pace, with the part for the full chip's other beams computed
@@ -201,7 +201,7 @@ latency:
 # Each job draws its own pulses, so the number of jobs is fixed to keep the
 # pulse set, and the figure, the same on every machine
 sensitivity:
-	python3 dv/model/pmt_sensitivity_full.py --pulses 200 --jobs 8 --warm-up 48 --check-every 25 \
+	python3 dv/model/pmt_sensitivity_full.py --pulses 200 --jobs 8 --processes $(JOBS) --warm-up 48 --check-every 25 \
 	  --config $(TARGET_SETTINGS)
 
 robustness:
