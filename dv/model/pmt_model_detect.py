@@ -86,6 +86,11 @@ class Boxcar:
             h_sum[:, 32:] = 0
             h_count[:, 32:] = 0
             h_bad[:, 32:] = 0
+        # A double-bit error marks the history invalid for this block only. The
+        # samples of the previous block stay as stored for the next one.
+        kept_sum = np.concatenate([h_sum[:, 32:], x_sum], axis=1)
+        kept_count = np.concatenate([h_count[:, 32:], x_count], axis=1)
+        kept_bad = np.concatenate([h_bad[:, 32:], x_bad], axis=1)
         if self.history_faults.get(beam, 0) > 0 and age >= 2:
             self.history_faults[beam] -= 1
             h_sum[:, :] = 0
@@ -158,9 +163,9 @@ class Boxcar:
         self.held[beam] = np.where(hold, held + 1, 0)
 
         # History for the next block
-        self.history_sum[beam] = all_sum[:, 32:]
-        self.history_count[beam] = all_count[:, 32:]
-        self.history_bad[beam] = all_bad[:, 32:]
+        self.history_sum[beam] = kept_sum
+        self.history_count[beam] = kept_count
+        self.history_bad[beam] = kept_bad
         self.age[beam] = min(age + 1, 2)
         self.last_age = age
         return BoxResult(best_valid, best_index, np.where(best_valid, best_snr, 0),

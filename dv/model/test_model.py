@@ -347,6 +347,26 @@ def test_statistics_hold():
     assert (box.mean[0, 0], box.variance[0, 0], box.held[0, 0]) == (4, 1029, 0)
 
 
+def test_history_fault_lasts_one_read():
+    # A double-bit error before block 2 invalidates the history read in blocks 2
+    # and 3. Block 2 writes its own samples cleanly, so block 4 reads them.
+    box = pmt_model_detect.Boxcar(1, 256, 1)
+    fine_count = np.full((1, 32), 256, dtype=np.int64)
+    invalid = np.zeros((1, 32), dtype=bool)
+    settings = pmt_model_detect.DetectSettings(min_valid_fraction=0)
+    quiet = np.zeros((1, 32), dtype=np.int64)
+    for block in range(2):
+        box.block(0, quiet, fine_count, invalid, block == 0, settings)
+    box.history_faults[0] = 2
+    for block in range(2):
+        result = box.block(0, quiet, fine_count, invalid, False, settings)
+        # The box of 64 at sample 0 reaches 63 samples into the history
+        assert not (result.snr_valid[0, 0] and result.width_index[0, 0] == 6)
+    assert box.history_bad[0].sum() == 0
+    result = box.block(0, quiet, fine_count, invalid, False, settings)
+    assert result.snr_valid[0, 0]
+
+
 def _result(events, trials=64):
     shape = (trials, 32)
     result = pmt_model_detect.BoxResult(np.zeros(shape, dtype=bool), np.zeros(shape, dtype=np.int64),
