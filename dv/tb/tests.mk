@@ -403,11 +403,6 @@ top_commit_band_PRE   := $(TB_CASES) dv/tests/cases/top_commit_band/case.json $(
 top_commit_band_ARGS  := +test=stream +case=$(call TB_DIR,top_commit_band) +truncated_count=0 +seed=42 \
                       +lpddr5_seed=42 +lpddr5_stall=20
 
-# Known issue: after the double-bit error in every word of the boxcar history,
-# the design opens beam 3's cluster with one more member (start 219) than the
-# model (start 232); records and triggers otherwise match
-KNOWN_ISSUES += top_ecc_working
-
 # -----------------------------------------------------------------------------
 # Long runs outside CI
 # -----------------------------------------------------------------------------
