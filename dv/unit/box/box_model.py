@@ -69,7 +69,7 @@ def signed16(value):
 
 class Bank:
     def __init__(self, candidate=896, trigger=1280, min_fraction=128, shift=4,
-                 trial_gap=2, time_gap=2, mean_reset=0, variance_reset=1025):
+                 trial_gap=2, time_gap=2, mean_reset=0, variance_reset=1025, hold_limit=0):
         self.candidate = candidate
         self.trigger = trigger
         self.min_fraction = min_fraction
@@ -78,6 +78,7 @@ class Bank:
         self.time_gap = time_gap
         self.mean_reset = mean_reset
         self.variance_reset = variance_reset
+        self.hold_limit = hold_limit
 
     def line(self):
         return "%d %d %d %d %d %d %d %d" % (
@@ -146,6 +147,7 @@ class BoxModel:
                 history = [(0, 0, 1)] * 64
                 self.count(COUNT_HISTORY_LOST, beam)
                 self.logs.append((LOG_HISTORY_ECC, beam, (trial << 16) | (block & 0xFFFF)))
+            held = 0
             if age == 0 or (trial in stats_lost):
                 mu = signed16(bank.mean_reset)
                 v = clamp(bank.variance_reset, VARIANCE_MIN, 65535)
@@ -153,13 +155,14 @@ class BoxModel:
                     self.count(COUNT_STATISTICS_RESET, beam)
                     self.logs.append((LOG_STATISTICS_ECC, beam, (trial << 16) | (block & 0xFFFF)))
             else:
-                mu, v = self.stats[key]
+                mu, v, held = self.stats[key]
             current = [self.clean(x) for x in samples[trial]]
             window = list(history) + current
             totals = [[0], [0], [0]]
             for x in window:
                 for k in range(3):
                     totals[k].append(totals[k][-1] + x[k])
+            event = False
             for s in range(BLOCK):
                 best = None
                 for index in range(WIDTHS):
@@ -175,6 +178,7 @@ class BoxModel:
                 else:
                     results.append((beam, block, trial, s, 1, best[0], best[1], best[2],
                                     int(first), int(last)))
+                    event = event or best[1] >= signed16(bank.candidate)
             # Statistics update from this block
             big_l = 5 + LC + bank.shift
             a = q = c = 0
@@ -186,7 +190,10 @@ class BoxModel:
                 c += count
             mu_next = clamp(mu + rnd(a, big_l), -32768, 32767)
             v_next = clamp(v + rnd(q * 256 - v * c, big_l), VARIANCE_MIN, 65535)
-            self.stats[key] = (mu_next, v_next)
+            if event and held < bank.hold_limit:
+                self.stats[key] = (mu, v, held + 1)
+            else:
+                self.stats[key] = (mu_next, v_next, 0)
             if any(x[2] for x in current):
                 self.count(COUNT_INVALID_TRIALS, beam)
             self.before[key] = self.previous.get(key, flagged)
