@@ -109,12 +109,13 @@ def run_seed(job):
                                   width=1 << record["width_index"], snr=snr_of(record) / 128.0,
                                   min_valid_fraction=record["min_valid_fraction"]))
     untouched = [beam for beam in range(beams) if beam not in (0, 1)]
-    identical = all([own_fields(r) for r in partial["records"][beam]]
-                    == [own_fields(r) for r in clean["records"][beam]] for beam in untouched)
+    differing = [beam for beam in untouched if [own_fields(r) for r in partial["records"][beam]]
+                 != [own_fields(r) for r in clean["records"][beam]]]
     lost = lossy["model"].counter_values()
     flagged = sum(value for (unit, counter, _), value in lost.items() if unit == 2 and counter == 8)
-    return dict(seed=seed, clean=[len(r) for r in clean["records"]], lossy=[len(r) for r in lossy["records"]],
-                partial=[len(r) for r in partial["records"]], extra=extra, identical=identical,
+    return dict(seed=job["seed"], clean=[len(r) for r in clean["records"]], lossy=[len(r) for r in lossy["records"]],
+                partial=[len(r) for r in partial["records"]], extra=extra, identical=not differing,
+                differing=differing,
                 bursts=lossy_bursts, partial_bursts=partial_bursts, flagged_slots=flagged,
                 seconds=time.time() - started)
 
@@ -155,7 +156,8 @@ def main(argv=None) -> int:
         total += len(result["extra"])
         print(f"  seed {result['seed']}: records clean {result['clean']} lossy {result['lossy']} "
               f"bursts only {result['partial']}, flagged slots {result['flagged_slots']}, "
-              f"extra {len(result['extra'])}, untouched beams identical {'yes' if result['identical'] else 'NO'}")
+              f"extra {len(result['extra'])}, untouched beams identical "
+              f"{'yes' if result['identical'] else 'NO, beams ' + str(result['differing'])}")
         for extra in result["extra"]:
             print(f"    extra: beam {extra['beam']} peak {extra['peak_seq']} trial {extra['peak_trial']} "
                   f"width {extra['width']} S/N {extra['snr']:.2f} min valid fraction "

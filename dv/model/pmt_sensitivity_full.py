@@ -483,11 +483,11 @@ def run_job(job):
             before = (pulse.arrival - 8) // 32
             check = recorder.box_snr(block, sample, record["peak_trial"], record["width_index"], block)
             clean = recorder.box_snr(block, sample, record["peak_trial"], record["width_index"], min(before, block))
-            exact = recorder.box_snr(block, sample, record["peak_trial"], record["width_index"], block, exact=True)
+            floating = recorder.box_snr(block, sample, record["peak_trial"], record["width_index"], block, exact=True)
             if check is not None and clean:
                 stats = check / clean
-            if check is not None and exact:
-                arithmetic = check / exact
+            if check is not None and floating:
+                arithmetic = check / floating
         results.append(dict(
             job=job["index"], seed=seed, trial=pulse.trial, width=pulse.width, arrival=pulse.arrival,
             injected=pulse.snr, reference=reference[0], reference_trial=reference[1],
