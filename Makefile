@@ -204,5 +204,7 @@ sensitivity:
 	python3 dv/model/pmt_sensitivity_full.py --pulses 200 --jobs 8 --processes $(JOBS) --warm-up 48 --check-every 25 \
 	  --config $(TARGET_SETTINGS)
 
+# Records are kept from 5 sigma so that the untouched beams have records to
+# compare; only those at 7 sigma or more count as extra candidates
 robustness:
-	python3 dv/model/pmt_robustness.py --seeds 20 --jobs $(JOBS) --blocks 40
+	python3 dv/model/pmt_robustness.py --seeds 20 --jobs $(JOBS) --blocks 40 --config '{"candidate_threshold": 640}'
