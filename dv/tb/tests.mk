@@ -425,8 +425,10 @@ top_full_load_ARGS  := +test=throughput +case=$(call TB_DIR,top_full_load) +seed
 test-top_full_load: export TEST_TIMEOUT := 28800
 
 # The lossy case of robustness seeds 1 and 2 (1 % loss plus bursts up to 64),
-# record for record against the model at the reduced size
-ROBUSTNESS_CASE = python3 dv/model/pmt_robustness.py --first-seed $(2) --blocks 40 --frame-gap 110 \
+# record for record against the model at the reduced size. Frames are paced at
+# the full-load rate (one per 400 mac_clk cycles), because the model has no
+# pool overrun: at 110 idle cycles seed 2 overran the pool on every beam.
+ROBUSTNESS_CASE = python3 dv/model/pmt_robustness.py --first-seed $(2) --blocks 40 --frame-gap 360 \
                   --config '{\"candidate_threshold\": 640}' \
                   --write-case $(call TB_DIR,$(1))/case.json && $(TB_CASES) $(call TB_DIR,$(1))/case.json $(call TB_DIR,$(1))
 
