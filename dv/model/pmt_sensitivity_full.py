@@ -94,8 +94,8 @@ REFERENCE_SPAN = 128
 # ------------------------------------------------------------------------------
 # Pulses
 # ------------------------------------------------------------------------------
-def place_pulses(count, trials, first_sample, rng, snr_range):
-    """Pulses on beam 0 in falling trial order, GUARD samples apart.
+def place_pulses(count, trials, first_sample, rng, snr_range, guard=GUARD):
+    """Pulses on beam 0 in falling trial order, at least guard samples apart.
 
     Because every pulse is less dispersed than the one before it, its track
     lies after the earlier track in every channel, so no two tracks cross.
@@ -110,7 +110,7 @@ def place_pulses(count, trials, first_sample, rng, snr_range):
     pulses = []
     arrival = first_sample + int(math.ceil(2 * drawn[0][0]))
     for trial, width, snr in drawn:
-        arrival += GUARD + int(rng.integers(0, 64))
+        arrival += guard + int(rng.integers(0, 64))
         pulses.append(pmt_pulses.Pulse(0, trial, width, arrival, snr))
         arrival += width
     return pulses
@@ -430,7 +430,7 @@ def run_job(job):
     geometry = pmt_model.SIZES[size]
     trials, channels = geometry["trials"], geometry["channels"]
     pulse_rng = np.random.default_rng(seed + 7919)
-    pulses = place_pulses(count, trials, 32 * warm_up, pulse_rng, snr_range)
+    pulses = place_pulses(count, trials, 32 * warm_up, pulse_rng, snr_range, job["guard"])
     blocks = (pulses[-1].arrival + pulses[-1].width + MARGIN) // 32 + 4
     wanted = set()
     for pulse in pulses:
@@ -581,6 +581,8 @@ def main(argv=None) -> int:
     parser.add_argument("--f-low", type=float)
     parser.add_argument("--f-high", type=float)
     parser.add_argument("--snr", type=float, nargs=2, default=(10.0, 25.0))
+    parser.add_argument("--guard", type=int, default=GUARD,
+                        help="samples between pulses at the low band edge, plus up to 63")
     parser.add_argument("--exact", action="store_true", help="run the model's own dedispersion stages only")
     parser.add_argument("--check-every", type=int, default=CHECK_EVERY,
                         help="blocks between comparisons of the faster stages with the model's own")
@@ -602,7 +604,7 @@ def main(argv=None) -> int:
     counts = [args.pulses // args.jobs + (1 if n < args.pulses % args.jobs else 0) for n in range(args.jobs)]
     jobs = [dict(index=n, size=args.size, seed=1000 * args.seed + n, count=counts[n], config=config,
                  warm_up=args.warm_up, f_low=f_low, f_high=f_high, snr_range=tuple(args.snr),
-                 exact=args.exact, check_every=args.check_every)
+                 exact=args.exact, check_every=args.check_every, guard=args.guard)
             for n in range(args.jobs) if counts[n]]
     started = time.time()
     geometry = pmt_model.SIZES[args.size]
