@@ -199,10 +199,16 @@ latency:
 
 .PHONY: sensitivity robustness
 # Each job draws its own pulses, so the number of jobs is fixed to keep the
-# pulse set, and the figure, the same on every machine
+# pulse set, and the figure, the same on every machine. Pulses lie at least
+# SENSITIVITY_GUARD samples apart. At 448 the tail that one pulse leaves in
+# the running channel mean and trial variance reaches the next pulse, so
+# the figure depended on the job split; 3,072 is three times the memory of
+# the channel mean.
+SENSITIVITY_GUARD ?= 3072
+
 sensitivity:
 	python3 dv/model/pmt_sensitivity_full.py --pulses 200 --jobs 8 --processes $(JOBS) --warm-up 48 --check-every 25 \
-	  --config $(TARGET_SETTINGS)
+	  --guard $(SENSITIVITY_GUARD) --config $(TARGET_SETTINGS)
 
 # Records are kept from 5 sigma so that the untouched beams have records to
 # compare; only those at 7 sigma or more count as extra candidates

@@ -16,13 +16,17 @@ geometry with its own noise seed and its share of the pulses. The beams of
 the model are independent, so a beam per process gives the result of a
 multi-beam run. Pulses are drawn as in the reduced-size script (trial uniform
 over the range, width one of the seven boxcars or uniform 1 to 64, S/N 10 to
-25), sorted by falling trial and placed one after another on the beam, 448
-to 511 samples apart at the low band edge. A pulse less dispersed than the
-one before it lies after it in every channel, so no two tracks cross, and
-the earlier pulse reaches a later brute-force window only at trials at
-least 144 away from its own, smeared over 288 samples or more. A brute-force
-peak more than 16 trials from the injected trial is counted and printed.
-The first pulse follows the warm-up blocks and its own sweep.
+25), sorted by falling trial and placed one after another on the beam,
+--guard plus 0 to 63 samples apart at the low band edge. A pulse less
+dispersed than the one before it lies after it in every channel, so no two
+tracks cross, and with the default guard of 448 the earlier pulse reaches a
+later brute-force window only at trials at least 144 away from its own,
+smeared over 288 samples or more. At that spacing the running statistics
+still carry the earlier pulse: the channel mean has a memory of about 1,024
+spectra and the trial variance takes in the smeared power of neighbouring
+pulses, so a guard of 3,072 is needed for pulses that do not interact. A
+brute-force peak more than 16 trials from the injected trial is counted and
+printed. The first pulse follows the warm-up blocks and its own sweep.
 
 A pulse passes when a record of the beam whose time span and trial range
 cover it reports at least 90 % of the floating-point brute-force S/N on the
