@@ -16,13 +16,17 @@ geometry with its own noise seed and its share of the pulses. The beams of
 the model are independent, so a beam per process gives the result of a
 multi-beam run. Pulses are drawn as in the reduced-size script (trial uniform
 over the range, width one of the seven boxcars or uniform 1 to 64, S/N 10 to
-25), sorted by falling trial and placed one after another on the beam, 448
-to 511 samples apart at the low band edge. A pulse less dispersed than the
-one before it lies after it in every channel, so no two tracks cross, and
-the earlier pulse reaches a later brute-force window only at trials at
-least 144 away from its own, smeared over 288 samples or more. A brute-force
-peak more than 16 trials from the injected trial is counted and printed.
-The first pulse follows the warm-up blocks and its own sweep.
+25), sorted by falling trial and placed one after another on the beam,
+--guard plus 0 to 63 samples apart at the low band edge. A pulse less
+dispersed than the one before it lies after it in every channel, so no two
+tracks cross, and with the default guard of 448 the earlier pulse reaches a
+later brute-force window only at trials at least 144 away from its own,
+smeared over 288 samples or more. At that spacing the running statistics
+still carry the earlier pulse: the channel mean has a memory of about 1,024
+spectra and the trial variance takes in the smeared power of neighbouring
+pulses, so a guard of 3,072 is needed for pulses that do not interact. A
+brute-force peak more than 16 trials from the injected trial is counted and
+printed. The first pulse follows the warm-up blocks and its own sweep.
 
 A pulse passes when a record of the beam whose time span and trial range
 cover it reports at least 90 % of the floating-point brute-force S/N on the
@@ -94,8 +98,8 @@ REFERENCE_SPAN = 128
 # ------------------------------------------------------------------------------
 # Pulses
 # ------------------------------------------------------------------------------
-def place_pulses(count, trials, first_sample, rng, snr_range):
-    """Pulses on beam 0 in falling trial order, GUARD samples apart.
+def place_pulses(count, trials, first_sample, rng, snr_range, guard=GUARD):
+    """Pulses on beam 0 in falling trial order, at least guard samples apart.
 
     Because every pulse is less dispersed than the one before it, its track
     lies after the earlier track in every channel, so no two tracks cross.
@@ -110,7 +114,7 @@ def place_pulses(count, trials, first_sample, rng, snr_range):
     pulses = []
     arrival = first_sample + int(math.ceil(2 * drawn[0][0]))
     for trial, width, snr in drawn:
-        arrival += GUARD + int(rng.integers(0, 64))
+        arrival += guard + int(rng.integers(0, 64))
         pulses.append(pmt_pulses.Pulse(0, trial, width, arrival, snr))
         arrival += width
     return pulses
@@ -430,7 +434,7 @@ def run_job(job):
     geometry = pmt_model.SIZES[size]
     trials, channels = geometry["trials"], geometry["channels"]
     pulse_rng = np.random.default_rng(seed + 7919)
-    pulses = place_pulses(count, trials, 32 * warm_up, pulse_rng, snr_range)
+    pulses = place_pulses(count, trials, 32 * warm_up, pulse_rng, snr_range, job["guard"])
     blocks = (pulses[-1].arrival + pulses[-1].width + MARGIN) // 32 + 4
     wanted = set()
     for pulse in pulses:
@@ -483,11 +487,11 @@ def run_job(job):
             before = (pulse.arrival - 8) // 32
             check = recorder.box_snr(block, sample, record["peak_trial"], record["width_index"], block)
             clean = recorder.box_snr(block, sample, record["peak_trial"], record["width_index"], min(before, block))
-            exact = recorder.box_snr(block, sample, record["peak_trial"], record["width_index"], block, exact=True)
+            floating = recorder.box_snr(block, sample, record["peak_trial"], record["width_index"], block, exact=True)
             if check is not None and clean:
                 stats = check / clean
-            if check is not None and exact:
-                arithmetic = check / exact
+            if check is not None and floating:
+                arithmetic = check / floating
         results.append(dict(
             job=job["index"], seed=seed, trial=pulse.trial, width=pulse.width, arrival=pulse.arrival,
             injected=pulse.snr, reference=reference[0], reference_trial=reference[1],
@@ -581,6 +585,8 @@ def main(argv=None) -> int:
     parser.add_argument("--f-low", type=float)
     parser.add_argument("--f-high", type=float)
     parser.add_argument("--snr", type=float, nargs=2, default=(10.0, 25.0))
+    parser.add_argument("--guard", type=int, default=GUARD,
+                        help="samples between pulses at the low band edge, plus up to 63")
     parser.add_argument("--exact", action="store_true", help="run the model's own dedispersion stages only")
     parser.add_argument("--check-every", type=int, default=CHECK_EVERY,
                         help="blocks between comparisons of the faster stages with the model's own")
@@ -602,7 +608,7 @@ def main(argv=None) -> int:
     counts = [args.pulses // args.jobs + (1 if n < args.pulses % args.jobs else 0) for n in range(args.jobs)]
     jobs = [dict(index=n, size=args.size, seed=1000 * args.seed + n, count=counts[n], config=config,
                  warm_up=args.warm_up, f_low=f_low, f_high=f_high, snr_range=tuple(args.snr),
-                 exact=args.exact, check_every=args.check_every)
+                 exact=args.exact, check_every=args.check_every, guard=args.guard)
             for n in range(args.jobs) if counts[n]]
     started = time.time()
     geometry = pmt_model.SIZES[args.size]
