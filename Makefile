@@ -187,7 +187,7 @@ pnr:
 # -----------------------------------------------------------------------------
 # The model is bit-exact to the specification, and the top-level tests hold
 # the RTL to the model at the reduced size.
-TARGET_SETTINGS := '{"mean_shift": 10, "variance_shift": 10, "baseline_shift": 8, "initial_variance": 9437184}'
+TARGET_SETTINGS := '{"mean_shift": 10, "variance_shift": 10, "baseline_shift": 8, "hold_limit": 2, "initial_variance": 9437184}'
 
 # latency: the trigger latency on pmt_top at the throughput size and full-load
 # input pace, with the part for the full chip's other beams computed
@@ -199,10 +199,18 @@ latency:
 
 .PHONY: sensitivity robustness
 # Each job draws its own pulses, so the number of jobs is fixed to keep the
-# pulse set, and the figure, the same on every machine
-sensitivity:
-	python3 dv/model/pmt_sensitivity_full.py --pulses 200 --jobs 8 --warm-up 48 --check-every 25 \
-	  --config $(TARGET_SETTINGS)
+# pulse set, and the figure, the same on every machine. Pulses lie at least
+# SENSITIVITY_GUARD samples apart. At 448 the tail that one pulse leaves in
+# the running channel mean and trial variance reaches the next pulse, so
+# the figure depended on the job split; 3,072 is three times the memory of
+# the channel mean.
+SENSITIVITY_GUARD ?= 3072
 
+sensitivity:
+	python3 dv/model/pmt_sensitivity_full.py --pulses 200 --jobs 8 --processes $(JOBS) --warm-up 48 --check-every 25 \
+	  --guard $(SENSITIVITY_GUARD) --config $(TARGET_SETTINGS)
+
+# Records are kept from 5 sigma so that the untouched beams have records to
+# compare; only those at 7 sigma or more count as extra candidates
 robustness:
-	python3 dv/model/pmt_robustness.py --seeds 20 --jobs $(JOBS) --blocks 40
+	python3 dv/model/pmt_robustness.py --seeds 20 --jobs $(JOBS) --blocks 40 --config '{"candidate_threshold": 640}'

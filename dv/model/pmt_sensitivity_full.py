@@ -16,13 +16,17 @@ geometry with its own noise seed and its share of the pulses. The beams of
 the model are independent, so a beam per process gives the result of a
 multi-beam run. Pulses are drawn as in the reduced-size script (trial uniform
 over the range, width one of the seven boxcars or uniform 1 to 64, S/N 10 to
-25), sorted by falling trial and placed one after another on the beam, 448
-to 511 samples apart at the low band edge. A pulse less dispersed than the
-one before it lies after it in every channel, so no two tracks cross, and
-the earlier pulse reaches a later brute-force window only at trials at
-least 144 away from its own, smeared over 288 samples or more. A brute-force
-peak more than 16 trials from the injected trial is counted and printed.
-The first pulse follows the warm-up blocks and its own sweep.
+25), sorted by falling trial and placed one after another on the beam,
+--guard plus 0 to 63 samples apart at the low band edge. A pulse less
+dispersed than the one before it lies after it in every channel, so no two
+tracks cross, and with the default guard of 448 the earlier pulse reaches a
+later brute-force window only at trials at least 144 away from its own,
+smeared over 288 samples or more. At that spacing the running statistics
+still carry the earlier pulse: the channel mean has a memory of about 1,024
+spectra and the trial variance takes in the smeared power of neighbouring
+pulses, so a guard of 3,072 is needed for pulses that do not interact. A
+brute-force peak more than 16 trials from the injected trial is counted and
+printed. The first pulse follows the warm-up blocks and its own sweep.
 
 A pulse passes when a record of the beam whose time span and trial range
 cover it reports at least 90 % of the floating-point brute-force S/N on the
@@ -42,8 +46,13 @@ mean        normalization: the normalized pulse (with-pulse minus noise-only
 stats       boxcar baseline and variance: model S/N of the best record over
             the S/N of the same box with the statistics of the block before
             the pulse
-rest        arithmetic and whatever the three above leave: model over the
-            product of the reference and the three shares
+arithmetic  S/N arithmetic: model S/N of the best record over the same box
+            and statistics in floating point
+rest        whatever the four above leave (printed as "other"): model over
+            the product of the reference and the four shares. It holds the
+            noise of the running statistics and the normalization tail that
+            earlier pulses leave, which the dense pulse train makes larger
+            than a single pulse would see
 model       record S/N over the brute-force S/N
 ==========  ===================================================================
 
@@ -89,8 +98,8 @@ REFERENCE_SPAN = 128
 # ------------------------------------------------------------------------------
 # Pulses
 # ------------------------------------------------------------------------------
-def place_pulses(count, trials, first_sample, rng, snr_range):
-    """Pulses on beam 0 in falling trial order, GUARD samples apart.
+def place_pulses(count, trials, first_sample, rng, snr_range, guard=GUARD):
+    """Pulses on beam 0 in falling trial order, at least guard samples apart.
 
     Because every pulse is less dispersed than the one before it, its track
     lies after the earlier track in every channel, so no two tracks cross.
@@ -105,7 +114,7 @@ def place_pulses(count, trials, first_sample, rng, snr_range):
     pulses = []
     arrival = first_sample + int(math.ceil(2 * drawn[0][0]))
     for trial, width, snr in drawn:
-        arrival += GUARD + int(rng.integers(0, 64))
+        arrival += guard + int(rng.integers(0, 64))
         pulses.append(pmt_pulses.Pulse(0, trial, width, arrival, snr))
         arrival += width
     return pulses
@@ -375,8 +384,11 @@ class BoxcarRecorder:
 
         pmt_model_detect.Boxcar.block = block
 
-    def box_snr(self, block, sample, trial, width_index, stats_block):
-        """S/N of one box ending at (block, sample) with the statistics stats_block used, None if not kept."""
+    def box_snr(self, block, sample, trial, width_index, stats_block, exact=False):
+        """S/N of one box ending at (block, sample) with the statistics stats_block used, None if not kept.
+
+        With exact, the same box and statistics in floating point instead of the S/N arithmetic.
+        """
         width = 1 << width_index
         parts = [self.fine.get(block - back) for back in (2, 1, 0)]
         if any(part is None for part in parts) or stats_block not in self.used:
@@ -387,6 +399,8 @@ class BoxcarRecorder:
         total = int(sums[end - width:end].sum())
         count = int(counts[end - width:end].sum())
         mu, v = self.used[stats_block]
+        if exact:
+            return (total - int(mu[trial]) / 2048.0 * count) / math.sqrt(int(v[trial]) / 256.0 * count)
         difference = total * 2048 - int(mu[trial]) * count
         quantized = (difference + 256) >> 9
         mantissa, exponent = inv_sqrt(int(v[trial]) * count)
@@ -420,7 +434,7 @@ def run_job(job):
     geometry = pmt_model.SIZES[size]
     trials, channels = geometry["trials"], geometry["channels"]
     pulse_rng = np.random.default_rng(seed + 7919)
-    pulses = place_pulses(count, trials, 32 * warm_up, pulse_rng, snr_range)
+    pulses = place_pulses(count, trials, 32 * warm_up, pulse_rng, snr_range, job["guard"])
     blocks = (pulses[-1].arrival + pulses[-1].width + MARGIN) // 32 + 4
     wanted = set()
     for pulse in pulses:
@@ -467,18 +481,22 @@ def run_job(job):
         record, _ = best_record(records, pulse)
         stats = None
         check = None
+        arithmetic = None
         if record is not None:
             block, sample = record["peak_seq"] >> 5, record["peak_seq"] & 31
             before = (pulse.arrival - 8) // 32
             check = recorder.box_snr(block, sample, record["peak_trial"], record["width_index"], block)
             clean = recorder.box_snr(block, sample, record["peak_trial"], record["width_index"], min(before, block))
+            floating = recorder.box_snr(block, sample, record["peak_trial"], record["width_index"], block, exact=True)
             if check is not None and clean:
                 stats = check / clean
+            if check is not None and floating:
+                arithmetic = check / floating
         results.append(dict(
             job=job["index"], seed=seed, trial=pulse.trial, width=pulse.width, arrival=pulse.arrival,
             injected=pulse.snr, reference=reference[0], reference_trial=reference[1],
             reference_width=reference[2], tree=realized[0] / reference[0], mean=kept[index],
-            stats=stats, check=check, found=found,
+            stats=stats, arithmetic=arithmetic, check=check, found=found,
             record=None if record is None else dict(peak_trial=record["peak_trial"],
                                                      width=1 << record["width_index"],
                                                      peak_seq=record["peak_seq"])))
@@ -497,10 +515,10 @@ def median(values):
 
 
 def rest(r):
-    """Loss that the three measured causes leave unexplained."""
-    if r["found"] is None or r["stats"] is None:
+    """Loss that the four measured causes leave unexplained."""
+    if r["found"] is None or r["stats"] is None or r.get("arithmetic") is None:
         return None
-    return r["found"] / (r["reference"] * r["tree"] * r["mean"] * r["stats"])
+    return r["found"] / (r["reference"] * r["tree"] * r["mean"] * r["stats"] * r["arithmetic"])
 
 
 def report(results, label):
@@ -512,7 +530,7 @@ def report(results, label):
     # Loss budget by width class: median loss of each cause, in percent of the brute-force S/N
     print("  loss budget, median loss of each cause in % of the brute-force S/N")
     print(f"  {'widths':6s}   {'pulses':>6s}   {'passed':>6s}   " + "".join(
-        f"{name:>15s}" for name in ("tree", "normalization", "baseline", "arithmetic", "model")))
+        f"{name:>15s}" for name in ("tree", "normalization", "baseline", "arithmetic", "other", "model")))
     for low, high in ((1, 1), (2, 2), (3, 4), (5, 16), (17, 64)):
         group = [r for r in results if low <= r["width"] <= high]
         if not group:
@@ -521,7 +539,7 @@ def report(results, label):
         kept = sum(1 for r in group if r in passed)
         losses = [100.0 * (1.0 - median(values)) for values in (
             [r["tree"] for r in group], [r["mean"] for r in group], [r["stats"] for r in group],
-            [rest(r) for r in group], model)]
+            [r.get("arithmetic") for r in group], [rest(r) for r in group], model)]
         print(f"  {low:2d}-{high:<2d}    {len(group):6d}   {kept:6d}   " + "".join(f"{loss:15.1f}" for loss in losses))
     tree_alone = sum(1 for r in results if r["tree"] < 0.9)
     mean_alone = sum(1 for r in results if r["mean"] < 0.9)
@@ -537,13 +555,13 @@ def report(results, label):
 
     # Misses with their largest loss
     misses = [r for r in results if r not in passed]
-    blame = {"tree": 0, "mean": 0, "stats": 0, "rest": 0, "none found": 0}
+    blame = {"tree": 0, "mean": 0, "stats": 0, "arithmetic": 0, "rest": 0, "none found": 0}
     for r in misses:
         if r["found"] is None:
             blame["none found"] += 1
         else:
             factors = {"tree": r["tree"], "mean": r["mean"], "stats": r["stats"] if r["stats"] else 1.0,
-                       "rest": rest(r) or 1.0}
+                       "arithmetic": r.get("arithmetic") or 1.0, "rest": rest(r) or 1.0}
             blame[min(factors, key=factors.get)] += 1
     print(f"  misses {len(misses)}, largest loss: " + ", ".join(f"{key} {value}" for key, value in blame.items()))
     for r in misses:
@@ -559,6 +577,7 @@ def main(argv=None) -> int:
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--pulses", type=int, default=200)
     parser.add_argument("--jobs", type=int, default=8)
+    parser.add_argument("--processes", type=int, help="processes run at once (default: one per job)")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--size", default="throughput", choices=sorted(pmt_model.SIZES))
     parser.add_argument("--config", default="{}", help="bank 1 setting overrides as JSON")
@@ -566,6 +585,8 @@ def main(argv=None) -> int:
     parser.add_argument("--f-low", type=float)
     parser.add_argument("--f-high", type=float)
     parser.add_argument("--snr", type=float, nargs=2, default=(10.0, 25.0))
+    parser.add_argument("--guard", type=int, default=GUARD,
+                        help="samples between pulses at the low band edge, plus up to 63")
     parser.add_argument("--exact", action="store_true", help="run the model's own dedispersion stages only")
     parser.add_argument("--check-every", type=int, default=CHECK_EVERY,
                         help="blocks between comparisons of the faster stages with the model's own")
@@ -587,7 +608,7 @@ def main(argv=None) -> int:
     counts = [args.pulses // args.jobs + (1 if n < args.pulses % args.jobs else 0) for n in range(args.jobs)]
     jobs = [dict(index=n, size=args.size, seed=1000 * args.seed + n, count=counts[n], config=config,
                  warm_up=args.warm_up, f_low=f_low, f_high=f_high, snr_range=tuple(args.snr),
-                 exact=args.exact, check_every=args.check_every)
+                 exact=args.exact, check_every=args.check_every, guard=args.guard)
             for n in range(args.jobs) if counts[n]]
     started = time.time()
     geometry = pmt_model.SIZES[args.size]
@@ -595,7 +616,7 @@ def main(argv=None) -> int:
           f"{geometry['trials']} trials, band {f_low:.1f}-{f_high:.1f} MHz, settings {json.dumps(config)}, "
           f"warm-up {args.warm_up} blocks", flush=True)
     outputs = []
-    with multiprocessing.get_context("fork").Pool(len(jobs)) as pool:
+    with multiprocessing.get_context("fork").Pool(min(len(jobs), args.processes or len(jobs))) as pool:
         for output in pool.imap_unordered(run_job, jobs, chunksize=1):
             outputs.append(output)
             print(f"  process done: {output['blocks']} blocks, model {output['model_seconds']:.0f} s, "

@@ -24,16 +24,7 @@ module pmt_box
   localparam int LOG_DEPTH = 4;
   localparam int COUNTERS = 4;
   localparam fine_trial_t LAST_TRIAL = fine_trial_t'(NUM_FINE_TRIALS - 1);
-
-  localparam logic [7:0] LOG_HISTORY_ECC = 8'h01;
-  localparam logic [7:0] LOG_STATISTICS_ECC = 8'h02;
-
-  typedef enum logic [1:0] {
-    COUNT_HISTORY_LOST     = 2'd0,
-    COUNT_STATISTICS_RESET = 2'd1,
-    COUNT_INVALID_TRIALS   = 2'd2,
-    COUNT_EPOCH_STARTS     = 2'd3
-  } counter_id_t;
+  localparam sample_index_t LAST_SAMPLE = sample_index_t'(BLOCK_SPECTRA - 1);
 
   typedef struct packed {
     beam_t                 beam;
@@ -123,6 +114,7 @@ module pmt_box
   logic                                    active_newer;
   box_mean_t                               active_mean;
   box_variance_t                           active_variance;
+  box_hold_t                               active_hold;
 
   // ---------------------------------------------------------------------------
   // Prefetch control
@@ -141,6 +133,7 @@ module pmt_box
   box_bad_t                                loaded_bad      [NUM_BOX_WIDTHS];
   box_mean_t                               loaded_mean;
   box_variance_t                           loaded_variance;
+  box_hold_t                               loaded_hold;
 
   logic                                    trial_start;
   logic                                    prefetch_match;
@@ -209,6 +202,7 @@ module pmt_box
   fine_trial_t          statistics_write_trial;
   box_mean_t            statistics_write_mean;
   box_variance_t        statistics_write_variance;
+  box_hold_t            statistics_write_hold;
   logic                 history_lost;
   logic                 statistics_lost;
   beam_t                lost_beam;
@@ -244,6 +238,7 @@ module pmt_box
       .initial_bad              (loaded_bad),
       .mean                     (loaded_mean),
       .variance                 (loaded_variance),
+      .hold                     (loaded_hold),
       .history_write            (history_write),
       .history_write_beam       (history_write_beam),
       .history_write_trial      (history_write_trial),
@@ -255,6 +250,7 @@ module pmt_box
       .statistics_write_trial   (statistics_write_trial),
       .statistics_write_mean    (statistics_write_mean),
       .statistics_write_variance(statistics_write_variance),
+      .statistics_write_hold    (statistics_write_hold),
       .history_lost             (history_lost),
       .statistics_lost          (statistics_lost),
       .lost_beam                (lost_beam),
@@ -288,6 +284,7 @@ module pmt_box
     if (pop && trial_start) begin
       active_mean     <= loaded_mean;
       active_variance <= loaded_variance;
+      active_hold     <= loaded_hold;
     end
   end
 
@@ -332,6 +329,7 @@ module pmt_box
   fine_sample_t  sample_value;
   box_mean_t     sample_mean;
   box_variance_t sample_variance;
+  box_hold_t     sample_hold;
   logic          sample_half;
 
   always_ff @(posedge clk) begin
@@ -357,6 +355,7 @@ module pmt_box
       sample_value <= head_sample;
       sample_mean <= trial_start ? loaded_mean : active_mean;
       sample_variance <= trial_start ? loaded_variance : active_variance;
+      sample_hold <= trial_start ? loaded_hold : active_hold;
       sample_half <= trial_start ? !ready_newer : !active_newer;
     end
   end
@@ -396,6 +395,8 @@ module pmt_box
   // ---------------------------------------------------------------------------
   logic  invalid_trial;
   beam_t invalid_beam;
+  logic  event_valid;
+  logic  trial_event;
 
   pmt_box_stats u_stats (
       .clk           (clk),
@@ -409,11 +410,15 @@ module pmt_box
       .bank          (sample_meta.bank),
       .mean          (sample_mean),
       .variance      (sample_variance),
+      .hold          (sample_hold),
+      .event_valid   (event_valid),
+      .trial_event   (trial_event),
       .write         (statistics_write),
       .write_beam    (statistics_write_beam),
       .write_trial   (statistics_write_trial),
       .write_mean    (statistics_write_mean),
       .write_variance(statistics_write_variance),
+      .write_hold    (statistics_write_hold),
       .invalid_trial (invalid_trial),
       .invalid_beam  (invalid_beam)
   );
@@ -477,6 +482,30 @@ module pmt_box
   end
 
   // ---------------------------------------------------------------------------
+  // Events of the trial, for the statistics hold
+  // ---------------------------------------------------------------------------
+  meta_t result_meta;
+  logic  result_event;
+
+  assign result_meta = meta_delay[RESULT_LATENCY-1];
+  assign result_event = best_snr_valid &&
+      best_snr >= cfg_search[result_meta.bank].detect.candidate_threshold;
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      event_valid <= 1'b0;
+    end else begin
+      event_valid <= best_valid && result_meta.sample == LAST_SAMPLE;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (best_valid) begin
+      trial_event <= (result_meta.sample != '0 && trial_event) || result_event;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Output queue with credits for every sample in flight
   // ---------------------------------------------------------------------------
   result_t result;
@@ -487,7 +516,7 @@ module pmt_box
   logic [$clog2(OUTPUT_DEPTH+1)-1:0] output_count;
 
   assign result = '{
-          meta: meta_delay[RESULT_LATENCY-1],
+          meta: result_meta,
           width_index: best_width_index,
           snr: best_snr,
           snr_valid: best_snr_valid,
@@ -534,91 +563,26 @@ module pmt_box
   assign box.valid_fraction = output_entry.valid_fraction;
 
   // ---------------------------------------------------------------------------
-  // Counters: one pending increment per counter, lowest id first
+  // Counters and error log
   // ---------------------------------------------------------------------------
-  logic  count_event  [COUNTERS];
-  beam_t count_beam_in[COUNTERS];
-  logic  pending      [COUNTERS];
-  beam_t pending_beam [COUNTERS];
-  logic  drain        [COUNTERS];
-
-  assign count_event[COUNT_HISTORY_LOST] = history_lost;
-  assign count_beam_in[COUNT_HISTORY_LOST] = lost_beam;
-  assign count_event[COUNT_STATISTICS_RESET] = statistics_lost;
-  assign count_beam_in[COUNT_STATISTICS_RESET] = lost_beam;
-  assign count_event[COUNT_INVALID_TRIALS] = invalid_trial;
-  assign count_beam_in[COUNT_INVALID_TRIALS] = invalid_beam;
-  assign count_event[COUNT_EPOCH_STARTS] = pop && trial_start && head.first && ready_age == 2'd0;
-  assign count_beam_in[COUNT_EPOCH_STARTS] = head.beam;
-
-  always_comb begin
-    logic taken;
-    taken = 1'b0;
-    for (int i = 0; i < COUNTERS; i++) begin
-      drain[i] = pending[i] && !taken;
-      taken    = taken || pending[i];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (reset) begin
-      for (int i = 0; i < COUNTERS; i++) begin
-        pending[i] <= 1'b0;
-      end
-      count.valid <= 1'b0;
-    end else begin
-      for (int i = 0; i < COUNTERS; i++) begin
-        pending[i] <= count_event[i] || (pending[i] && !drain[i]);
-      end
-      count.valid <= 1'b0;
-      for (int i = COUNTERS - 1; i >= 0; i--) begin
-        if (drain[i]) begin
-          count.valid <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < COUNTERS; i++) begin
-      if (count_event[i]) begin
-        pending_beam[i] <= count_beam_in[i];
-      end
-    end
-    for (int i = COUNTERS - 1; i >= 0; i--) begin
-      if (drain[i]) begin
-        count.counter <= COUNTER_ID_W'(unsigned'(i));
-        count.beam    <= pending_beam[i];
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Error log
-  // ---------------------------------------------------------------------------
-  log_event_t log_entry;
-  logic       log_room_now;
-
-  assign log_entry = '{
-          unit: UNIT_BOX,
-          code: history_lost ? LOG_HISTORY_ECC : LOG_STATISTICS_ECC,
-          beam: 8'(lost_beam),
-          info: {16'(lost_trial), lost_block}
-      };
-
-  pmt_sync_fifo #(
-      .WIDTH($bits(log_event_t)),
-      .DEPTH(LOG_DEPTH)
-  ) u_log_queue (
-      .clk      (clk),
-      .reset    (reset),
-      .in_valid (history_lost || statistics_lost),
-      .in_ready (log_room_now),
-      .in_data  (log_entry),
-      .out_valid(log.valid),
-      .out_ready(log.ready),
-      .out_data (log.event_entry),
-      .count    (log_count)
+  pmt_box_report #(
+      .LOG_DEPTH(LOG_DEPTH),
+      .COUNTERS (COUNTERS)
+  ) u_report (
+      .clk            (clk),
+      .reset          (reset),
+      .history_lost   (history_lost),
+      .statistics_lost(statistics_lost),
+      .lost_beam      (lost_beam),
+      .lost_block     (lost_block),
+      .lost_trial     (lost_trial),
+      .invalid_trial  (invalid_trial),
+      .invalid_beam   (invalid_beam),
+      .epoch_start    (pop && trial_start && head.first && ready_age == 2'd0),
+      .epoch_beam     (head.beam),
+      .count          (count),
+      .log            (log),
+      .log_count      (log_count)
   );
 
 endmodule
