@@ -24,12 +24,17 @@ for group in SIMPLE_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 AO_RVT_SS_nldm_
   liberty_files+=" $out/$group.lib"
 done
 seq_lib=$nldm/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+lef="$FLOW_HOME/platforms/asap7/lef/asap7_tech_1x_201209.lef $FLOW_HOME/platforms/asap7/lef/asap7sc7p5t_28_R_1x_220121a.lef"
+
+# A run that hangs fails instead of holding its slot
+limit=${SYNTH_TIMEOUT:-3h}
 
 # ABC maps for delay against the period less the 15 % margin, then buffers and
 # sizes. Its default script is left out because it spends minutes on each wide
 # SECDED decoder.
 printf 'strash\nifraig\nmap -D 2125\ntopo\nbuffer -p\nupsize -D 2125\ndnsize -D 2125\n' > "$out/abc.script"
-dont_use="-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*"
+dont_use_cells="*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*"
+dont_use="-dont_use ${dont_use_cells// / -dont_use }"
 
 # -----------------------------------------------------------------------------
 # Elaboration
@@ -45,12 +50,15 @@ select -clear
 blackbox pmt_ram_1r1w* pmt_ram_sp*
 write_rtlil $out/design.il
 YS
-yosys -q -l "$out/elaborate.log" -s "$out/elaborate.ys" > /dev/null
+timeout "$limit" yosys -q -l "$out/elaborate.log" -s "$out/elaborate.ys" > /dev/null
 
 # -----------------------------------------------------------------------------
 # Mapping
 # -----------------------------------------------------------------------------
-# Identical modules are mapped once, in parallel jobs of similar size.
+# Identical modules are mapped once, in parallel jobs of similar size. Every
+# array outside the RAM wrappers becomes flops, so memory_map runs without the
+# memory pass, whose write-port priority step takes about ten minutes on the
+# arrays with dozens of write ports (stage-1 lanes, cluster table).
 python3 syn/synth_split.py "$out/design.il" "$jobs" "$out/units/job_"
 
 for job in $(seq 0 $((jobs - 1))); do
@@ -68,7 +76,7 @@ opt_clean
 alumacc
 share
 opt
-memory -nomap
+opt_mem
 opt_clean
 opt -fast -full
 memory_map
@@ -83,14 +91,16 @@ write_verilog -noattr -noexpr $out/units/netlist_$job.v
 YS
 done
 
-ls "$out"/units/job_*.ys | xargs -P "$jobs" -I{} sh -c 'yosys -q -l "${1%.ys}.log" -s "$1" > /dev/null' _ {}
+ls "$out"/units/job_*.ys | xargs -P "$jobs" -I{} timeout "$limit" sh -c 'yosys -q -l "${1%.ys}.log" -s "$1" > /dev/null' _ {}
 
 # -----------------------------------------------------------------------------
-# Static timing
+# Buffering and static timing
 # -----------------------------------------------------------------------------
-PMT_LIBERTY="$seq_lib$liberty_files $out/units/job_rams.lib" PMT_NETLISTS="$(ls "$out"/units/netlist_*.v)" \
-  PMT_SDC=syn/constraints.sdc PMT_OUT="$out/timing_paths.txt" \
-  sta -no_init -no_splash -exit syn/timing.tcl > "$out/timing.log" 2>&1 ||
+PMT_LEF="$lef $out/units/job_rams.lef" PMT_LIBERTY="$seq_lib$liberty_files $out/units/job_rams.lib" \
+  PMT_NETLISTS="$(ls "$out"/units/netlist_*.v)" PMT_SDC=syn/constraints.sdc PMT_DONT_USE="$dont_use_cells" \
+  PMT_OUT="$out/timing_paths.txt" \
+  /usr/bin/time -f "RESOURCES %e s %M KB" timeout "$limit" openroad -no_init -no_splash -exit syn/timing.tcl \
+  > "$out/timing.log" 2>&1 ||
   { tail -20 "$out/timing.log" >&2; exit 1; }
 
 python3 syn/synth_report.py "$size" "$out/memories.json" "$out/units/job_alias.json" \

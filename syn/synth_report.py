@@ -259,19 +259,29 @@ def main():
             paths[unit].append((float(fields[2]), float(fields[3]), int(fields[4]), fields[5], fields[6]))
         elif "not found" in line and "module" in line:
             problems.append(f"unlinked module: {line}")
-        elif line.startswith("Error") or "Error:" in line:
+        elif line.startswith("Error") or "Error:" in line or "[ERROR" in line:
             problems.append(f"timing error: {line}")
     if "DONE" not in timing_text.splitlines():
         problems.append("the timing run did not finish")
+    if "BUFFERED" not in timing_text.splitlines():
+        problems.append("the buffering step did not run")
+    buffers = sum(int(n) for n in re.findall(r"Inserted (\d+) buffers", timing_text))
+    resources = re.search(r"^RESOURCES ([\d.]+) s (\d+) KB", timing_text, re.M)
+    if not resources:
+        problems.append("no run time of the timing step")
 
     section(SECTIONS[7])
-    lines.append("OpenSTA, setup at the slow corner with the project's SDC, cells without wires. A path")
-    lines.append(f"meets only with at least {MARGIN:.0%} of its period as slack (375 ps at 2,500 ps, 384 ps at")
-    lines.append("2,560 ps). Paths from reset_n and mac_reset_n are left out, because the reset nets are")
-    lines.append("buffered only in placement. RAM wrappers are timed as registered macros, with read data")
+    lines.append("OpenROAD, setup at the slow corner with the project's SDC, cells without wires. Because")
+    lines.append(f"no wire is timed, a path meets only with at least {MARGIN:.0%} of its period as slack (375 ps")
+    lines.append("at 2,500 ps, 384 ps at 2,560 ps). Before the check, repair_design -pre_placement buffers")
+    lines.append("every net to a fanout of 20 and the library slew limits, as the layout flow does after")
+    lines.append("placement. Paths from reset_n and mac_reset_n are left out, because the reset trees are")
+    lines.append("only meaningful once placed. RAM wrappers are timed as registered macros, with read data")
     lines.append("250 ps after the clock edge and inputs due 250 ps before it. Every path belongs to the unit")
-    lines.append("of its endpoint.")
-    lines.append("Nets are not buffered before placement, so the largest fanout on the worst path is shown.")
+    lines.append("of its endpoint, and the largest fanout on its worst path is shown.")
+    if resources:
+        lines.append(f"Buffers inserted: {buffers:,}. Buffering and timing took {float(resources.group(1)) / 60:.1f}"
+                     f" minutes in {int(resources.group(2)) / 2**20:.1f} GB.")
     lines.append(f"{'unit':<24}{'slack ps':>10}{'needed':>8}{'levels':>8}{'fanout':>8}{'cells':>12}{'flops':>10}"
                  f"{'RAM bits':>14}  status")
     misses = []

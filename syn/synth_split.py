@@ -13,7 +13,8 @@ copy of the ports of each module that its own modules instantiate.
 
 OUTPUT_PREFIXrams.lib describes each RAM wrapper to static timing as a
 registered macro: read data leaves RAM_DELAY after the clock edge and every
-input is due RAM_DELAY before it."""
+input is due RAM_DELAY before it. OUTPUT_PREFIXrams.lef gives OpenROAD an
+abstract of the same macros, so the netlist links for buffering."""
 
 import hashlib
 import json
@@ -60,6 +61,19 @@ def main():
     header, modules = read_modules(path)
     blackbox = {name for name, body in modules.items() if any(l.startswith("attribute \\blackbox") for l in body)}
 
+    # RAM wrappers become library cells, and OpenSTA looks up a cell whose name
+    # holds brackets with the brackets escaped, so brackets are renamed away
+    renamed = {name: name.replace("[", "_").replace("]", "_") for name in blackbox if "[" in name}
+    for old_name, new_name in renamed.items():
+        body = modules.pop(old_name)
+        modules[new_name] = [f"module {new_name}\n" if l.startswith("module ") else l for l in body]
+        blackbox = (blackbox - {old_name}) | {new_name}
+    for body in modules.values():
+        for index, line in enumerate(body):
+            match = CELL.match(line)
+            if match and match.group(1) in renamed:
+                body[index] = line.replace(match.group(1), renamed[match.group(1)], 1)
+
     # Identical modules, found bottom-up with child types replaced by their keys
     keys = {}
 
@@ -89,6 +103,7 @@ def main():
         alias[name] = representative.setdefault(key(name), name)
     rams = sorted(n for n in blackbox if n.lstrip("\\").startswith(("pmt_ram_1r1w", "pmt_ram_sp")))
     write_ram_liberty(f"{prefix}rams.lib", modules, rams)
+    write_ram_lef(f"{prefix}rams.lef", modules, rams)
     with open(f"{prefix}alias.json", "w") as out:
         json.dump({name: rep for name, rep in alias.items() if name != rep}, out, indent=0)
 
@@ -167,6 +182,27 @@ def write_ram_liberty(path, modules, names):
                     f" bit_from : {width - 1}; bit_to : 0; downto : true; }}")
     with open(path, "w") as out:
         out.write("\n".join(text + cells + ["}"]) + "\n")
+
+
+def write_ram_lef(path, modules, names):
+    # Pins carry no shapes, because nothing is placed
+    text = ['VERSION 5.8 ;', 'BUSBITCHARS "[]" ;', 'DIVIDERCHAR "/" ;']
+    for name in names:
+        macro = name.lstrip(chr(92))
+        text += [f"MACRO {macro}", "  CLASS BLOCK ;", "  ORIGIN 0 0 ;", "  SIZE 10 BY 10 ;"]
+        for line in modules[name]:
+            match = PORT_FIELDS.match(line.rstrip("\n"))
+            if not match:
+                continue
+            width, direction, port = int(match.group(1) or 1), match.group(2), match.group(3)
+            bits = [f"{port}[{bit}]" for bit in range(width)] if width > 1 else [port]
+            for pin in bits:
+                text += [f"  PIN {pin}", f"    DIRECTION {direction.upper()} ;", "    USE SIGNAL ;",
+                         f"  END {pin}"]
+        text.append(f"END {macro}")
+    text.append("END LIBRARY")
+    with open(path, "w") as out:
+        out.write("\n".join(text) + "\n")
 
 
 if __name__ == "__main__":

@@ -1,8 +1,12 @@
 # =============================================================================
-# timing.tcl : OpenSTA setup check of the mapped pmt_top
+# timing.tcl : buffering and setup check of the mapped pmt_top
 # =============================================================================
-# Environment: PMT_LIBERTY, PMT_NETLISTS (lists of files), PMT_SDC, PMT_OUT
+# Environment: PMT_LEF, PMT_LIBERTY, PMT_NETLISTS (lists of files), PMT_SDC,
+# PMT_DONT_USE, PMT_OUT
 
+foreach file $::env(PMT_LEF) {
+  read_lef $file
+}
 foreach file $::env(PMT_LIBERTY) {
   read_liberty $file
 }
@@ -15,9 +19,22 @@ read_sdc $::env(PMT_SDC)
 # -----------------------------------------------------------------------------
 # Analysis before placement
 # -----------------------------------------------------------------------------
-# The reset inputs fan out unbuffered to every flop until placement buffers
-# them, so paths from them are left to the layout flow.
+# The reset inputs reach every flop of their clock domain. That tree spans the
+# die and is only meaningful once placed, so paths from them are left to the
+# layout flow.
 set_false_path -from [get_ports {reset_n mac_reset_n}]
+
+# -----------------------------------------------------------------------------
+# Buffering
+# -----------------------------------------------------------------------------
+# Yosys leaves flop outputs with thousands of loads unbuffered (FIFO read
+# pointers, bank selects), which would cost 1.5 to 4 ns of clock-to-output.
+# The nets are buffered here for fanout and slew as the layout flow does after
+# placement, before any path is measured.
+set_dont_use $::env(PMT_DONT_USE)
+set_max_fanout 20 [current_design]
+repair_design -pre_placement
+puts "BUFFERED"
 
 # RAM wrappers are timed as the registered macros they stand for, from the
 # Liberty written by synth_split.py
