@@ -30,9 +30,11 @@ set_false_path -from [get_ports {reset_n mac_reset_n}]
 # Yosys leaves flop outputs with thousands of loads unbuffered (FIFO read
 # pointers, bank selects), which would cost 1.5 to 4 ns of clock-to-output.
 # The nets are buffered here for fanout and slew as the layout flow does after
-# placement, before any path is measured.
+# placement, before any path is measured. ABC's own buffers form serial chains
+# on wide nets, so they are removed first and the nets rebuilt as trees.
 set_dont_use $::env(PMT_DONT_USE)
 set_max_fanout 20 [current_design]
+remove_buffers
 repair_design -pre_placement
 puts "BUFFERED"
 
