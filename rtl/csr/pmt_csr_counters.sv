@@ -43,13 +43,13 @@ module pmt_csr_counters
   logic [     CSR_EVENTS-1:0] pending_grant;
   logic [LOCAL_COUNTER_W-1:0] own_counter;
 
+  // The grant is one-hot, so its index is an OR of masked ids rather than a
+  // priority chain
   always_comb begin
     own_counter = '0;
     for (int id = 0; id < CSR_EVENTS; id++) begin
       pending_request[id] = pending[id] != 8'd0;
-      if (pending_grant[id]) begin
-        own_counter = LOCAL_COUNTER_W'(unsigned'(id));
-      end
+      own_counter |= pending_grant[id] ? LOCAL_COUNTER_W'(unsigned'(id)) : '0;
     end
   end
 

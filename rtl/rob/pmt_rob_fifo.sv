@@ -38,6 +38,9 @@ module pmt_rob_fifo #(
   logic               clearing;
   logic [ ADDR_W-1:0] clear_address;
   logic               clear_write;
+  logic               staged;
+  logic [ ADDR_W-1:0] staged_address;
+  logic [  WIDTH-1:0] staged_data;
 
   function automatic logic [ADDR_W-1:0] advance(input logic [ADDR_W-1:0] pointer);
     return (pointer == ADDR_W'(unsigned'(DEPTH - 1))) ? '0 : pointer + 1'b1;
@@ -45,7 +48,9 @@ module pmt_rob_fifo #(
 
   // Output stage
   // A push goes straight to the head register only when nothing older waits.
-  assign bypass      = push && (stored == '0) && !read_pending && (!head_valid || pop);
+  // Other pushes are staged one cycle before the RAM write, to keep the ECC
+  // encoder out of the pusher's path, and count as stored once written.
+  assign bypass      = push && (stored == '0) && !staged && !read_pending && (!head_valid || pop);
   assign ram_write   = push && !bypass;
   assign fetch       = (stored != '0) && !read_pending && (!head_valid || pop);
 
@@ -55,13 +60,13 @@ module pmt_rob_fifo #(
   // Every word gets a valid codeword before the scrubber may read it. Pushes
   // during the clear write behind the sweep, or at its address, which then
   // counts as cleared.
-  assign clear_write = clearing && !ram_write;
+  assign clear_write = clearing && !staged;
 
   always_ff @(posedge clk) begin
     if (reset) begin
       clearing      <= 1'b1;
       clear_address <= '0;
-    end else if (clearing && (clear_write || write_pointer == clear_address)) begin
+    end else if (clearing && (clear_write || staged_address == clear_address)) begin
       clear_address <= advance(clear_address);
       if (clear_address == ADDR_W'(unsigned'(DEPTH - 1))) begin
         clearing <= 1'b0;
@@ -75,6 +80,7 @@ module pmt_rob_fifo #(
       read_pointer  <= '0;
       stored        <= '0;
       read_pending  <= 1'b0;
+      staged        <= 1'b0;
       head_valid    <= 1'b0;
       head_data     <= '0;
       head_error    <= 1'b0;
@@ -86,7 +92,8 @@ module pmt_rob_fifo #(
       if (fetch) begin
         read_pointer <= advance(read_pointer);
       end
-      stored       <= stored + COUNT_W'(ram_write) - COUNT_W'(fetch);
+      staged       <= ram_write;
+      stored       <= stored + COUNT_W'(staged) - COUNT_W'(fetch);
       read_pending <= fetch;
 
       if (read_pending) begin
@@ -105,6 +112,13 @@ module pmt_rob_fifo #(
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (ram_write) begin
+      staged_address <= write_pointer;
+      staged_data    <= push_data;
+    end
+  end
+
   assign corrected = read_pending && ram_corrected;
   assign error     = read_pending && ram_uncorrectable;
 
@@ -114,9 +128,9 @@ module pmt_rob_fifo #(
   ) u_ram (
       .clk                (clk),
       .reset              (reset),
-      .write_enable       (ram_write || clear_write),
-      .write_address      (ram_write ? write_pointer : clear_address),
-      .write_data         (ram_write ? push_data : '0),
+      .write_enable       (staged || clear_write),
+      .write_address      (staged ? staged_address : clear_address),
+      .write_data         (staged ? staged_data : '0),
       .read_enable        (fetch),
       .read_address       (read_pointer),
       .read_data          (ram_data),

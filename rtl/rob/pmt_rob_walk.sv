@@ -58,11 +58,11 @@ module pmt_rob_walk
   );
 
   always_comb begin
+    // The grant is one-hot, so an OR of the masked indices encodes it without
+    // the priority chain a loop of ifs would build
     walk_beam = '0;
     for (int c = 0; c < NUM_BEAMS; c++) begin
-      if (walk_grant[c]) begin
-        walk_beam = beam_t'(c);
-      end
+      walk_beam |= walk_grant[c] ? beam_t'(c) : '0;
     end
     if (place_valid && walk_request[place_beam]) begin
       walk_beam = place_beam;
