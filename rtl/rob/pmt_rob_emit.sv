@@ -110,12 +110,11 @@ module pmt_rob_emit
       .grant  (grant)
   );
 
+  // One-hot grant, encoded as an OR of masked indices
   always_comb begin
     flag_beam = '0;
     for (int c = 0; c < NUM_BEAMS; c++) begin
-      if (grant[c]) begin
-        flag_beam = beam_t'(c);
-      end
+      flag_beam |= grant[c] ? beam_t'(c) : '0;
     end
   end
 
