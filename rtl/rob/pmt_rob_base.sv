@@ -57,21 +57,29 @@ module pmt_rob_base
   // ---------------------------------------------------------------------------
   // Per-beam comparisons at the header lookup
   // ---------------------------------------------------------------------------
-  logic [NUM_BEAMS-1:0] reach_hit;
-  logic [NUM_BEAMS-1:0] consistent;
-  logic [OFFSET_W-1:0] ahead_offset[NUM_BEAMS];
-  logic signed [SEQ_W-1:0] base_distance;
+  logic        [NUM_BEAMS-1:0] reach_hit;
+  logic        [NUM_BEAMS-1:0] consistent;
+  logic        [ OFFSET_W-1:0] ahead_offset    [NUM_BEAMS];
+  logic signed [    SEQ_W-1:0] base_distance;
+  logic signed [    SEQ_W-1:0] lookup_distance;
+  logic                        jump_exceeded;
+
+  // The jump limit is compared at the lookup, with the distance, to keep the
+  // configuration register out of the end-of-frame decision
+  assign lookup_distance = sdiff(packet_seq, time_base);
 
   always_ff @(posedge clk) begin
     if (reset) begin
       reach_hit     <= '0;
       consistent    <= '0;
       base_distance <= '0;
+      jump_exceeded <= 1'b0;
       for (int c = 0; c < NUM_BEAMS; c++) begin
         ahead_offset[c] <= '0;
       end
     end else if (lookup) begin
-      base_distance <= sdiff(packet_seq, time_base);
+      base_distance <= lookup_distance;
+      jump_exceeded <= lookup_distance > max_jump || lookup_distance < -max_jump;
       for (int c = 0; c < NUM_BEAMS; c++) begin
         logic signed [SEQ_W-1:0] distance;
         logic                    agrees;
@@ -153,7 +161,7 @@ module pmt_rob_base
   // ---------------------------------------------------------------------------
   logic go_resync;
 
-  assign is_outside = !synced || base_distance > max_jump || base_distance < -max_jump;
+  assign is_outside = !synced || jump_exceeded;
   assign advance = !is_outside && base_distance > 0 && total.hits >= quorum;
   assign go_resync = is_outside && total.agreeing >= quorum && !emit_jumping && !walk_busy;
   assign resync_fire = finish && good_packet && go_resync;
