@@ -278,7 +278,8 @@ def main():
     lines.append("placement. Paths from reset_n and mac_reset_n are left out, because the reset trees are")
     lines.append("only meaningful once placed. RAM wrappers are timed as registered macros, with read data")
     lines.append("250 ps after the clock edge and inputs due 250 ps before it. Every path belongs to the unit")
-    lines.append("of its endpoint, and the largest fanout on its worst path is shown.")
+    lines.append("of its endpoint, and the largest fanout on its worst path is shown. Logic levels count")
+    lines.append("every cell on the path, inserted buffers included.")
     if resources:
         lines.append(f"Buffers inserted: {buffers:,}. Buffering and timing took {float(resources.group(1)) / 60:.1f}"
                      f" minutes in {int(resources.group(2)) / 2**20:.1f} GB.")

@@ -85,7 +85,9 @@ resync_beams   4      quorum Q; 0 counts as 1, values above NUM_BEAMS count as N
 =============  =====  ===================================================================
 
 The quorum is 2 by default at the reduced size. max_jump must cover the
-longest loss burst to be bridged without a new epoch (64 spectra).
+longest loss burst to be bridged without a new epoch (64 spectra). It is
+compared with q - T at the header lookup, so a new value applies from the
+next packet's lookup on.
 
 4. Packet interface
 -------------------
