@@ -216,10 +216,13 @@ module pmt_rob_emit
       end
 
       // Queue occupancy per beam
+      // The push arrives late from the walk, so it only selects between two
+      // counts formed without it.
       for (int c = 0; c < NUM_BEAMS; c++) begin
-        queued[c] <= queued[c] + (BUFFER_W + 1)'(queue_push && queue_push_beam == beam_t'(c))
-            - (BUFFER_W + 1)'(data_go && queue_beam == beam_t'(c))
+        logic [BUFFER_W:0] drained;
+        drained = queued[c] - (BUFFER_W + 1)'(data_go && queue_beam == beam_t'(c))
             - (BUFFER_W + 1)'(queue_discard && !queue_tag_error && queue_tag_beam == beam_t'(c));
+        queued[c] <= (queue_push && queue_push_beam == beam_t'(c)) ? drained + 1'b1 : drained;
       end
 
       // End of an old epoch
