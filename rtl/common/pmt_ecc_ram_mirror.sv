@@ -25,8 +25,6 @@ module pmt_ecc_ram_mirror #(
     output logic [ADDR_W-1:0] check_address
 );
 
-  localparam int CODE_W = pmt_secded_pkg::code_width(DATA_W);
-
   // ---------------------------------------------------------------------------
   // Scrub sequencing
   // ---------------------------------------------------------------------------
@@ -104,55 +102,38 @@ module pmt_ecc_ram_mirror #(
   // ---------------------------------------------------------------------------
   // Storage, two copies
   // ---------------------------------------------------------------------------
-  logic [CODE_W-1:0] write_code;
-  logic [CODE_W-1:0] fix_code;
-  logic [CODE_W-1:0] ram_write_code;
+  // Each copy is a plain ECC RAM whose own scrubber stays idle. The mirror
+  // scrubs through the read port so that a word can be repaired from the other
+  // copy.
   logic              ram_write;
   logic [ADDR_W-1:0] ram_write_address;
-  logic [CODE_W-1:0] read_code             [2];
+  logic [DATA_W-1:0] ram_write_data;
   logic [DATA_W-1:0] decoded               [2];
   logic [       1:0] decoded_corrected;
   logic [       1:0] decoded_uncorrectable;
 
-  pmt_secded_enc #(
-      .DATA_W(DATA_W)
-  ) u_write_encoder (
-      .data    (write_data),
-      .codeword(write_code)
-  );
-
-  pmt_secded_enc #(
-      .DATA_W(DATA_W)
-  ) u_fix_encoder (
-      .data    (fix_data),
-      .codeword(fix_code)
-  );
-
   assign ram_write         = write_enable || fix_write;
   assign ram_write_address = write_enable ? write_address : fix_address;
-  assign ram_write_code    = write_enable ? write_code : fix_code;
+  assign ram_write_data    = write_enable ? write_data : fix_data;
 
   for (genvar copy = 0; copy < 2; copy++) begin : g_copy
-    pmt_ram_1r1w #(
-        .WIDTH(CODE_W),
-        .DEPTH(DEPTH)
-    ) u_ram (
-        .clk          (clk),
-        .write_enable (ram_write),
-        .write_address(ram_write_address),
-        .write_data   (ram_write_code),
-        .read_enable  (read_enable || scrub_read),
-        .read_address (ram_read_address),
-        .read_data    (read_code[copy])
-    );
-
-    pmt_secded_dec #(
-        .DATA_W(DATA_W)
-    ) u_decoder (
-        .codeword     (read_code[copy]),
-        .data         (decoded[copy]),
-        .corrected    (decoded_corrected[copy]),
-        .uncorrectable(decoded_uncorrectable[copy])
+    pmt_ecc_ram #(
+        .DATA_W(DATA_W),
+        .DEPTH (DEPTH)
+    ) u_copy (
+        .clk                (clk),
+        .reset              (reset),
+        .write_enable       (ram_write),
+        .write_address      (ram_write_address),
+        .write_data         (ram_write_data),
+        .read_enable        (read_enable || scrub_read),
+        .read_address       (ram_read_address),
+        .read_data          (decoded[copy]),
+        .read_corrected     (decoded_corrected[copy]),
+        .read_uncorrectable (decoded_uncorrectable[copy]),
+        .scrub_tick         (1'b0),
+        .scrub_corrected    (),
+        .scrub_uncorrectable()
     );
   end
 

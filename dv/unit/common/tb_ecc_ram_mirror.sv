@@ -55,13 +55,17 @@ module tb_ecc_ram_mirror;
       .check_address      (check_address)
   );
 
+  // Reports are counted outside reset only, because the first edge still
+  // sees the random initial state
   always @(posedge clk) begin
-    if (scrub_corrected) scrub_fixes++;
-    if (scrub_repaired) begin
-      scrub_repairs++;
-      repair_address = int'(check_address);
+    if (!reset) begin
+      if (scrub_corrected) scrub_fixes++;
+      if (scrub_repaired) begin
+        scrub_repairs++;
+        repair_address = int'(check_address);
+      end
+      if (scrub_uncorrectable) scrub_doubles++;
     end
-    if (scrub_uncorrectable) scrub_doubles++;
   end
 
   task automatic fail(input string message);
@@ -72,12 +76,12 @@ module tb_ecc_ram_mirror;
   task automatic flip(input int copy, input int address, input int bits);
     logic [CODE_W-1:0] mask;
     mask = (bits > 1) ? CODE_W'(3 << (4 + 3 * copy)) : CODE_W'(1 << (2 + copy));
-    if (copy == 0) dut.g_copy[0].u_ram.storage[address] ^= mask;
-    else dut.g_copy[1].u_ram.storage[address] ^= mask;
+    if (copy == 0) dut.g_copy[0].u_copy.u_ram.storage[address] ^= mask;
+    else dut.g_copy[1].u_copy.u_ram.storage[address] ^= mask;
   endtask
 
   function automatic bit copies_clean(input int address);
-    return dut.g_copy[0].u_ram.storage[address] == dut.g_copy[1].u_ram.storage[address];
+    return dut.g_copy[0].u_copy.u_ram.storage[address] == dut.g_copy[1].u_copy.u_ram.storage[address];
   endfunction
 
   task automatic write_word(input int address, input logic [DATA_W-1:0] value);

@@ -420,11 +420,11 @@ module tb_sb1;
     plan_table.active_bank = 1'b0;
 
     if (corrupt_address >= 0) begin
-      dut.u_table.u_entries.g_copy[0].u_ram.storage[corrupt_address][3] ^= 1'b1;
-      dut.u_table.u_entries.g_copy[0].u_ram.storage[corrupt_address][9] ^= 1'b1;
+      dut.u_table.u_entries.g_copy[0].u_copy.u_ram.storage[corrupt_address][3] ^= 1'b1;
+      dut.u_table.u_entries.g_copy[0].u_copy.u_ram.storage[corrupt_address][9] ^= 1'b1;
       if (corrupt_copies > 1) begin
-        dut.u_table.u_entries.g_copy[1].u_ram.storage[corrupt_address][5] ^= 1'b1;
-        dut.u_table.u_entries.g_copy[1].u_ram.storage[corrupt_address][20] ^= 1'b1;
+        dut.u_table.u_entries.g_copy[1].u_copy.u_ram.storage[corrupt_address][5] ^= 1'b1;
+        dut.u_table.u_entries.g_copy[1].u_copy.u_ram.storage[corrupt_address][20] ^= 1'b1;
       end
       $display("double-bit error placed in %0d copies of plan word %x", corrupt_copies,
                corrupt_address);
@@ -497,8 +497,8 @@ module tb_sb1;
       // Repaired at the first read, so the later blocks read a clean word
       if (repairs != 1 || !log_events.exists(7)) fail($sformatf("%0d repairs counted", repairs));
       if (double_errors != 0) fail("uncorrectable error reported for a repaired word");
-      if (dut.u_table.u_entries.g_copy[0].u_ram.storage[corrupt_address]
-          != dut.u_table.u_entries.g_copy[1].u_ram.storage[corrupt_address]) begin
+      if (dut.u_table.u_entries.g_copy[0].u_copy.u_ram.storage[corrupt_address]
+          != dut.u_table.u_entries.g_copy[1].u_copy.u_ram.storage[corrupt_address]) begin
         fail("plan word not rewritten from the second copy");
       end
     end

@@ -486,11 +486,11 @@ module tb_sb2;
     start_cycle = cycle;
 
     if (table_corrupt_entry >= 0) begin
-      dut.u_table.u_first.g_copy[0].u_ram.storage[table_corrupt_entry][4] ^= 1'b1;
-      dut.u_table.u_first.g_copy[0].u_ram.storage[table_corrupt_entry][30] ^= 1'b1;
+      dut.u_table.u_first.g_copy[0].u_copy.u_ram.storage[table_corrupt_entry][4] ^= 1'b1;
+      dut.u_table.u_first.g_copy[0].u_copy.u_ram.storage[table_corrupt_entry][30] ^= 1'b1;
       if (table_corrupt_copies > 1) begin
-        dut.u_table.u_first.g_copy[1].u_ram.storage[table_corrupt_entry][8] ^= 1'b1;
-        dut.u_table.u_first.g_copy[1].u_ram.storage[table_corrupt_entry][17] ^= 1'b1;
+        dut.u_table.u_first.g_copy[1].u_copy.u_ram.storage[table_corrupt_entry][8] ^= 1'b1;
+        dut.u_table.u_first.g_copy[1].u_copy.u_ram.storage[table_corrupt_entry][17] ^= 1'b1;
       end
       $display("double-bit error placed in %0d copies of delay entry %0d", table_corrupt_copies,
                table_corrupt_entry);
@@ -560,8 +560,8 @@ module tb_sb2;
     if (scenario == "table_ecc") begin
       // Repaired at the first read, so the later blocks read a clean word
       if (repairs != 1 || !log_events.exists(7)) fail($sformatf("%0d repairs counted", repairs));
-      if (dut.u_table.u_first.g_copy[0].u_ram.storage[table_corrupt_entry]
-          != dut.u_table.u_first.g_copy[1].u_ram.storage[table_corrupt_entry]) begin
+      if (dut.u_table.u_first.g_copy[0].u_copy.u_ram.storage[table_corrupt_entry]
+          != dut.u_table.u_first.g_copy[1].u_copy.u_ram.storage[table_corrupt_entry]) begin
         fail("delay word not rewritten from the second copy");
       end
     end
