@@ -126,8 +126,10 @@ spectrum buffer     by the second pass, after the  the spectrum is invalid, BUFF
 pool                by pmt_nrm, after the packet   the spectrum is invalid, READ_ERROR, and
                     that wrote it                  its input ring block is marked bad, so
                                                    every tile that reads it is invalid
-free list, queue    when the entry reaches the     the buffer is quarantined (reorder section
-                    head of its FIFO               10.3)
+free list, queue    when the entry reaches the     the buffer is quarantined until the next
+                    head of its FIFO               pool rebuild (reorder sections 10.3 and
+                                                   10.4), and a queue entry's slot leaves
+                                                   flagged
 tile buffer         by the FDMT of the tile,       series of the tile written from then on
                     after the tile is loaded       are invalid (dedispersion section 3.1)
 window cache,       by the summation of the        the trial group of that beam-block is
@@ -193,10 +195,10 @@ free list           u_rob.u_free_list.u_ram.u_ram.storage
 queue               u_rob.u_queue.u_ram.u_ram.storage
 queue beams         u_rob.u_queue_tag.u_ram.u_ram.storage
 tile buffer         u_sb1.u_lanes.g_bank[b].u_tile_a.u_ram.storage and u_tile_b
-plan table          u_sb1.u_table.u_entries.g_copy[c].u_ram.storage
+plan table          u_sb1.u_table.u_entries.g_copy[c].u_copy.u_ram.storage
 window cache        u_sb2.u_sum.g_cache[b].u_cache.u_ram.storage
 window parameters   u_sb2.u_sum.u_params.u_ram.storage
-delay table         u_sb2.u_table.u_first.g_copy[c].u_ram.storage and u_second
+delay table         u_sb2.u_table.u_first.g_copy[c].u_copy.u_ram.storage and u_second
 history             u_box.u_history.u_history_ram.u_ram.storage
 box statistics      u_box.u_history.u_statistics_ram.u_ram.storage
 cluster table       u_cnd.u_table_ram.u_ram.storage

@@ -357,11 +357,12 @@ without any other action.
 
 A free list or data queue entry read with a double-bit error is never used.
 The entry is dropped at the head of its FIFO, so the buffer it named is out of
-use until the next reset (quarantined). No other entry can name that buffer,
-so its data is never handed to pmt_nrm and it is never written again. The
-pool keeps working with one buffer fewer, and once fewer than the window
-needs remain, packets end as overruns. The error is reported on the scrub
-port as uncorrectable, counted (QUARANTINE) and logged.
+use (quarantined) until the next pool rebuild (section 10.4) or reset. No
+other entry can name that buffer, so its data is never handed to pmt_nrm and
+it is never written again. The pool keeps working with one buffer fewer, and
+once fewer than the window needs remain, packets end as overruns. The error
+is reported on the scrub port as uncorrectable, counted (QUARANTINE) and
+logged.
 
 The data queue keeps a second copy of the beam of every entry in its own ECC
 RAM (queue beams), written and read in step with the queue. When a queue
@@ -381,6 +382,36 @@ A drop waits until the count and log of the previous drop of the same FIFO
 have been sent, so no event is lost. Meanwhile the entry stays at the head,
 buffers are taken from the spare buffer or the unused buffers, and tokens of
 other beams that are already eligible may leave.
+
+10.4 Pool rebuild
+~~~~~~~~~~~~~~~~~
+
+The number of a quarantined buffer is unknown, so it cannot be returned by
+itself. Instead the whole pool is rebuilt at the first moment at which no
+buffer is held: every buffer used since reset is then in the free list, the
+spare or quarantine. pmt_rob counts the quarantined buffers and rebuilds the
+pool in the first cycle in which all of the following hold:
+
+- at least one buffer is quarantined,
+- the buffers used since reset equal the free list entries plus the
+  quarantined buffers plus the spare, so no buffer is in a window slot, in
+  the data queue, waiting for placement or held by pmt_nrm,
+- the pool clear after reset has ended,
+- no buffer is taken at a header lookup in that cycle, no FIFO entry is
+  dropped in that cycle, and the counts and logs of earlier drops and
+  rebuilds have been sent.
+
+The rebuild empties the free list, drops the spare and makes every buffer
+count as never used, so buffers are then handed out from buffer 0 in
+ascending order (section 10). Free list entries that were dropped by the
+rebuild are never read, so an error in one of them is not reported. The
+rebuild is counted (POOL_REBUILD, beam 0) and logged with the number of
+buffers it returned. It changes no slot and no token. The stream needs a
+pause in which every spectrum has been read by pmt_nrm, which happens
+between bursts of traffic. Under uninterrupted input at full load such a
+moment may not come, and the quarantined buffers then stay out of use until
+it does. After an error in both copies of a queue entry the stopped beam
+keeps its buffers, so no rebuild follows until reset.
 
 11. Counters and log
 --------------------
@@ -404,6 +435,7 @@ Id   Name           Event
 11   FREE_ERROR     return of a buffer not held by pmt_nrm (beam 0)
 12   LOG_DROPPED    log event dropped because the log FIFO was full (beam of the event)
 13   QUARANTINE     buffer taken out of use after a double-bit error (section 10.3)
+14   POOL_REBUILD   pool rebuilt, quarantined buffers returned (section 10.4, beam 0)
 ===  =============  ==============================================================
 
 The log codes are given in the next table, with the meaning of the 32-bit
@@ -418,12 +450,15 @@ Code  Name           Info
 4     FREE_ERROR     buffer number (beam field 0)
 5     BEAM_REJOIN    rejoin sequence R
 6     QUARANTINE     0 free list, 1 queue, 2 queue with the beam unknown
+7     POOL_REBUILD   buffers returned to use (beam field 0)
 ====  =============  ==========================================
 
 BEAM_AHEAD is logged at the first AHEAD packet of a beam and again only after
 the beam has had a WRITTEN packet. QUARANTINE carries the beam of the dropped
 queue entry, or 0. Log events pass a four-entry FIFO. Events that meet take
-it in the order return error, quarantine, packet decision, lost beam.
+it in the order return error, quarantine, packet decision, lost beam, pool
+rebuild. A POOL_REBUILD event waits for room in the FIFO and is never
+dropped.
 
 12. Requests that meet
 ----------------------
@@ -478,7 +513,8 @@ search is bounded at a depth of 12 rules (about 590,000 states, three
 minutes on one thread), because the full space of three beams runs far past
 five minutes. The models leave
 out channel blocks, bad frames, counters, the log, the commit bank, the RAM
-clear, an error in both copies of a queue entry, and packets more than three
+clear, the pool rebuild (section 10.4), an error in both copies of a queue
+entry, and packets more than three
 spectra from the time base except one far packet (half the sequence space
 away), and they assume that the consumer never lags the window by more than
 one slot.

@@ -33,8 +33,10 @@ module pmt_rob
   localparam logic [COUNTER_ID_W-1:0] COUNT_LOG_DROPPED = 8'd12;
   localparam logic [7:0] LOG_BEAM_LOST = 8'd1;
   localparam logic [COUNTER_ID_W-1:0] COUNT_QUARANTINE = 8'd13;
+  localparam logic [COUNTER_ID_W-1:0] COUNT_POOL_REBUILD = 8'd14;
   localparam logic [7:0] LOG_FREE_ERROR = 8'd4;
   localparam logic [7:0] LOG_QUARANTINE = 8'd6;
+  localparam logic [7:0] LOG_POOL_REBUILD = 8'd7;
   localparam int QUARANTINE_FREE_LIST = 0;
   localparam int QUARANTINE_QUEUE = 1;
   localparam int QUARANTINE_QUEUE_UNKNOWN = 2;
@@ -46,6 +48,10 @@ module pmt_rob
   buffer_t                      free_list_buffer;
   logic                         free_list_pop;
   logic    [        BUFFER_W:0] pool_cleared;
+  logic                         pool_rebuild;
+  logic                         buffer_taken;
+  logic                         spare_held;
+  logic    [        BUFFER_W:0] buffers_used;
   logic                         pool_write_enable;
   logic    [   POOL_ADDR_W-1:0] pool_write_address;
   logic    [              63:0] pool_write_data;
@@ -92,6 +98,10 @@ module pmt_rob
       .free_list_buffer  (free_list_buffer),
       .free_list_pop     (free_list_pop),
       .pool_cleared      (pool_cleared),
+      .pool_rebuild      (pool_rebuild),
+      .buffer_taken      (buffer_taken),
+      .spare_held        (spare_held),
+      .buffers_used      (buffers_used),
       .pool_write_enable (pool_write_enable),
       .pool_write_address(pool_write_address),
       .pool_write_data   (pool_write_data),
@@ -164,6 +174,7 @@ module pmt_rob
       .push(queue_push),
       .push_data({queue_push_beam, queue_push_seq, queue_push_buffer, queue_push_present}),
       .pop(queue_pop),
+      .flush(1'b0),
       .head_valid(queue_valid),
       .head_data(queue_head),
       .head_error(queue_head_error),
@@ -186,6 +197,7 @@ module pmt_rob
       .push               (queue_push),
       .push_data          (queue_push_beam),
       .pop                (queue_pop),
+      .flush              (1'b0),
       .head_valid         (tag_valid),
       .head_data          (tag_beam),
       .head_error         (tag_head_error),
@@ -276,6 +288,7 @@ module pmt_rob
       .push               (free_accept),
       .push_data          (slot.free_buffer),
       .pop                (free_list_pop || free_discard),
+      .flush              (pool_rebuild),
       .head_valid         (free_head_valid),
       .head_data          (free_list_buffer),
       .head_error         (free_head_error),
@@ -291,9 +304,10 @@ module pmt_rob
   // Quarantine
   // ---------------------------------------------------------------------------
   // A free list or queue entry with a double-bit error is dropped, so its
-  // buffer leaves use until reset. A queue entry's slot then leaves flagged.
-  // A drop waits until the count and log of the previous one are out.
-  localparam int COUNT_SOURCES = 8;
+  // buffer leaves use until the next pool rebuild. A queue entry's slot then
+  // leaves flagged. A drop waits until the count and log of the previous one
+  // are out.
+  localparam int COUNT_SOURCES = 9;
 
   logic [COUNT_SOURCES-1:0] count_grant;
   logic free_count_pending;
@@ -306,6 +320,31 @@ module pmt_rob
   assign free_list_valid = free_head_valid && !free_head_error;
   assign free_discard    = free_head_valid && free_head_error && !free_count_pending && !free_log_pending;
   assign discard_ready = !queue_count_pending && !queue_log_pending;
+
+  // Rebuild of the pool, which returns the quarantined buffers
+  logic               rebuild_count_pending;
+  logic               rebuild_log_pending;
+  logic [COUNT_W-1:0] rebuild_buffers;
+  logic [COUNT_W-1:0] rebuilt_buffers;
+  logic               rebuild_hold;
+
+  assign rebuild_hold = free_count_pending || free_log_pending || queue_count_pending ||
+      queue_log_pending || rebuild_count_pending || rebuild_log_pending;
+
+  pmt_rob_rebuild u_rebuild (
+      .clk            (clk),
+      .reset          (reset),
+      .buffers_used   (buffers_used),
+      .pool_cleared   (pool_cleared),
+      .free_count     (free_count),
+      .spare_held     (spare_held),
+      .buffer_taken   (buffer_taken),
+      .free_discard   (free_discard),
+      .queue_discard  (queue_discard),
+      .reports_pending(rebuild_hold),
+      .rebuild        (pool_rebuild),
+      .rebuild_buffers(rebuild_buffers)
+  );
 
   // ---------------------------------------------------------------------------
   // Buffer pool
@@ -366,6 +405,7 @@ module pmt_rob
   logic                          log_blocked;
   logic                          free_log_take;
   logic                          queue_log_take;
+  logic                          rebuild_log_take;
 
   // An event that would be dropped while an earlier drop is still uncounted waits
   assign log_blocked = !log_in_ready && log_drop_pending;
@@ -376,6 +416,8 @@ module pmt_rob
   assign lost_take = lost_valid && !free_reject && !free_log_pending && !queue_log_pending
       && !decide_log_pending && !lost_pending && !log_blocked;
   assign lost_ready = lost_take;
+  assign rebuild_log_take = rebuild_log_pending && !free_reject && !free_log_pending &&
+      !queue_log_pending && !decide_log_pending && !lost_valid && log_in_ready;
 
   always_comb begin
     log_in_valid = 1'b0;
@@ -404,6 +446,14 @@ module pmt_rob
     end else if (lost_valid) begin
       log_in_valid = lost_take;
       log_in       = '{unit: UNIT_ROB, code: LOG_BEAM_LOST, beam: 8'(lost_beam), info: lost_head};
+    end else if (rebuild_log_pending) begin
+      log_in_valid = rebuild_log_take;
+      log_in = '{
+          unit: UNIT_ROB,
+          code: LOG_POOL_REBUILD,
+          beam: 8'd0,
+          info: 32'(rebuilt_buffers)
+      };
     end
   end
 
@@ -432,12 +482,15 @@ module pmt_rob
 
   always_ff @(posedge clk) begin
     if (reset) begin
-      free_count_pending  <= 1'b0;
-      free_log_pending    <= 1'b0;
-      queue_count_pending <= 1'b0;
-      queue_log_pending   <= 1'b0;
-      queue_drop_beam     <= '0;
-      queue_drop_known    <= 1'b0;
+      free_count_pending    <= 1'b0;
+      free_log_pending      <= 1'b0;
+      queue_count_pending   <= 1'b0;
+      queue_log_pending     <= 1'b0;
+      queue_drop_beam       <= '0;
+      queue_drop_known      <= 1'b0;
+      rebuild_count_pending <= 1'b0;
+      rebuild_log_pending   <= 1'b0;
+      rebuilt_buffers       <= '0;
     end else begin
       if (count_grant[2]) begin
         free_count_pending <= 1'b0;
@@ -460,6 +513,17 @@ module pmt_rob
         queue_log_pending   <= 1'b1;
         queue_drop_beam     <= tag_head_error ? '0 : tag_beam;
         queue_drop_known    <= !tag_head_error;
+      end
+      if (count_grant[8]) begin
+        rebuild_count_pending <= 1'b0;
+      end
+      if (rebuild_log_take) begin
+        rebuild_log_pending <= 1'b0;
+      end
+      if (pool_rebuild) begin
+        rebuild_count_pending <= 1'b1;
+        rebuild_log_pending   <= 1'b1;
+        rebuilt_buffers       <= rebuild_buffers;
       end
     end
   end
@@ -485,6 +549,7 @@ module pmt_rob
   always_comb begin
     logic [COUNT_SOURCES-1:0] request;
     request = {
+      rebuild_count_pending,
       flagged_valid,
       lost_pending,
       resync_pending,
@@ -548,6 +613,10 @@ module pmt_rob
         count_grant[7]: begin
           count.counter <= COUNT_SLOT_FLAGGED;
           count.beam    <= flagged_beam;
+        end
+        count_grant[8]: begin
+          count.counter <= COUNT_POOL_REBUILD;
+          count.beam    <= '0;
         end
         default: begin
         end

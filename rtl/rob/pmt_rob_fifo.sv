@@ -12,6 +12,7 @@ module pmt_rob_fifo #(
     input  logic               push,
     input  logic [  WIDTH-1:0] push_data,
     input  logic               pop,
+    input  logic               flush,
     output logic               head_valid,
     output logic [  WIDTH-1:0] head_data,
     output logic               head_error,
@@ -69,8 +70,9 @@ module pmt_rob_fifo #(
     end
   end
 
+  // A flush empties the FIFO; the caller never pushes or pops in that cycle
   always_ff @(posedge clk) begin
-    if (reset) begin
+    if (reset || flush) begin
       write_pointer <= '0;
       read_pointer  <= '0;
       stored        <= '0;

@@ -26,6 +26,10 @@ module pmt_rob_window
     input  buffer_t                             free_list_buffer,
     output logic                                free_list_pop,
     input  logic           [        BUFFER_W:0] pool_cleared,
+    input  logic                                pool_rebuild,
+    output logic                                buffer_taken,
+    output logic                                spare_held,
+    output logic           [        BUFFER_W:0] buffers_used,
     output logic                                pool_write_enable,
     output logic           [   POOL_ADDR_W-1:0] pool_write_address,
     output logic           [              63:0] pool_write_data,
@@ -225,6 +229,9 @@ module pmt_rob_window
       : buffer_t'(fresh);
   assign take_buffer = lookup && !late_now && !view_has && buffer_available;
   assign free_list_pop = take_buffer && !spare_valid && free_list_valid;
+  assign buffer_taken = take_buffer;
+  assign spare_held = spare_valid;
+  assign buffers_used = fresh;
 
   // ---------------------------------------------------------------------------
   // Walk: one entry per cycle, the beam of a pending placement first
@@ -492,6 +499,12 @@ module pmt_rob_window
         end else if (!free_list_valid) begin
           fresh <= fresh + 1'b1;
         end
+      end
+
+      // Every buffer is free again and is handed out as if never used
+      if (pool_rebuild) begin
+        spare_valid <= 1'b0;
+        fresh       <= '0;
       end
 
       // Payload, written one cycle after it arrives

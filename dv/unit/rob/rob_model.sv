@@ -5,7 +5,7 @@
 package rob_model_pkg;
   import pmt_pkg::*;
 
-  localparam int NUM_COUNTERS = 14;
+  localparam int NUM_COUNTERS = 15;
   localparam int WINDOW = ROB_WINDOW;
 
   typedef enum int {
@@ -22,7 +22,8 @@ package rob_model_pkg;
     STREAM_RESYNC,
     FREE_ERROR,
     LOG_DROPPED,
-    QUARANTINE
+    QUARANTINE,
+    POOL_REBUILD
   } counter_e;
 
   typedef enum int {
@@ -152,7 +153,16 @@ package rob_model_pkg;
     endfunction
 
     // Header lookup: a buffer is taken when the slot has none and the pool has one
+    // Quarantined buffers return once no buffer is held
+    function void rebuild_pool();
+      if (quarantined > 0 && window_held() + released_held == 0) begin
+        quarantined = 0;
+        counts[POOL_REBUILD][0]++;
+      end
+    endfunction
+
     function void header(int b, int block, seq_t q);
+      rebuild_pool();
       header_buffer = 0;
       if (synced && sdiff(q, head[b]) < 0) return;
       if (slots[b].exists(q) && slots[b][q] != 0) return;
@@ -279,13 +289,15 @@ package rob_model_pkg;
     endfunction
 
     // A queue entry lost to a double-bit error: its slot leaves flagged, and its
-    // buffer, still counted as released, is never returned
+    // buffer is never returned
     function void quarantine_queue(int b, seq_t s);
       foreach (expected[b][i]) begin
         if (expected[b][i].seq == s) begin
           if (expected[b][i].present == '1) counts[SLOT_FLAGGED][b]++;
           expected[b][i].present = '0;
           counts[QUARANTINE][b]++;
+          released_held--;
+          quarantined++;
           return;
         end
       end

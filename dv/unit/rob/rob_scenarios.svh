@@ -218,8 +218,13 @@ task automatic scenario_ecc(seq_t first);
   corrupt_queue(3);
   consumer_stall = 0;
   idle(4000);
+
+  // The pool rebuild after the queue error emptied the free list, so the
+  // stream runs until returns have filled it again
+  stream(first + 33, 40);
+  idle(4000);
   corrupt_free_list(5);
-  stream(first + 33, 60);
+  stream(first + 73, 60);
 endtask
 
 task automatic run_scenario(string name);

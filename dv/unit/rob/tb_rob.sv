@@ -331,6 +331,7 @@ module tb_rob;
 
   task automatic check_all(string phase);
     drain();
+    model.rebuild_pool();
     for (int b = 0; b < NUM_BEAMS; b++) begin
       if (model.expected[b].size() != 0)
         fail($sformatf(
