@@ -154,10 +154,15 @@ is read at all.
   is overwritten unread. A test places it after the write and before the read:
   a pool word between the packet and the token's pool read (for example
   while the spectrum port is stalled and the token waits in the queue), a
-  tile word while the slot is loaded and its FDMT has not ended, and a window
-  cache word in the cycle after beat 1 of its window is written. Summation of
-  a window starts only after its last beat, and window position 31 is read by
-  every trial of the group, so an error there always makes the group invalid.
+  tile word in the cycle in which slot_loaded of its slot is first seen high,
+  and a window cache word in the cycle in which slot_arrived of its slot and
+  subband is first seen high. The FDMT reads a slot only after it is loaded,
+  and summation reads a window only after it has arrived.
+- Every level-1 entry of subband 4T + m reads rows 0 and 1 of beat m in copy
+  a, and subband 4T computes before any series of the tile is written, so an
+  error in one of those words of beat 0 makes every series of the tile
+  invalid. Window position 31 is read by every trial of the group, so an
+  error there always makes the group invalid.
 - A statistics word is read by the next spectrum of its beam that has a
   buffer. A channel of the word that is valid in that spectrum (present and
   not masked) is seeded by it, so its normalized sample there is 0, and a
@@ -217,7 +222,9 @@ u_rob.u_free_list   read_pointer and write_pointer: words from read_pointer up t
 u_rob.u_queue       write_pointer (exclusive, modulo P) hold entries behind the
                     head
 u_sb1.u_fetch       slot_loaded[s]: slot s holds a loaded tile
-u_sb2.u_sum         cache writes: cache_write, cache_upper, cache_address
+u_sb2.u_issue       slot_started[q], slot_token[q] and slot_group[q]: cache slot q
+                    holds that group of that beam-block, and slot_arrived[q][s]:
+                    the window of subband s has arrived
 ==================  ==============================================================
 
 A test that compares the ECC counters exactly writes SCRUB_INTERVAL to 0
