@@ -403,13 +403,14 @@ pool in the first cycle in which all of the following hold:
 
 The rebuild empties the free list, drops the spare and makes every buffer
 count as never used, so buffers are then handed out from buffer 0 in
-ascending order (section 10). Free list entries that were dropped by the
-rebuild are never read, so an error in one of them is not reported. The
-rebuild is counted (POOL_REBUILD, beam 0) and logged with the number of
-buffers it returned. It changes no slot and no token. The stream needs a
-pause in which every spectrum has been read by pmt_nrm, which happens
-between bursts of traffic. Under uninterrupted input at full load such a
-moment may not come, and the quarantined buffers then stay out of use until
+ascending order (section 10). Free list entries that the rebuild drops are
+never read, so an error in one of them causes no quarantine (a scrub step may
+still report it). The rebuild is counted (POOL_REBUILD, beam 0) and logged
+with the number of buffers it returned. It changes no slot and no token.
+
+A rebuild needs a pause in the input long enough for pmt_nrm to read every
+spectrum that has arrived. Under uninterrupted input at full load such a
+pause may not come, and the quarantined buffers then stay out of use until
 it does. After an error in both copies of a queue entry the stopped beam
 keeps its buffers, so no rebuild follows until reset.
 
