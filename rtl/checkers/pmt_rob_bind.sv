@@ -22,5 +22,8 @@ bind pmt_rob pmt_rob_checker u_rob_checker (
     .base_settled      (u_window.base_settled),
     .good_packet       (u_window.good_packet),
     .queue_valid       (queue_valid),
-    .tag_valid         (tag_valid)
+    .tag_valid         (tag_valid),
+    .pool_rebuild      (pool_rebuild),
+    .buffers_outside   (queue_count != '0 || at_consumer != '0),
+    .window_has_buffer (u_window.has_buffer)
 );

@@ -24,7 +24,10 @@ module pmt_rob_checker
     input logic        base_settled,
     input logic        good_packet,
     input logic        queue_valid,
-    input logic        tag_valid
+    input logic        tag_valid,
+    input logic        pool_rebuild,
+    input logic        buffers_outside,
+    input logic        window_has_buffer [NUM_BEAMS][ROB_WINDOW]
 );
 
   // ---------------------------------------------------------------------------
@@ -90,6 +93,24 @@ module pmt_rob_checker
   placement_resolves_before_next_decision :
   assert property (@(posedge clk) disable iff (reset)
       finish && decide_place |-> !place_valid || place_now);
+
+  // ---------------------------------------------------------------------------
+  // Pool rebuild
+  // ---------------------------------------------------------------------------
+  logic window_holds;
+
+  always_comb begin
+    window_holds = 1'b0;
+    for (int b = 0; b < NUM_BEAMS; b++) begin
+      for (int s = 0; s < ROB_WINDOW; s++) begin
+        window_holds |= window_has_buffer[b][s];
+      end
+    end
+  end
+
+  rebuild_only_with_no_buffer_held :
+  assert property (@(posedge clk) disable iff (reset)
+      pool_rebuild |-> !buffers_outside && !window_holds && !place_valid);
 
   // ---------------------------------------------------------------------------
   // Time base
