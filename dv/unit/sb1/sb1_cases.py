@@ -134,7 +134,7 @@ def make_data(rng, tokens):
 
 
 def expected_writes(tokens, data, histories, plans, valid_banks, invalid_reads, corrupt_subband,
-                    no_plan=()):
+                    no_plan=(), bad_tiles=()):
     writes = []
     for index, (beam, block, bank, epoch) in enumerate(tokens):
         for tile in range(TILES):
@@ -146,7 +146,7 @@ def expected_writes(tokens, data, histories, plans, valid_banks, invalid_reads, 
             history = histories[tile]
             start = block * 32
             bad = any(((beam, (start + t) & 0xFFFFFFFF, tile) in invalid_reads)
-                      for t in range(-history, 32))
+                      for t in range(-history, 32)) or (index, tile) in bad_tiles
             for s in range(4 * tile, 4 * tile + 4):
                 def leaf(c, t, s=s):
                     spectrum = data.get((beam, (start + t) & 0xFFFFFFFF))
@@ -216,6 +216,13 @@ def main(scenario, out):
         extra["corrupt_copies"] = 2 if scenario == "ecc_both" else 1
         if scenario == "ecc_both":
             corrupt_subband = 5
+    bad_tiles = ()
+    if scenario == "tile_ecc":
+        # A double-bit error in the first subband's newest rows loses the whole tile
+        tokens = tokens[:3]
+        bad_tiles = ((2, 1),)
+        extra["tile_ecc_token"] = 2
+        extra["tile_ecc_tile"] = 1
     checked = tokens
     no_plan = ()
     if scenario == "reset":
@@ -228,7 +235,7 @@ def main(scenario, out):
         extra["reload_after"] = 3
     data = make_data(rng, tokens)
     writes = expected_writes(checked, data, histories, plans, valid_banks, invalid_reads, corrupt_subband,
-                             no_plan)
+                             no_plan, bad_tiles)
     write_files(out, tokens, data, writes, plan_words, tables["cost"], invalid_reads, extra)
     print(f"{scenario}: {len(tokens)} tokens, {len(writes)} series, cost {tables['cost']}")
     return 0

@@ -60,6 +60,8 @@ module tb_sb1;
   int                     plan_cost;
   int                     corrupt_address;
   int                     corrupt_copies;
+  int                     tile_ecc_token;
+  int                     tile_ecc_tile;
   int                     reset_after;
   int                     reload_after;
   int                     errors = 0;
@@ -145,6 +147,8 @@ module tb_sb1;
 
     corrupt_address = -1;
     corrupt_copies  = 0;
+    tile_ecc_token  = -1;
+    tile_ecc_tile   = 0;
     reset_after     = 0;
     reload_after    = 0;
     file            = $fopen({directory, "/meta.txt"}, "r");
@@ -156,6 +160,8 @@ module tb_sb1;
       if (key == "corrupt_copies") corrupt_copies = value.atoi();
       if (key == "reset_after") reset_after = value.atoi();
       if (key == "reload_after") reload_after = value.atoi();
+      if (key == "tile_ecc_token") tile_ecc_token = value.atoi();
+      if (key == "tile_ecc_tile") tile_ecc_tile = value.atoi();
     end
     $fclose(file);
     $display("inputs: %0d plan words, %0d tokens, %0d beats", plan_address.size(),
@@ -506,7 +512,11 @@ module tb_sb1;
       if (double_errors == 0 || !log_events.exists(4)) fail("double-bit error not reported");
       if (repairs != 0) fail("word repaired although both copies are bad");
     end
-    if (scenario != "ecc_both" && double_errors != 0)
+    if (scenario == "tile_ecc") begin
+      if (!tile_ecc_placed) fail("tile error never placed");
+      if (double_errors == 0 || !log_events.exists(4)) fail("tile double-bit error not reported");
+    end
+    if (scenario != "ecc_both" && scenario != "tile_ecc" && double_errors != 0)
       fail("double-bit error reported without a fault");
     if (errors != 0) fail($sformatf("%0d mismatches", errors));
     if (received != expected_data.size()) fail("beat count");
@@ -514,6 +524,27 @@ module tb_sb1;
              received, done_received, invalid_units, double_errors);
     $display("TEST PASSED");
     $finish;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Double-bit error placed in a loaded tile, before its FDMT reads it
+  // ---------------------------------------------------------------------------
+  bit tile_ecc_placed = 1'b0;
+
+  always @(negedge clk) begin
+    if (tile_ecc_token >= 0 && !tile_ecc_placed && !reset) begin
+      for (int s = 0; s < 2; s++) begin
+        if (dut.u_fetch.slot_loaded[s] && int'(dut.u_fetch.slot_token[s].beam) == token_beam[tile_ecc_token]
+            && dut.u_fetch.slot_token[s].block == token_block[tile_ecc_token]
+            && int'(dut.u_fetch.slot_tile[s]) == tile_ecc_tile) begin
+          // Row 0, beat 0 of bank 3: sequence 32B + 19 of the first subband
+          dut.u_lanes.g_bank[3].u_tile_a.u_ram.storage[64*s][4] ^= 1'b1;
+          dut.u_lanes.g_bank[3].u_tile_a.u_ram.storage[64*s][40] ^= 1'b1;
+          tile_ecc_placed = 1'b1;
+          $display("double-bit error placed in tile slot %0d", s);
+        end
+      end
+    end
   end
 
   initial begin

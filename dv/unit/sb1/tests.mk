@@ -54,3 +54,12 @@ sb1_ecc_both_FILES := $(SB1_FILES)
 sb1_ecc_both_RTL   := $(SB1_RTL)
 sb1_ecc_both_PRE   := python3 dv/unit/sb1/sb1_cases.py ecc_both $(BUILD)/test/sb1_ecc_both
 sb1_ecc_both_ARGS  := +dir=build/test/sb1_ecc_both +scenario=ecc_both
+
+# Double-bit error in a loaded tile buffer: the whole tile is invalid
+UNIT_TESTS += sb1_tile_ecc
+
+sb1_tile_ecc_TOP   := tb_sb1
+sb1_tile_ecc_FILES := $(SB1_FILES)
+sb1_tile_ecc_RTL   := $(SB1_RTL)
+sb1_tile_ecc_PRE   := python3 dv/unit/sb1/sb1_cases.py tile_ecc $(BUILD)/test/sb1_tile_ecc
+sb1_tile_ecc_ARGS  := +dir=build/test/sb1_tile_ecc +scenario=tile_ecc
