@@ -375,8 +375,12 @@ other effect.
 
 An error in both copies of one entry lies outside the single-fault model.
 The entry is then dropped without a beam, logged with info 2, and counted on
-beam 0. The beam it belonged to keeps a count of one queued entry too many
-and stops leaving slots until the next reset.
+beam 0. The beam it belonged to keeps a count of one queued entry too many,
+so it sends flagged tokens only while one of its own entries is at the head
+of the queue. Every time the data queue is empty, the count of every beam is
+set to zero, which repairs it. The dropped slot then leaves flagged in its
+place, so every slot still leaves once and in order, though the flagged ones
+of that beam may leave late.
 
 A drop waits until the count and log of the previous drop of the same FIFO
 have been sent, so no event is lost. Meanwhile the entry stays at the head,
@@ -411,8 +415,7 @@ with the number of buffers it returned. It changes no slot and no token.
 A rebuild needs a pause in the input long enough for pmt_nrm to read every
 spectrum that has arrived. Under uninterrupted input at full load such a
 pause may not come, and the quarantined buffers then stay out of use until
-it does. After an error in both copies of a queue entry the stopped beam
-keeps its buffers, so no rebuild follows until reset.
+it does.
 
 11. Counters and log
 --------------------
@@ -515,7 +518,7 @@ minutes on one thread), because the full space of three beams runs far past
 five minutes. The models leave
 out channel blocks, bad frames, counters, the log, the commit bank, the RAM
 clear, the pool rebuild (section 10.4), an error in both copies of a queue
-entry, and packets more than three
+entry with the count repair that follows it, and packets more than three
 spectra from the time base except one far packet (half the sequence space
 away), and they assume that the consumer never lags the window by more than
 one slot.
@@ -582,13 +585,17 @@ model      M1 and M3, and a slide past slots that still hold buffers (T)
 commit     bank switch at a block with a new epoch, one commit_passed pulse
 reset      reset in the middle of a packet, a packet in the first cycle after it
 ecc        double-bit errors in a queue entry and a free list entry while buffers are held
+ecc_both   double-bit errors in both copies of a queue entry, then its beam silent
 =========  ===================================================================================
 
 The ecc scenario flips two bits of a queue RAM word while the consumer is
 stalled and two bits of a free list RAM word after the returns, by
 hierarchical writes into the RAM wrappers. It checks that the slot of the
 queue entry leaves flagged and every other slot with its own data, each
-exactly once, and the QUARANTINE counts. The testbench waits for the pool clear
+exactly once, the QUARANTINE counts and a pool rebuild after each error. The
+ecc_both scenario also flips the word of the beam copy, so the beam of the
+entry is unknown, and then silences that beam, so that only the count repair
+of an empty queue lets its slots leave. The testbench waits for the pool clear
 after reset before its first packet in every scenario, because the model does
 not follow the clear.
 

@@ -226,6 +226,7 @@ module pmt_rob
       .queue_push      (queue_push),
       .queue_push_beam (queue_push_beam),
       .queue_valid     (queue_valid),
+      .queue_empty     (queue_count == '0),
       .queue_beam      (queue_beam),
       .queue_seq       (queue_seq),
       .queue_buffer    (queue_buffer),

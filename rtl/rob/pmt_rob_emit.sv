@@ -24,6 +24,7 @@ module pmt_rob_emit
     input  logic                             queue_push,
     input  beam_t                            queue_push_beam,
     input  logic                             queue_valid,
+    input  logic                             queue_empty,
     input  beam_t                            queue_beam,
     input  seq_t                             queue_seq,
     input  buffer_t                          queue_buffer,
@@ -216,9 +217,11 @@ module pmt_rob_emit
         end
       end
 
-      // Queue occupancy per beam
+      // Queue occupancy per beam. An empty queue sets every count to zero, which
+      // repairs the count of a beam whose entry was dropped with its beam unknown.
       for (int c = 0; c < NUM_BEAMS; c++) begin
-        queued[c] <= queued[c] + (BUFFER_W + 1)'(queue_push && queue_push_beam == beam_t'(c))
+        queued[c] <= (queue_empty ? '0 : queued[c])
+            + (BUFFER_W + 1)'(queue_push && queue_push_beam == beam_t'(c))
             - (BUFFER_W + 1)'(data_go && queue_beam == beam_t'(c))
             - (BUFFER_W + 1)'(queue_discard && !queue_tag_error && queue_tag_beam == beam_t'(c));
       end

@@ -290,12 +290,12 @@ package rob_model_pkg;
 
     // A queue entry lost to a double-bit error: its slot leaves flagged, and its
     // buffer is never returned
-    function void quarantine_queue(int b, seq_t s);
+    function void quarantine_queue(int b, seq_t s, bit beam_known = 1);
       foreach (expected[b][i]) begin
         if (expected[b][i].seq == s) begin
           if (expected[b][i].present == '1) counts[SLOT_FLAGGED][b]++;
           expected[b][i].present = '0;
-          counts[QUARANTINE][b]++;
+          counts[QUARANTINE][beam_known?b : 0]++;
           released_held--;
           quarantined++;
           return;

@@ -227,21 +227,37 @@ task automatic scenario_ecc(seq_t first);
   stream(first + 73, 60);
 endtask
 
+// Both copies of one queue entry lost: its beam is unknown. The beam then goes
+// silent, so no later entry of its own can carry it past the lost slot, and
+// its slots leave once the queue has emptied.
+task automatic scenario_ecc_both(seq_t first);
+  start_stream(first);
+  stream(first + 1, 20);
+  consumer_stall = 1;
+  stream(first + 21, 12);
+  idle(200);
+  corrupt_queue(3, 1);
+  consumer_stall = 0;
+  idle(4000);
+  stream(first + 33, 40, corrupted_beam);
+endtask
+
 task automatic run_scenario(string name);
   case (name)
-    "basic":   scenario_basic(32'd1024, 200);
-    "dr1":     scenario_dr1(32'd2048);
-    "burst":   scenario_burst(32'd4096);
-    "silent":  scenario_silent(32'd640);
-    "jump":    scenario_jump(32'd960);
-    "wrap":    scenario_wrap();
-    "overrun": scenario_overrun(32'd512);
-    "hijack":  scenario_hijack(32'd320);
-    "outage":  scenario_outage(32'd100_000_000);
-    "model":   scenario_model(32'd256);
-    "commit":  scenario_commit(32'd96);
-    "reset":   scenario_reset(32'd192);
-    "ecc":     scenario_ecc(32'd1280);
-    default:   fail({"unknown test ", name});
+    "basic":    scenario_basic(32'd1024, 200);
+    "dr1":      scenario_dr1(32'd2048);
+    "burst":    scenario_burst(32'd4096);
+    "silent":   scenario_silent(32'd640);
+    "jump":     scenario_jump(32'd960);
+    "wrap":     scenario_wrap();
+    "overrun":  scenario_overrun(32'd512);
+    "hijack":   scenario_hijack(32'd320);
+    "outage":   scenario_outage(32'd100_000_000);
+    "model":    scenario_model(32'd256);
+    "commit":   scenario_commit(32'd96);
+    "reset":    scenario_reset(32'd192);
+    "ecc":      scenario_ecc(32'd1280);
+    "ecc_both": scenario_ecc_both(32'd1536);
+    default:    fail({"unknown test ", name});
   endcase
 endtask

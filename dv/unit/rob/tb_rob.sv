@@ -375,7 +375,8 @@ module tb_rob;
   // ---------------------------------------------------------------------------
   localparam int QUEUE_W = BEAM_W + SEQ_W + BUFFER_W + CHANNEL_BLOCKS;
 
-  logic [QUEUE_W-1:0] queue_written[int];
+  logic [QUEUE_W-1:0] queue_written       [int];
+  int                 corrupted_beam = -1;
 
   // The queue RAM's words, as written, to name the slot behind a corrupted word
   always @(posedge clk) begin
@@ -384,8 +385,9 @@ module tb_rob;
     end
   end
 
-  // Flips two bits of the RAM word `ahead` entries behind the oldest one in RAM
-  task automatic corrupt_queue(int ahead);
+  // Flips two bits of the RAM word `ahead` entries behind the oldest one in RAM,
+  // and with both set the same word of the beam copy too
+  task automatic corrupt_queue(int ahead, bit both = 0);
     int address;
     beam_t b;
     seq_t s;
@@ -397,7 +399,12 @@ module tb_rob;
     {b, s, f, p} = queue_written[address];
     dut.u_queue.u_ram.u_ram.storage[address][1] ^= 1'b1;
     dut.u_queue.u_ram.u_ram.storage[address][QUEUE_W-3] ^= 1'b1;
-    model.quarantine_queue(int'(b), s);
+    if (both) begin
+      dut.u_queue_tag.u_ram.u_ram.storage[address][0] ^= 1'b1;
+      dut.u_queue_tag.u_ram.u_ram.storage[address][1] ^= 1'b1;
+    end
+    model.quarantine_queue(int'(b), s, !both);
+    corrupted_beam = int'(b);
     $display("queue entry at %0d corrupted: beam %0d seq %0d buffer %0d", address, b, s, f);
   endtask
 
