@@ -213,15 +213,17 @@ counters            u_csr.u_counters.g_bank[u - 1].u_bank.u_ram.u_ram.storage fo
                     unit u
 ==================  ==============================================================
 
-The signals below show a test when to place an error.
+The signals below, in the instances named, show a test when to place an
+error.
 
 ==================  ==============================================================
-Signal              Meaning
+Instance            Signals and meaning
 ==================  ==============================================================
 u_rob.u_free_list   read_pointer and write_pointer: words from read_pointer up to
 u_rob.u_queue       write_pointer (exclusive, modulo P) hold entries behind the
                     head
-u_sb1.u_fetch       slot_loaded[s]: slot s holds a loaded tile
+u_sb1.u_fetch       slot_token[s] and slot_tile[s]: the tile in slot s, and
+                    slot_loaded[s]: its reads have all been written
 u_sb2.u_issue       slot_started[q], slot_token[q] and slot_group[q]: cache slot q
                     holds that group of that beam-block, and slot_arrived[q][s]:
                     the window of subband s has arrived
