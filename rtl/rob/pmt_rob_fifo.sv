@@ -70,7 +70,7 @@ module pmt_rob_fifo #(
     end
   end
 
-  // A flush empties the FIFO; the caller never pushes or pops in that cycle
+  // A flush empties the FIFO, and the caller never pushes or pops in that cycle
   always_ff @(posedge clk) begin
     if (reset || flush) begin
       write_pointer <= '0;
