@@ -488,7 +488,9 @@ Code Name                  Info word
 With SCRUB_INTERVAL set to n above 0, a scrub tick goes to every scrub port and to the counter RAMs
 once every n cycles. Each tick makes every SECDED RAM check one word in a free cycle and write back a
 corrected one. Single-bit and double-bit reports count by port (section 6.5), and a double-bit report
-sets IRQ_STATUS.ECC and logs. Scrubbing is on at reset (n = 1,024). No tick is sent while
+sets IRQ_STATUS.ECC and logs. Every correction and every detection counts once, also when several RAMs
+of one unit report in the same cycle. The unit then passes its reports on one per cycle, which keeps
+up while n is at least the number of its ECC RAMs (four in pmt_rob, two in pmt_nrm and pmt_box). Scrubbing is on at reset (n = 1,024). No tick is sent while
 STATUS.READY is 0, and the first tick comes n cycles after READY rises, so the scrubber only reads
 words that have been written. Every unit clears its RAMs after reset for this reason (section 10).
 

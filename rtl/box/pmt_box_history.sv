@@ -407,20 +407,42 @@ module pmt_box_history
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (reset) begin
-      history_lost      <= 1'b0;
-      statistics_lost   <= 1'b0;
-      ecc_corrected     <= 1'b0;
-      ecc_uncorrectable <= 1'b0;
+      history_lost    <= 1'b0;
+      statistics_lost <= 1'b0;
     end else begin
       history_lost <= complete && lost_flag;
       statistics_lost <= return_valid && return_index == '0 && request_age != 2'd0 &&
                          statistics_read_uncorrectable;
-      ecc_corrected <= (return_used && history_read_corrected) || statistics_read_corrected ||
-                       history_scrub_corrected || statistics_scrub_corrected;
-      ecc_uncorrectable <= word_lost || statistics_read_uncorrectable ||
-                           history_scrub_uncorrectable || statistics_scrub_uncorrectable;
     end
   end
+
+  // Reports of both RAMs leave one per cycle, so each one counts
+  logic [3:0] ecc_fixes;
+  logic [3:0] ecc_losses;
+
+  assign ecc_fixes = {
+    return_used && history_read_corrected,
+    statistics_read_corrected,
+    history_scrub_corrected,
+    statistics_scrub_corrected
+  };
+  assign ecc_losses = {
+    word_lost,
+    statistics_read_uncorrectable,
+    history_scrub_uncorrectable,
+    statistics_scrub_uncorrectable
+  };
+
+  pmt_scrub_report #(
+      .SOURCES(4)
+  ) u_scrub_report (
+      .clk             (clk),
+      .reset           (reset),
+      .corrected_in    (ecc_fixes),
+      .uncorrectable_in(ecc_losses),
+      .corrected       (ecc_corrected),
+      .uncorrectable   (ecc_uncorrectable)
+  );
 
   always_ff @(posedge clk) begin
     lost_beam  <= request_beam;

@@ -657,16 +657,28 @@ module pmt_nrm
   // ---------------------------------------------------------------------------
   // ECC reports
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
-    if (reset) begin
-      scrub.corrected     <= 1'b0;
-      scrub.uncorrectable <= 1'b0;
-    end else begin
-      scrub.corrected <= stats_scrub_corrected || stats_read_corrected ||
-                         buffer_scrub_corrected || buffer_read_corrected;
-      scrub.uncorrectable <= stats_scrub_uncorrectable || stats_ecc_event ||
-                             buffer_scrub_uncorrectable || buffer_read_uncorrectable;
-    end
-  end
+  logic [3:0] ecc_fixes;
+  logic [3:0] ecc_losses;
+
+  assign ecc_fixes = {
+    stats_scrub_corrected, stats_read_corrected, buffer_scrub_corrected, buffer_read_corrected
+  };
+  assign ecc_losses = {
+    stats_scrub_uncorrectable,
+    stats_ecc_event,
+    buffer_scrub_uncorrectable,
+    buffer_read_uncorrectable
+  };
+
+  pmt_scrub_report #(
+      .SOURCES(4)
+  ) u_scrub_report (
+      .clk             (clk),
+      .reset           (reset),
+      .corrected_in    (ecc_fixes),
+      .uncorrectable_in(ecc_losses),
+      .corrected       (scrub.corrected),
+      .uncorrectable   (scrub.uncorrectable)
+  );
 
 endmodule

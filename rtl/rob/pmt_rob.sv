@@ -369,16 +369,25 @@ module pmt_rob
       .scrub_uncorrectable(scrub_uncorrectable[2])
   );
 
-  always_ff @(posedge clk) begin
-    if (reset) begin
-      scrub.corrected     <= 1'b0;
-      scrub.uncorrectable <= 1'b0;
-    end else begin
-      scrub.corrected <= |scrub_corrected || queue_corrected || free_corrected || pool_corrected
-          || tag_corrected;
-      scrub.uncorrectable <= |scrub_uncorrectable || queue_error || free_error || tag_error;
-    end
-  end
+  // Reports of the four RAMs leave one per cycle, so each one counts
+  logic [7:0] ecc_fixes;
+  logic [7:0] ecc_losses;
+
+  assign ecc_fixes = {
+    scrub_corrected, queue_corrected, free_corrected, pool_corrected, tag_corrected
+  };
+  assign ecc_losses = {scrub_uncorrectable, queue_error, free_error, tag_error, 1'b0};
+
+  pmt_scrub_report #(
+      .SOURCES(8)
+  ) u_scrub_report (
+      .clk             (clk),
+      .reset           (reset),
+      .corrected_in    (ecc_fixes),
+      .uncorrectable_in(ecc_losses),
+      .corrected       (scrub.corrected),
+      .uncorrectable   (scrub.uncorrectable)
+  );
 
   // ---------------------------------------------------------------------------
   // Log events: a return error, a quarantine, a decision, then a lost beam

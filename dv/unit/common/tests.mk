@@ -20,3 +20,9 @@ UNIT_TESTS += common_ecc_ram_mirror
 
 common_ecc_ram_mirror_TOP   := tb_ecc_ram_mirror
 common_ecc_ram_mirror_FILES := dv/unit/common/tb_ecc_ram_mirror.sv
+
+# ECC reports of several RAMs in one cycle, passed on one per cycle
+UNIT_TESTS += common_scrub_report
+
+common_scrub_report_TOP   := tb_scrub_report
+common_scrub_report_FILES := dv/unit/common/tb_scrub_report.sv
