@@ -127,8 +127,10 @@ spectrum buffer     by the second pass, after the  the spectrum is invalid, BUFF
 pool                by pmt_nrm, after the packet   the spectrum is invalid, READ_ERROR, and
                     that wrote it                  its input ring block is marked bad, so
                                                    every tile that reads it is invalid
-free list, queue    when the entry reaches the     the buffer is quarantined (reorder section
-                    head of its FIFO               10.3)
+free list, queue    when the entry reaches the     the buffer is quarantined until the next
+                    head of its FIFO               pool rebuild (reorder sections 10.3 and
+                                                   10.4), and a queue entry's slot leaves
+                                                   flagged
 tile buffer         by the FDMT of the tile,       series of the tile written from then on
                     after the tile is loaded       are invalid (dedispersion section 3.1)
 window cache,       by the summation of the        the trial group of that beam-block is
@@ -153,10 +155,15 @@ is read at all.
   is overwritten unread. A test places it after the write and before the read:
   a pool word between the packet and the token's pool read (for example
   while the spectrum port is stalled and the token waits in the queue), a
-  tile word while the slot is loaded and its FDMT has not ended, and a window
-  cache word in the cycle after beat 1 of its window is written. Summation of
-  a window starts only after its last beat, and window position 31 is read by
-  every trial of the group, so an error there always makes the group invalid.
+  tile word in the cycle in which slot_loaded of its slot is first seen high,
+  and a window cache word in the cycle in which slot_arrived of its slot and
+  subband is first seen high. The FDMT reads a slot only after it is loaded,
+  and summation reads a window only after it has arrived.
+- Every level-1 entry of subband 4T + m reads rows 0 and 1 of beat m in copy
+  a, and subband 4T computes before any series of the tile is written, so an
+  error in one of those words of beat 0 makes every series of the tile
+  invalid. Window position 31 is read by every trial of the group, so an
+  error there always makes the group invalid.
 - A statistics word is read by the next spectrum of its beam that has a
   buffer. A channel of the word that is valid in that spectrum (present and
   not masked) is seeded by it, so its normalized sample there is 0, and a
@@ -194,10 +201,10 @@ free list           u_rob.u_free_list.u_ram.u_ram.storage
 queue               u_rob.u_queue.u_ram.u_ram.storage
 queue beams         u_rob.u_queue_tag.u_ram.u_ram.storage
 tile buffer         u_sb1.u_lanes.g_bank[b].u_tile_a.u_ram.storage and u_tile_b
-plan table          u_sb1.u_table.u_entries.g_copy[c].u_ram.storage
+plan table          u_sb1.u_table.u_entries.g_copy[c].u_copy.u_ram.storage
 window cache        u_sb2.u_sum.g_cache[b].u_cache.u_ram.storage
 window parameters   u_sb2.u_sum.u_params.u_ram.storage
-delay table         u_sb2.u_table.u_first.g_copy[c].u_ram.storage and u_second
+delay table         u_sb2.u_table.u_first.g_copy[c].u_copy.u_ram.storage and u_second
 history             u_box.u_history.u_history_ram.u_ram.storage
 box statistics      u_box.u_history.u_statistics_ram.u_ram.storage
 cluster table       u_cnd.u_table_ram.u_ram.storage
@@ -208,16 +215,20 @@ counters            u_csr.u_counters.g_bank[u - 1].u_bank.u_ram.u_ram.storage fo
                     unit u
 ==================  ==============================================================
 
-The signals below show a test when to place an error.
+The signals below, in the instances named, show a test when to place an
+error.
 
 ==================  ==============================================================
-Signal              Meaning
+Instance            Signals and meaning
 ==================  ==============================================================
 u_rob.u_free_list   read_pointer and write_pointer: words from read_pointer up to
 u_rob.u_queue       write_pointer (exclusive, modulo P) hold entries behind the
                     head
-u_sb1.u_fetch       slot_loaded[s]: slot s holds a loaded tile
-u_sb2.u_sum         cache writes: cache_write, cache_upper, cache_address
+u_sb1.u_fetch       slot_token[s] and slot_tile[s]: the tile in slot s, and
+                    slot_loaded[s]: its reads have all been written
+u_sb2.u_issue       slot_started[q], slot_token[q] and slot_group[q]: cache slot q
+                    holds that group of that beam-block, and slot_arrived[q][s]:
+                    the window of subband s has arrived
 g_coincidence.      ram_read_address and ram_write_address: words from the first up
 u_coi.u_decide.     to the second (exclusive, modulo 2 x NB - 2) hold the descriptors
 u_group_queue       behind the two held in registers, and ram_count counts them

@@ -359,11 +359,12 @@ without any other action.
 
 A free list or data queue entry read with a double-bit error is never used.
 The entry is dropped at the head of its FIFO, so the buffer it named is out of
-use until the next reset (quarantined). No other entry can name that buffer,
-so its data is never handed to pmt_nrm and it is never written again. The
-pool keeps working with one buffer fewer, and once fewer than the window
-needs remain, packets end as overruns. The error is reported on the scrub
-port as uncorrectable, counted (QUARANTINE) and logged.
+use (quarantined) until the next pool rebuild (section 10.4) or reset. No
+other entry can name that buffer, so its data is never handed to pmt_nrm and
+it is never written again. The pool keeps working with one buffer fewer, and
+once fewer than the window needs remain, packets end as overruns. The error
+is reported on the scrub port as uncorrectable, counted (QUARANTINE) and
+logged.
 
 The data queue keeps a second copy of the beam of every entry in its own ECC
 RAM (queue beams), written and read in step with the queue. When a queue
@@ -376,13 +377,47 @@ other effect.
 
 An error in both copies of one entry lies outside the single-fault model.
 The entry is then dropped without a beam, logged with info 2, and counted on
-beam 0. The beam it belonged to keeps a count of one queued entry too many
-and stops leaving slots until the next reset.
+beam 0. The beam it belonged to keeps a count of one queued entry too many,
+so it sends flagged tokens only while one of its own entries is at the head
+of the queue. Every time the data queue is empty, the count of every beam is
+set to zero, which repairs it. The dropped slot then leaves flagged in its
+place, so every slot still leaves once and in order, though the flagged ones
+of that beam may leave late.
 
 A drop waits until the count and log of the previous drop of the same FIFO
 have been sent, so no event is lost. Meanwhile the entry stays at the head,
 buffers are taken from the spare buffer or the unused buffers, and tokens of
 other beams that are already eligible may leave.
+
+10.4 Pool rebuild
+~~~~~~~~~~~~~~~~~
+
+The number of a quarantined buffer is unknown, so it cannot be returned by
+itself. Instead the whole pool is rebuilt at the first moment at which no
+buffer is held: every buffer used since reset is then in the free list, the
+spare or quarantine. pmt_rob counts the quarantined buffers and rebuilds the
+pool in the first cycle in which all of the following hold:
+
+- at least one buffer is quarantined,
+- the buffers used since reset equal the free list entries plus the
+  quarantined buffers plus the spare, so no buffer is in a window slot, in
+  the data queue, waiting for placement or held by pmt_nrm,
+- the pool clear after reset has ended,
+- no buffer is taken at a header lookup in that cycle, no FIFO entry is
+  dropped in that cycle, and the counts and logs of earlier drops and
+  rebuilds have been sent.
+
+The rebuild empties the free list, drops the spare and makes every buffer
+count as never used, so buffers are then handed out from buffer 0 in
+ascending order (section 10). Free list entries that the rebuild drops are
+never read, so an error in one of them causes no quarantine (a scrub step may
+still report it). The rebuild is counted (POOL_REBUILD, beam 0) and logged
+with the number of buffers it returned. It changes no slot and no token.
+
+A rebuild needs a pause in the input long enough for pmt_nrm to read every
+spectrum that has arrived. Under uninterrupted input at full load such a
+pause may not come, and the quarantined buffers then stay out of use until
+it does.
 
 11. Counters and log
 --------------------
@@ -406,6 +441,7 @@ Id   Name           Event
 11   FREE_ERROR     return of a buffer not held by pmt_nrm (beam 0)
 12   LOG_DROPPED    log event dropped because the log FIFO was full (beam of the event)
 13   QUARANTINE     buffer taken out of use after a double-bit error (section 10.3)
+14   POOL_REBUILD   pool rebuilt, quarantined buffers returned (section 10.4, beam 0)
 ===  =============  ==============================================================
 
 The log codes are given in the next table, with the meaning of the 32-bit
@@ -420,12 +456,15 @@ Code  Name           Info
 4     FREE_ERROR     buffer number (beam field 0)
 5     BEAM_REJOIN    rejoin sequence R
 6     QUARANTINE     0 free list, 1 queue, 2 queue with the beam unknown
+7     POOL_REBUILD   buffers returned to use (beam field 0)
 ====  =============  ==========================================
 
 BEAM_AHEAD is logged at the first AHEAD packet of a beam and again only after
 the beam has had a WRITTEN packet. QUARANTINE carries the beam of the dropped
 queue entry, or 0. Log events pass a four-entry FIFO. Events that meet take
-it in the order return error, quarantine, packet decision, lost beam.
+it in the order return error, quarantine, packet decision, lost beam, pool
+rebuild. A POOL_REBUILD event waits for room in the FIFO and is never
+dropped.
 
 12. Requests that meet
 ----------------------
@@ -480,7 +519,8 @@ search is bounded at a depth of 12 rules (about 590,000 states, three
 minutes on one thread), because the full space of three beams runs far past
 five minutes. The models leave
 out channel blocks, bad frames, counters, the log, the commit bank, the RAM
-clear, an error in both copies of a queue entry, and packets more than three
+clear, the pool rebuild (section 10.4), an error in both copies of a queue
+entry with the count repair that follows it, and packets more than three
 spectra from the time base except one far packet (half the sequence space
 away), and they assume that the consumer never lags the window by more than
 one slot.
@@ -547,13 +587,17 @@ model      M1 and M3, and a slide past slots that still hold buffers (T)
 commit     bank switch at a block with a new epoch, one commit_passed pulse
 reset      reset in the middle of a packet, a packet in the first cycle after it
 ecc        double-bit errors in a queue entry and a free list entry while buffers are held
+ecc_both   double-bit errors in both copies of a queue entry, then its beam silent
 =========  ===================================================================================
 
 The ecc scenario flips two bits of a queue RAM word while the consumer is
 stalled and two bits of a free list RAM word after the returns, by
 hierarchical writes into the RAM wrappers. It checks that the slot of the
 queue entry leaves flagged and every other slot with its own data, each
-exactly once, and the QUARANTINE counts. The testbench waits for the pool clear
+exactly once, the QUARANTINE counts and a pool rebuild after each error. The
+ecc_both scenario also flips the word of the beam copy, so the beam of the
+entry is unknown, and then silences that beam, so that only the count repair
+of an empty queue lets its slots leave. The testbench waits for the pool clear
 after reset before its first packet in every scenario, because the model does
 not follow the clear.
 

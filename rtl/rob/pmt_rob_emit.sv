@@ -24,6 +24,7 @@ module pmt_rob_emit
     input  logic                             queue_push,
     input  beam_t                            queue_push_beam,
     input  logic                             queue_valid,
+    input  logic                             queue_empty,
     input  beam_t                            queue_beam,
     input  seq_t                             queue_seq,
     input  buffer_t                          queue_buffer,
@@ -217,10 +218,12 @@ module pmt_rob_emit
 
       // Queue occupancy per beam
       // The push arrives late from the walk, so it only selects between two
-      // counts formed without it.
+      // counts formed without it. An empty queue sets every count to zero,
+      // which repairs the count of a beam whose entry was dropped with its beam
+      // unknown.
       for (int c = 0; c < NUM_BEAMS; c++) begin
         logic [BUFFER_W:0] drained;
-        drained = queued[c] - (BUFFER_W + 1)'(data_go && queue_beam == beam_t'(c))
+        drained = (queue_empty ? '0 : queued[c]) - (BUFFER_W + 1)'(data_go && queue_beam == beam_t'(c))
             - (BUFFER_W + 1)'(queue_discard && !queue_tag_error && queue_tag_beam == beam_t'(c));
         queued[c] <= (queue_push && queue_push_beam == beam_t'(c)) ? drained + 1'b1 : drained;
       end
