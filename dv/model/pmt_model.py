@@ -66,6 +66,13 @@ ecc               list of {block, rams, bits, scrub_interval, scrub_cycles}:
                   while the stream is held before block
 ring_drops        true when the host ring is expected to overflow: pmt_dma's
                   counters are left to the testbench
+ecc_words         list of {block, faults}: double-bit errors in single words,
+                  written while the stream is held before block, faults as in
+                  pmt_model_ecc
+window_fault      {beam, block, group, subband}: a window-cache word of that
+                  group corrupted between its write and its summation
+tile_fault        {beam, block, tile}: a tile-buffer word of that tile
+                  corrupted between its write and the FDMT
 ================  =============================================================
 
 Output folder
@@ -104,7 +111,10 @@ Output folder
 ``actions.txt``
     Only for cases with a mid-run commit or ECC errors: testbench steps, one
     per line (hold FRAME, drain BLOCKS, commit_wait, write ADDRESS DATA,
-    inject RAM BITS, wait CYCLES, resume), described in the testbench.
+    inject RAM BITS [WORD], wait CYCLES, resume), described in the testbench.
+``window_fault.txt``, ``tile_fault.txt``
+    Only for cases with a live fault: the request to follow and the word to
+    corrupt, read by the testbench (+window_fault, +tile_fault).
 ``trace.txt``
     With --trace only: one line per beam-block in processing order with
     checksums of the coarse and fine sums, the box results and the boxcar
@@ -137,6 +147,7 @@ import pmt_tables  # noqa: E402
 from pmt_model_dd import Stage1, Stage2, load_delays, load_plan  # noqa: E402
 from pmt_model_coi import Coincidence, CoincidenceSettings  # noqa: E402
 from pmt_model_detect import Boxcar, Clustering, DetectSettings  # noqa: E402
+from pmt_model_ecc import WordFaults  # noqa: E402
 from pmt_model_ing import Binding, Ingest  # noqa: E402
 from pmt_model_mem import INVALID_UNIT_CODE, INVALID_UNITS, LogEntry, Memory  # noqa: E402
 from pmt_model_nrm import NormalizeSettings, Normalize  # noqa: E402
@@ -259,6 +270,8 @@ class Model:
         # Double-bit errors in every word of a RAM, {block: [ram, ...]}
         self.ecc_blocks: Dict[int, List[str]] = {}
 
+        self.word_faults = WordFaults(config, plan_words, delay_words)
+
     def count(self, unit: int, counter: int, beam: int, amount: int = 1):
         if amount:
             key = (unit, counter, beam)
@@ -302,6 +315,8 @@ class Model:
         first_valid_seq = self.stage1.start(beam, epoch_start, state["first_seq"])
         invalid_tiles = self.memory.tile_reads(beam, block, state["slot"], None if plan is None else plan.histories,
                                                first_valid_seq)
+        if plan is not None:
+            invalid_tiles |= self.word_faults.plan_tiles(beam, block, bank)
         coarse = self.stage1.block(beam, block, epoch_start, state["first_seq"], plan, invalid_tiles)
         subband_slot = self.memory.grant(beam)
         self.memory.series_writes(beam, block, subband_slot, coarse.keys())
@@ -309,6 +324,9 @@ class Model:
         # Stage 2 with its window reads
         first_valid_block = self.stage2.start(beam, block, epoch_start)
         invalid_groups = self.memory.window_reads(beam, block, subband_slot, delays, first_valid_block)
+        if delays is not None:
+            invalid_groups |= self.word_faults.delay_groups(beam, block, bank)
+            self.word_faults.window_request(beam, block, delays)
         fine = self.stage2.block(beam, block, epoch_start, coarse, delays, self.config.max_delay_blocks,
                                  invalid_groups)
         for tile in sorted(invalid_tiles):
@@ -321,7 +339,9 @@ class Model:
             elif ram == "box_statistics":
                 self.boxcar.statistics_faults.add(beam)
         history_before = sum(self.boxcar.history_faults.values())
+        self.word_faults.box_faults(beam, block, self.boxcar)
         result = self.boxcar.block(beam, *fine, epoch_start, self.detect_settings[bank])
+        self.word_faults.box_results(beam, block, self.boxcar)
         trials = self.config.trials
         if sum(self.boxcar.history_faults.values()) < history_before:
             self.count(UNIT_BOX, 0, beam, trials)
@@ -383,9 +403,18 @@ class Model:
             self.count(UNIT_NRM, 5, token.beam)
             self.unit_log += [LogEntry(UNIT_NRM, 1, token.beam, (token.seq & 0xFFFF) << 16 | channel, subset=True)
                               for channel in range(0, self.config.channels, 2)]
+        if token.has_buffer:
+            for channel in self.word_faults.statistics_channels(token.beam, token.seq):
+                self.normalize.seeded[token.beam, channel:channel + 2] = False
         spectrum = self.normalize.spectrum(token.beam, raw, valid, token.epoch_start,
                                            self.normalize_settings[token.bank])
         self._spectrum(token, spectrum)
+
+    def unit_entries(self) -> List[LogEntry]:
+        return self.unit_log + [LogEntry(*entry) for entry in self.word_faults.log]
+
+    def touched_beams(self) -> set:
+        return self.memory.fault_beams() | self.word_faults.touched
 
     def host_records(self) -> List[List[dict]]:
         """Records as the host ring receives them, per beam."""
@@ -434,6 +463,11 @@ class Model:
             for (counter, beam), value in self.coincidence.counter_values().items():
                 values[(UNIT_COI, counter, beam)] = value
         values.update(self.memory.counts)
+        for key, value in self.word_faults.counts.items():
+            values[key] = values.get(key, 0) + value
+        for unit, counter, beam in self.word_faults.counted_ids():
+            for each in range(self.config.beams) if beam is None else (beam,):
+                values.setdefault((unit, counter, each), 0)
         return values
 
     def counters(self) -> dict:
@@ -536,7 +570,7 @@ def write_fault_files(folder: str, model: Model, counter_values: Dict[tuple, int
     # Invalid-group entries of pmt_sb2 come in bursts that its log queue may
     # shed, so only their presence is checked
     fatal_seq = model.memory.fatal_seq()
-    write_log(folder, model.memory.log + (model.unit_log if fatal_seq is None else []))
+    write_log(folder, model.memory.log + (model.unit_entries() if fatal_seq is None else []))
 
     # After the fatal state only the front end, the spectra taken by pmt_mem
     # and the fault counters of pmt_mem are known. Records released before
@@ -622,6 +656,22 @@ def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
     scrub_counts = {}
     for event in case.get("ecc", []):
         actions += ecc_event(event, model, first_seq, packets, scrub_counts)
+    for event in case.get("ecc_words", []):
+        block = event["block"]
+        actions += [f"hold {hold_frame(packets, first_seq, block)}", f"drain {block}"]
+
+        # Scrubbing stops while table errors are in place, so that every repair
+        # and detection comes from a read of the unit and the counts are exact
+        if any(spec["ram"] in ("plan", "delay") for spec in event["faults"]):
+            actions.append(f"write {pmt_registers.SCRUB_INTERVAL:04x} 00000000")
+        for spec in event["faults"]:
+            actions += model.word_faults.add(((first_seq >> 5) + block) & 0x7FFFFFF, spec, [block] * config.beams)
+        actions.append("resume")
+    tile_fault = None
+    if "window_fault" in case:
+        model.word_faults.add_window(case["window_fault"], first_seq >> 5)
+    if "tile_fault" in case:
+        tile_fault = model.word_faults.add_tile(case["tile_fault"], first_seq >> 5)
     if case.get("trace"):
         model.trace = []
     frame_gap = case.get("frame_gap", 3)
@@ -630,17 +680,18 @@ def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
     for warning in model.reorder.ambiguous:
         print(f"warning: {warning}", file=sys.stderr)
 
-    # Beams the faults do not touch must match the fault-free run bit for bit.
-    # The fatal state touches every beam.
-    if dram_faults and model.memory.fatal_seq() is None:
+    # Beams the faults do not touch must match the fault-free run, apart from
+    # the fields that depend on other beams. The fatal state touches every beam.
+    if (dram_faults or model.word_faults.kinds) and model.memory.fatal_seq() is None:
         clean = Model(config, net, tables["plan_words"], tables["delay_words"], first_seq).run(frames, times)
-        touched = model.memory.fault_beams()
+        touched = model.touched_beams()
         for beam in range(config.beams):
-            if beam not in touched and clean[beam] != records[beam]:
+            if beam not in touched and own_fields(clean[beam]) != own_fields(records[beam]):
                 raise SystemExit(f"beam {beam} is untouched by the faults but its records differ from the "
                                  "fault-free run")
-        if all(clean[beam] == records[beam] for beam in touched):
+        if touched and all(own_fields(clean[beam]) == own_fields(records[beam]) for beam in touched):
             raise SystemExit("the faults change no record, so the case cannot show containment")
+        print(f"beams touched by the faults {sorted(touched)}, the others match the fault-free run")
 
     result = dict(records=records, pulses=pulses, spectra=spectra, noise=noise, band=band, model=model,
                   config=config)
@@ -655,6 +706,12 @@ def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
     if actions:
         with open(os.path.join(folder, "actions.txt"), "w") as handle:
             handle.write("".join(line + "\n" for line in actions))
+    if "window_fault" in case and model.word_faults.window_line is None:
+        raise SystemExit("the window-cache fault names no beam-block of the run")
+    for name, line in (("window_fault.txt", model.word_faults.window_line), ("tile_fault.txt", tile_fault)):
+        if line:
+            with open(os.path.join(folder, name), "w") as handle:
+                handle.write(line)
     with open(os.path.join(folder, "records.txt"), "w") as handle:
         for beam_records in records:
             for record in beam_records:
@@ -686,8 +743,8 @@ def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
         counter_values = {key: value for key, value in counter_values.items() if key[0] != UNIT_DMA}
     if dram_faults:
         write_fault_files(folder, model, counter_values)
-    elif model.unit_log:
-        write_log(folder, model.unit_log)
+    elif model.unit_entries():
+        write_log(folder, model.unit_entries())
     with open(os.path.join(folder, "counters.txt"), "w") as handle:
         for (unit, counter, beam), value in sorted(counter_values.items()):
             handle.write(f"{unit} {counter} {beam} {value}\n")
@@ -699,6 +756,15 @@ def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
               f"trigger messages {len(summary['triggers'])}")
     result["summary"] = summary
     return result
+
+
+# Flags that depend on other beams: vetoed and triggered
+OTHER_BEAM_FLAGS = 0x06
+
+
+def own_fields(records: List[dict]) -> List[dict]:
+    """Records without the fields that other beams decide (coincidence count, veto, trigger)."""
+    return [dict(record, coincidence_count=0, flags=record["flags"] & ~OTHER_BEAM_FLAGS) for record in records]
 
 
 def write_triggers(folder: str, model: "Model"):

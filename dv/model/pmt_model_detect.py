@@ -61,6 +61,31 @@ class Boxcar:
         self.history_faults: Dict[int, int] = {}
         self.statistics_faults: Set[int] = set()
 
+        # Double-bit errors in one word: {(beam, trial): [reads left, lowest age that reads it]}
+        # for the history, and (beam, trial) pairs whose next block starts from reset statistics
+        self.history_word_faults: Dict[tuple, list] = {}
+        self.statistics_word_faults: Set[tuple] = set()
+        self.last_history_faults: List[int] = []
+        self.last_history_word_faults: List[int] = []
+        self.last_statistics_faults: List[int] = []
+
+    def history_fault_trials(self, beam: int, age: int) -> np.ndarray:
+        """Trials whose history read for this block finds a double-bit error."""
+        faulted = np.zeros(self.num_trials, dtype=bool)
+        if self.history_faults.get(beam, 0) > 0 and age >= 2:
+            self.history_faults[beam] -= 1
+            faulted[:] = True
+        self.last_history_word_faults = []
+        for (fault_beam, trial), fault in list(self.history_word_faults.items()):
+            if fault_beam == beam and age >= fault[1]:
+                faulted[trial] = True
+                self.last_history_word_faults.append(trial)
+                fault[0] -= 1
+                if fault[0] == 0:
+                    del self.history_word_faults[(fault_beam, trial)]
+        self.last_history_faults = [int(trial) for trial in np.flatnonzero(faulted)]
+        return faulted
+
     def block(self, beam: int, fine_sum, fine_count, fine_invalid, epoch_start: bool,
               settings: DetectSettings) -> BoxResult:
         trials = self.num_trials
@@ -84,11 +109,14 @@ class Boxcar:
             h_sum[:, 32:] = 0
             h_count[:, 32:] = 0
             h_bad[:, 32:] = 0
-        if self.history_faults.get(beam, 0) > 0 and age >= 2:
-            self.history_faults[beam] -= 1
-            h_sum[:, :] = 0
-            h_count[:, :] = 0
-            h_bad[:, :] = 1
+        # A history read with a double-bit error is invalid for this block only;
+        # the stored samples stay as written
+        stored = (np.concatenate([h_sum[:, 32:], x_sum], axis=1), np.concatenate([h_count[:, 32:], x_count], axis=1),
+                  np.concatenate([h_bad[:, 32:], x_bad], axis=1))
+        faulted = self.history_fault_trials(beam, age)
+        h_sum[faulted, :] = 0
+        h_count[faulted, :] = 0
+        h_bad[faulted, :] = 1
         all_sum = np.concatenate([h_sum, x_sum], axis=1)
         all_count = np.concatenate([h_count, x_count], axis=1)
         all_bad = np.concatenate([h_bad, x_bad], axis=1)
@@ -98,13 +126,21 @@ class Boxcar:
         run_bad = np.concatenate([zero, np.cumsum(all_bad, axis=1)], axis=1)
 
         # Statistics used by this block
+        mu = self.mean[beam].copy()
+        v = self.variance[beam].copy()
+        reset = np.zeros(trials, dtype=bool)
+        self.last_statistics_faults = []
         if age == 0 or beam in self.statistics_faults:
             self.statistics_faults.discard(beam)
-            mu = np.full(trials, _signed16(settings.mean_reset), dtype=np.int64)
-            v = np.full(trials, clamp(settings.variance_reset & 0xFFFF, 16, 65535), dtype=np.int64)
-        else:
-            mu = self.mean[beam].copy()
-            v = self.variance[beam].copy()
+            reset[:] = True
+        for fault_beam, trial in sorted(self.statistics_word_faults):
+            if fault_beam == beam:
+                self.statistics_word_faults.discard((fault_beam, trial))
+                if age > 0:
+                    reset[trial] = True
+                    self.last_statistics_faults.append(trial)
+        mu[reset] = _signed16(settings.mean_reset)
+        v[reset] = clamp(settings.variance_reset & 0xFFFF, 16, 65535)
 
         # Boxes ending at samples 0..31 (index 64 + s in the concatenation)
         end = np.arange(64, 96) + 1
@@ -148,9 +184,7 @@ class Boxcar:
         self.variance[beam] = new_v
 
         # History for the next block
-        self.history_sum[beam] = all_sum[:, 32:]
-        self.history_count[beam] = all_count[:, 32:]
-        self.history_bad[beam] = all_bad[:, 32:]
+        self.history_sum[beam], self.history_count[beam], self.history_bad[beam] = stored
         self.age[beam] = min(age + 1, 2)
         self.last_age = age
         return BoxResult(best_valid, best_index, np.where(best_valid, best_snr, 0),

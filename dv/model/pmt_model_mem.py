@@ -23,15 +23,16 @@ counts from the first spectrum of that block (negative for history), and
 model's fault file: the byte address of the burst and how many bursts of its
 ID cover that address up to and including the one that fails.
 
-A tile read may instead get ``resp`` LATE (its response comes ``delay``
-cycles late, after the response timeout) or DROP (it never comes). Every tile
-read outstanding at the timeout fails. The LPDDR5 model answers an ID in
-order, so these are the failing read and the ``outstanding`` - 1 reads issued
-after it, which a fault early in a tile keeps inside that tile. A late
-response is counted in and the ID recovers. A dropped one leads to the second
-timeout, which is fatal: from then on the model treats every tile and group
-as invalid, which holds only for the records released before the fatal state
-in the design, so such a case is compared as a prefix.
+Any fault may instead have ``resp`` LATE (its response comes ``delay``
+cycles late, after the response timeout) or DROP (it never comes). Every burst
+outstanding on the ID at the timeout fails. The LPDDR5 model answers an ID in
+order, so these are the failing burst and the ``outstanding`` - 1 bursts of
+the ID issued after it, which a fault early in a tile, a window group or a
+block's series writes keeps inside that beam-block. A failed write marks its
+slot bad. A late response is counted in and the ID recovers. A dropped one
+leads to the second timeout, which is fatal: from then on the model treats
+every tile and group as invalid, which holds only for the records released
+before the fatal state in the design, so such a case is compared as a prefix.
 """
 
 import dataclasses
@@ -100,8 +101,10 @@ class Memory:
                              **{key: spec[key] for key in ("spectrum", "tile", "subband", "trial", "group", "delay",
                                                            "outstanding") if key in spec})
                        for spec in faults]
-        self.failing = 0
+        # Bursts of each ID still to fail after a timeout
+        self.failing = {identifier: 0 for identifier in IDS.values()}
         self.fatal = False
+        self.touched: Set[int] = set()
         for fault in self.faults:
             if fault.client not in IDS:
                 raise ValueError(f"unknown DRAM client {fault.client}")
@@ -145,11 +148,18 @@ class Memory:
     def input_write(self, beam: int, block: int, slot: int, seq: int):
         address = self.input_address(beam, slot, seq)
         occurrence = self._access("input", address)
+        if self._cut("input", beam, block):
+            self.input_bad[beam].add(slot)
+            return
         fault = self._fault("input", beam, block, spectrum=(seq - 32 * block) & 0xFFFFFFFF)
         if fault is None:
             return
         self._hit(fault, address, occurrence)
         self.input_bad[beam].add(slot)
+        if fault.kind in ("LATE", "DROP"):
+            self._timeout(fault, beam, block)
+            return
+        self.touched.add(beam)
         self._count(UNIT_MEM, INPUT_WRITE_ERROR, beam)
         self.log.append(LogEntry(UNIT_MEM, INPUT_WRITE_ERROR, beam, fault.resp << 30 | block))
 
@@ -178,39 +188,54 @@ class Memory:
                     continue
                 address = self.input_address(beam, read_slot, seq) + TILE_BYTES * tile
                 occurrence = self._access("tile", address)
-                if self.failing:
-                    self.failing -= 1
-                    self._count(UNIT_MEM, TILE_READ_ERROR, beam)
+                if self._cut("tile", beam, seq >> 5):
                     invalid.add(tile)
                     continue
                 fault = self._fault("tile", beam, block, spectrum=t, tile=tile)
                 if fault is not None and fault.kind in ("LATE", "DROP"):
                     self._hit(fault, address, occurrence)
-                    self._timeout(fault, beam)
+                    self._timeout(fault, beam, seq >> 5)
                     invalid.add(tile)
                 elif fault is not None:
                     self._hit(fault, address, occurrence)
+                    self.touched.add(beam)
                     self._count(UNIT_MEM, TILE_READ_ERROR, beam)
                     self.log.append(LogEntry(UNIT_MEM, TILE_READ_ERROR, beam, fault.resp << 30 | (seq >> 5)))
                     invalid.add(tile)
         return invalid
 
-    def _timeout(self, fault: Fault, beam: int):
-        # The reads cut by the timeout are logged with response 0 and their own block
+    def _timeout(self, fault: Fault, beam: int, block: int):
         identifier = IDS[fault.client]
-        self.failing = fault.outstanding - 1
-        self._count(UNIT_MEM, TILE_READ_ERROR, beam)
+        self.failing[identifier] = fault.outstanding
+        self._cut(fault.client, beam, block, logged=fault.kind == "LATE")
         self._count(UNIT_MEM, TIMEOUT_ID0 + identifier, 0)
         self.log.append(LogEntry(UNIT_MEM, TIMEOUT_ID0 + identifier, 0, fault.outstanding, mask=0xFFFF))
+
+        # In the fatal state every request fails, and only the records before it are compared
         if fault.kind == "DROP":
             self.fatal = True
+            self.failing[identifier] = 0
             self._count(UNIT_MEM, FATAL, 0)
             self.log.append(LogEntry(UNIT_MEM, FATAL, 0, identifier, mask=0x3))
         else:
             self._count(UNIT_MEM, LATE_ID0 + identifier, 0, fault.outstanding)
             self.log.append(LogEntry(UNIT_MEM, RECOVERED_ID0 + identifier, 0, fault.outstanding, mask=0xFFFF))
-        for _ in range(fault.outstanding if fault.kind == "LATE" else 0):
-            self.log.append(LogEntry(UNIT_MEM, TILE_READ_ERROR, beam, 0, mask=0xC0000000, subset=True))
+
+    def _cut(self, client: str, beam: int, block: int, logged: bool = True) -> bool:
+        """True when this burst is one of those cut by a timeout; counts and logs it."""
+        identifier = IDS[client]
+        if not self.failing[identifier]:
+            return False
+        self.failing[identifier] -= 1
+        self.touched.add(beam)
+        counter = (INPUT_WRITE_ERROR, SERIES_WRITE_ERROR, TILE_READ_ERROR, WINDOW_READ_ERROR)[identifier]
+        self._count(UNIT_MEM, counter, beam)
+
+        # Cut bursts are logged with response 0. The log queue of pmt_mem may
+        # shed some of a run of them, so each entry is only allowed.
+        if logged:
+            self.log.append(LogEntry(UNIT_MEM, counter, beam, block & BLOCK_MASK, mask=0xC7FFFFFF, subset=True))
+        return True
 
     # Subband ring
     def grant(self, beam: int) -> int:
@@ -224,9 +249,17 @@ class Memory:
         for subband, trial in sorted(series_keys):
             address = self.series_address(beam, subband, trial, slot)
             occurrence = self._access("series", address)
+            if self._cut("series", beam, block):
+                self.subband_bad[beam].add(slot)
+                continue
             fault = self._fault("series", beam, block, subband=subband, trial=trial)
-            if fault is not None:
+            if fault is not None and fault.kind in ("LATE", "DROP"):
                 self._hit(fault, address, occurrence)
+                self.subband_bad[beam].add(slot)
+                self._timeout(fault, beam, block)
+            elif fault is not None:
+                self._hit(fault, address, occurrence)
+                self.touched.add(beam)
                 self.subband_bad[beam].add(slot)
                 self._count(UNIT_MEM, SERIES_WRITE_ERROR, beam)
                 self.log.append(LogEntry(UNIT_MEM, SERIES_WRITE_ERROR, beam, fault.resp << 30 | block))
@@ -247,7 +280,7 @@ class Memory:
                 beats = 3 if align <= 1 else 4
                 first = start - align
                 guard = bad = False
-                dram = []
+                segments: List[Tuple[int, List[int]]] = []
                 for beat in range(beats):
                     sample = first + 16 * beat
                     read_block = sample >> 5
@@ -261,23 +294,47 @@ class Memory:
                     elif read_slot in self.subband_bad[beam]:
                         bad = True
                     else:
-                        dram.append(self.series_address(beam, subband, trial, read_slot) + 32 * (sample >> 4 & 1))
+                        address = self.series_address(beam, subband, trial, read_slot) + 32 * (sample >> 4 & 1)
+                        if segments and segments[-1][0] == read_block:
+                            segments[-1][1].append(address)
+                        else:
+                            segments.append((read_block, [address]))
                 if guard:
                     self._count(UNIT_MEM, WINDOW_GUARD, beam)
                     invalid.add(group)
                 if bad:
                     self._count(UNIT_MEM, WINDOW_BAD_SLOT, beam)
                     invalid.add(group)
+
+                # Neighbouring DRAM segments share a burst unless the second
+                # starts at slot 0 of the ring or on a 4 KB page
+                bursts: List[Tuple[int, List[int]]] = []
+                previous_block = None
+                for read_block, addresses in segments:
+                    joined = previous_block is not None and read_block == previous_block + 1 \
+                        and (addresses[0] - self.config.subband_ring_base) % (self.config.ring_blocks * SLOT_BYTES) \
+                        and addresses[0] % 4096
+                    if joined:
+                        bursts[-1][1].extend(addresses)
+                    else:
+                        bursts.append((read_block & BLOCK_MASK, list(addresses)))
+                    previous_block = read_block
+
+                # A burst's log entry names the block of its first segment
                 fault = self._fault("window", beam, block, group=group, subband=subband)
-                for index, address in enumerate(dram):
-                    occurrence = self._access("window", address)
-                    if index == 0 and fault is not None:
-                        self._hit(fault, address, occurrence)
+                for index, (read_block, burst) in enumerate(bursts):
+                    occurrences = [self._access("window", address) for address in burst]
+                    if self.fatal or self._cut("window", beam, read_block):
+                        invalid.add(group)
+                    elif index == 0 and fault is not None and fault.kind in ("LATE", "DROP"):
+                        self._hit(fault, burst[0], occurrences[0])
+                        self._timeout(fault, beam, read_block)
+                        invalid.add(group)
+                    elif index == 0 and fault is not None:
+                        self._hit(fault, burst[0], occurrences[0])
+                        self.touched.add(beam)
                         self._count(UNIT_MEM, WINDOW_READ_ERROR, beam)
-                        # A window burst can span two blocks and the specification does not say
-                        # which one the log names, so only the response is compared
-                        self.log.append(LogEntry(UNIT_MEM, WINDOW_READ_ERROR, beam, fault.resp << 30,
-                                                 mask=0xC0000000))
+                        self.log.append(LogEntry(UNIT_MEM, WINDOW_READ_ERROR, beam, fault.resp << 30 | read_block))
                         invalid.add(group)
         return invalid
 
@@ -293,9 +350,10 @@ class Memory:
         return lines
 
     def fault_beams(self) -> Set[int]:
-        return {fault.beam for fault in self.faults}
+        """Beams with a burst that failed, whether named by a fault or cut by a timeout."""
+        return self.touched | {fault.beam for fault in self.faults}
 
     def fatal_seq(self) -> Optional[int]:
-        """First sequence of the block whose tile read is dropped, None without a fatal fault."""
+        """First sequence of the block whose burst is dropped, None without a fatal fault."""
         blocks = [fault.block for fault in self.faults if fault.kind == "DROP"]
         return 32 * blocks[0] & 0xFFFFFFFF if blocks else None

@@ -322,6 +322,28 @@ def test_box_single_sample():
     assert box.mean[0, 1] == 0 and box.variance[0, 1] == 1025 + ((-1025 * 8192 + 65536) >> 17)
 
 
+def test_history_fault_holds_one_block():
+    box = pmt_model_detect.Boxcar(1, 256, 8)
+    settings = pmt_model_detect.DetectSettings()
+    fine_sum = np.full((8, 32), 64, dtype=np.int64)
+    fine_count = np.full((8, 32), 256, dtype=np.int64)
+    invalid = np.zeros((8, 32), dtype=bool)
+    for block in range(2):
+        box.block(0, fine_sum, fine_count, invalid, block == 0, settings)
+
+    # The word of trial 3 holding the previous beam-block is read by two beam-blocks,
+    # and only the box of one sample fits inside the block at sample 0
+    box.history_word_faults[(0, 3)] = [2, 1]
+    for _ in range(2):
+        result = box.block(0, fine_sum, fine_count, invalid, False, settings)
+        assert box.last_history_word_faults == [3]
+        assert result.width_index[3, 0] == 0 and result.width_index[2, 0] == 6
+
+    # The stored samples were never marked, so the third beam-block is whole again
+    result = box.block(0, fine_sum, fine_count, invalid, False, settings)
+    assert box.last_history_word_faults == [] and result.width_index[3, 0] == 6
+
+
 def _result(events, trials=64):
     shape = (trials, 32)
     result = pmt_model_detect.BoxResult(np.zeros(shape, dtype=bool), np.zeros(shape, dtype=np.int64),

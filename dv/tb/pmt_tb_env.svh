@@ -248,12 +248,15 @@ class pmt_tb_env;
   //   commit_wait       wait until no commit is pending and the inactive
   //                     bank is free
   //   write ADDR DATA   register write that must return OKAY
-  //   inject RAM BITS   flip BITS bits of every word of a RAM (tb_pmt_top)
+  //   inject RAM BITS [WORD]
+  //                     flip BITS bits of every word of a RAM, or of word WORD
+  //                     only (tb_pmt_top)
   //   wait CYCLES       wait core cycles
   //   resume            release the stream
   // The ring service pauses from hold to resume.
   string       inject_ram;
   int unsigned inject_bits;
+  int          inject_word;
   bit          inject_pending;
 
   localparam int unsigned SB2_BLOCKS = 0;
@@ -316,13 +319,20 @@ class pmt_tb_env;
           registers.write_okay(address[15:0], data);
         end
         "inject": begin
-          void'($sscanf(line, "inject %s %d", name, number));
+          inject_word = -1;
+          void'($sscanf(line, "inject %s %d %d", name, number, inject_word));
           inject_ram     = name;
           inject_bits    = number;
           inject_pending = 1'b1;
           while (inject_pending) @(posedge axil_vif.clk);
-          pmt_tb_log::note("env", $sformatf(
-                           "%0d-bit errors written into every word of %s", number, name));
+          if (inject_word < 0) begin
+            pmt_tb_log::note("env", $sformatf(
+                             "%0d-bit errors written into every word of %s", number, name));
+          end else begin
+            pmt_tb_log::note("env", $sformatf(
+                             "%0d-bit error written into word %0d of %s", number, inject_word, name
+                             ));
+          end
         end
         "wait": begin
           void'($sscanf(line, "wait %d", number));

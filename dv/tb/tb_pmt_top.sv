@@ -315,8 +315,289 @@ module tb_pmt_top #(
 
   always @(posedge clk) begin
     if (env != null && env.inject_pending) begin
-      inject(env.inject_ram, env.inject_bits);
+      if (env.inject_word < 0) inject(env.inject_ram, env.inject_bits);
+      else inject_word(env.inject_ram, env.inject_bits, env.inject_word);
       env.inject_pending = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Errors written into one word of RAM storage
+  // ---------------------------------------------------------------------------
+  // Paths of the reduced-size design:
+  //   dut.u_nrm.u_stats.u_ram.u_ram.storage
+  //   dut.u_box.u_history.u_history_ram.u_ram.storage
+  //   dut.u_box.u_history.u_statistics_ram.u_ram.storage
+  //   dut.u_sb1.u_table.u_entries.g_copy[0..1].u_copy.u_ram.storage
+  //   dut.u_sb2.u_table.u_first.g_copy[0..1].u_copy.u_ram.storage
+  //   dut.u_sb2.u_table.u_second.g_copy[0..1].u_copy.u_ram.storage
+  //   dut.u_sb2.u_sum.g_cache[0..31].u_cache (write port) and .u_ram.storage
+  //   dut.u_sb1.u_lanes.g_bank[0..15].u_tile_a and u_tile_b (write port) and .u_ram.storage
+  //   dut.window_read and dut.tile_read (request and response signals)
+  `define PMT_TB_FLIP_WORD(STORAGE) \
+    if (word >= $size(STORAGE)) begin \
+      pmt_tb_log::error("inject", $sformatf("word %0d is outside %s", word, ram)); \
+    end else begin \
+      STORAGE[word][0] = ~STORAGE[word][0]; \
+      if (bits > 1) STORAGE[word][1] = ~STORAGE[word][1]; \
+    end
+
+  task automatic inject_word(string ram, int unsigned bits, int unsigned word);
+    case (ram)
+      "nrm_statistics": begin
+        `PMT_TB_FLIP_WORD(dut.u_nrm.u_stats.u_ram.u_ram.storage)
+      end
+      "box_history": begin
+        `PMT_TB_FLIP_WORD(dut.u_box.u_history.u_history_ram.u_ram.storage)
+      end
+      "box_statistics": begin
+        `PMT_TB_FLIP_WORD(dut.u_box.u_history.u_statistics_ram.u_ram.storage)
+      end
+      "plan_copy0": begin
+        `PMT_TB_FLIP_WORD(dut.u_sb1.u_table.u_entries.g_copy[0].u_copy.u_ram.storage)
+      end
+      "plan_copy1": begin
+        `PMT_TB_FLIP_WORD(dut.u_sb1.u_table.u_entries.g_copy[1].u_copy.u_ram.storage)
+      end
+      "delay_first_copy0": begin
+        `PMT_TB_FLIP_WORD(dut.u_sb2.u_table.u_first.g_copy[0].u_copy.u_ram.storage)
+      end
+      "delay_first_copy1": begin
+        `PMT_TB_FLIP_WORD(dut.u_sb2.u_table.u_first.g_copy[1].u_copy.u_ram.storage)
+      end
+      "delay_second_copy0": begin
+        `PMT_TB_FLIP_WORD(dut.u_sb2.u_table.u_second.g_copy[0].u_copy.u_ram.storage)
+      end
+      "delay_second_copy1": begin
+        `PMT_TB_FLIP_WORD(dut.u_sb2.u_table.u_second.g_copy[1].u_copy.u_ram.storage)
+      end
+      default: pmt_tb_log::error("inject", $sformatf("unknown RAM %s", ram));
+    endcase
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Errors written into a live word between its write and its read
+  // ---------------------------------------------------------------------------
+  // A window-cache word is followed from its window request to its response
+  // beat, and the write of the named lane at the address that the request's
+  // cache slot gives is the word to corrupt. A tile-buffer word is followed
+  // from its tile read, and the tile-buffer write carrying the data of the
+  // response beat is the word to corrupt. Ports are sampled at the falling
+  // edge, where they hold what the next rising edge takes, and the bits are
+  // flipped at the falling edge after the write has landed.
+  localparam int unsigned CACHE_LANES = 32;
+  localparam int unsigned TILE_BANKS = 16;
+
+  typedef struct packed {
+    int unsigned beam;
+    int unsigned subband;
+    int unsigned first_seq;
+    int unsigned tag;
+    bit          current;
+  } window_request_t;
+
+  typedef struct packed {
+    int unsigned beam;
+    int unsigned seq;
+    int unsigned tile;
+  } tile_request_t;
+
+  // Write ports of the lanes and banks
+  logic                          cache_write_enable [CACHE_LANES];
+  int unsigned                   cache_write_address[CACHE_LANES];
+  logic                          tile_write_enable  [ TILE_BANKS];
+  int unsigned                   tile_write_address [ TILE_BANKS];
+  logic        [DRAM_DATA_W-1:0] tile_write_data    [ TILE_BANKS];
+
+  for (genvar lane = 0; lane < CACHE_LANES; lane++) begin : g_cache_port
+    assign cache_write_enable[lane]  = dut.u_sb2.u_sum.g_cache[lane].u_cache.write_enable;
+    assign cache_write_address[lane] = int'(dut.u_sb2.u_sum.g_cache[lane].u_cache.write_address);
+  end
+
+  for (genvar bank = 0; bank < TILE_BANKS; bank++) begin : g_tile_port
+    assign tile_write_enable[bank]  = dut.u_sb1.u_lanes.g_bank[bank].u_tile_a.write_enable;
+    assign tile_write_address[bank] = int'(dut.u_sb1.u_lanes.g_bank[bank].u_tile_a.write_address);
+    assign tile_write_data[bank]    = dut.u_sb1.u_lanes.g_bank[bank].u_tile_a.write_data;
+  end
+
+  // Targets from +window_fault and +tile_fault
+  window_request_t                   window_requests       [$];
+  window_request_t                   window_target;
+  int unsigned                       window_target_beat;
+  int unsigned                       window_target_lane;
+  int unsigned                       window_target_half;
+  int unsigned                       window_target_block;
+  bit                                window_block_started;
+  int unsigned                       window_target_address;
+  int unsigned                       window_response_beat;
+  bit                                window_fault_armed;
+  bit                                window_fault_seen;
+  longint unsigned                   window_flip_cycle;
+  int unsigned                       window_faults_hit;
+
+  tile_request_t                     tile_requests         [$];
+  tile_request_t                     tile_target;
+  int unsigned                       tile_target_beat;
+  int unsigned                       tile_response_beat;
+  logic            [DRAM_DATA_W-1:0] tile_target_data;
+  bit                                tile_fault_armed;
+  bit                                tile_fault_seen;
+  int unsigned                       tile_flip_bank;
+  int unsigned                       tile_flip_address;
+  longint unsigned                   tile_flip_cycle;
+  int unsigned                       tile_faults_hit;
+
+  initial begin
+    string path;
+    int    fd;
+    window_fault_armed = 1'b0;
+    window_fault_seen  = 1'b0;
+    window_block_started = 1'b0;
+    window_faults_hit  = 0;
+    window_flip_cycle  = 0;
+    tile_fault_armed   = 1'b0;
+    tile_fault_seen    = 1'b0;
+    tile_faults_hit    = 0;
+    tile_flip_cycle    = 0;
+    if ($value$plusargs("window_fault=%s", path)) begin
+      fd = $fopen(path, "r");
+      if (fd == 0 || $fscanf(
+              fd,
+              "%d %d %h %d %d %d %h",
+              window_target.beam,
+              window_target.subband,
+              window_target.first_seq,
+              window_target_beat,
+              window_target_lane,
+              window_target_half,
+              window_target_block
+          ) != 7) begin
+        $fatal(1, "cannot read the window-cache fault from %s", path);
+      end
+      $fclose(fd);
+      window_fault_armed = 1'b1;
+    end
+    if ($value$plusargs("tile_fault=%s", path)) begin
+      fd = $fopen(path, "r");
+      if (fd == 0 || $fscanf(
+              fd,
+              "%d %h %d %d",
+              tile_target.beam,
+              tile_target.seq,
+              tile_target.tile,
+              tile_target_beat
+          ) != 4) begin
+        $fatal(1, "cannot read the tile-buffer fault from %s", path);
+      end
+      $fclose(fd);
+      tile_fault_armed = 1'b1;
+    end
+  end
+
+  // Window requests and responses. A first sequence can recur in another
+  // block of the beam, so only requests made after stage 2 has taken the
+  // target beam-block's token can match.
+  always @(negedge clk) begin
+    if (!reset_n) begin
+      window_requests.delete();
+      window_response_beat = 0;
+      window_block_started = 1'b0;
+    end else if (window_fault_armed && !window_fault_seen) begin
+      if (dut.sb2_token.valid && dut.sb2_token.ready) begin
+        window_block_started = int'(dut.sb2_token.token.beam) == window_target.beam &&
+            int'(dut.sb2_token.token.block) == window_target_block;
+      end
+      if (dut.window_read.req_valid && dut.window_read.req_ready) begin
+        window_requests.push_back('{int'(dut.window_read.req_beam),
+                                  int'(dut.window_read.req_subband),
+                                  int'(dut.window_read.req_first_seq),
+                                  int'(dut.window_read.req_tag), window_block_started});
+      end
+      if (dut.window_read.rsp_valid && window_requests.size() > 0) begin
+        if (window_requests[0].current && window_requests[0].beam == window_target.beam &&
+            window_requests[0].subband == window_target.subband &&
+            window_requests[0].first_seq == window_target.first_seq &&
+            window_response_beat == window_target_beat) begin
+          window_fault_seen = 1'b1;
+          window_target_address = 2 * (NUM_SUBBANDS * (window_requests[0].tag / 32) +
+                                       window_target.subband) + window_target_half;
+        end
+        if (dut.window_read.rsp_last) begin
+          void'(window_requests.pop_front());
+          window_response_beat = 0;
+        end else begin
+          window_response_beat++;
+        end
+      end
+    end
+    if (window_fault_seen && cache_write_enable[window_target_lane] &&
+        cache_write_address[window_target_lane] == window_target_address) begin
+      window_fault_seen  = 1'b0;
+      window_fault_armed = 1'b0;
+      window_flip_cycle  = cycles + 1;
+    end
+  end
+
+  // Tile reads and responses
+  always @(negedge clk) begin
+    if (!reset_n) begin
+      tile_requests.delete();
+      tile_response_beat = 0;
+    end else if (tile_fault_armed && !tile_fault_seen) begin
+      if (dut.tile_read.req_valid && dut.tile_read.req_ready) begin
+        tile_requests.push_back('{int'(dut.tile_read.req_beam), int'(dut.tile_read.req_seq),
+                                int'(dut.tile_read.req_tile)});
+      end
+      if (dut.tile_read.rsp_valid && tile_requests.size() > 0) begin
+        if (tile_requests[0] == tile_target && tile_response_beat == tile_target_beat) begin
+          tile_fault_seen  = 1'b1;
+          tile_target_data = dut.tile_read.rsp_data;
+        end
+        if (dut.tile_read.rsp_last) begin
+          void'(tile_requests.pop_front());
+          tile_response_beat = 0;
+        end else begin
+          tile_response_beat++;
+        end
+      end
+    end
+    for (int bank = 0; bank < TILE_BANKS; bank++) begin
+      if (tile_fault_seen && tile_write_enable[bank] && tile_write_data[bank] == tile_target_data) begin
+        tile_fault_seen   = 1'b0;
+        tile_fault_armed  = 1'b0;
+        tile_flip_bank    = bank;
+        tile_flip_address = tile_write_address[bank];
+        tile_flip_cycle   = cycles + 1;
+      end
+    end
+  end
+
+  // Flips, one falling edge after the write
+  for (genvar lane = 0; lane < CACHE_LANES; lane++) begin : g_window_flip
+    always @(negedge clk) begin
+      if (window_flip_cycle != 0 && window_flip_cycle == cycles && window_target_lane == lane) begin
+        dut.u_sb2.u_sum.g_cache[lane].u_cache.u_ram.storage[window_target_address][1:0] =
+            ~dut.u_sb2.u_sum.g_cache[lane].u_cache.u_ram.storage[window_target_address][1:0];
+        window_faults_hit++;
+        $display("window fault: lane %0d address %0d corrupted at cycle %0d", lane,
+                 window_target_address, cycles);
+      end
+    end
+  end
+
+  // Copies a and b of a bank hold the same words for the two read ports, so
+  // both are corrupted
+  for (genvar bank = 0; bank < TILE_BANKS; bank++) begin : g_tile_flip
+    always @(negedge clk) begin
+      if (tile_flip_cycle != 0 && tile_flip_cycle == cycles && tile_flip_bank == bank) begin
+        dut.u_sb1.u_lanes.g_bank[bank].u_tile_a.u_ram.storage[tile_flip_address][1:0] =
+            ~dut.u_sb1.u_lanes.g_bank[bank].u_tile_a.u_ram.storage[tile_flip_address][1:0];
+        dut.u_sb1.u_lanes.g_bank[bank].u_tile_b.u_ram.storage[tile_flip_address][1:0] =
+            ~dut.u_sb1.u_lanes.g_bank[bank].u_tile_b.u_ram.storage[tile_flip_address][1:0];
+        tile_faults_hit++;
+        $display("tile fault: bank %0d address %0d corrupted at cycle %0d", bank,
+                 tile_flip_address, cycles);
+      end
     end
   end
 
@@ -442,6 +723,12 @@ module tb_pmt_top #(
     endcase
 
     env.report();
+    if (window_fault_armed && window_faults_hit == 0) begin
+      pmt_tb_log::error("test", "the window-cache fault found no write of its word");
+    end
+    if (tile_fault_armed && tile_faults_hit == 0) begin
+      pmt_tb_log::error("test", "the tile-buffer fault found no write of its word");
+    end
     if (dram.address_faults_hit != dram.address_faults.size()) begin
       pmt_tb_log::error("test", $sformatf(
                         "%0d of %0d DRAM faults of the case found their burst",
