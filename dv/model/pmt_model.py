@@ -16,11 +16,12 @@ S/N and clustering (pmt_model_detect), and the coincidence veto with its
 trigger messages (pmt_model_coi). Records leave in the order the host
 ring receives them per beam, with no drops, so a case must keep the ring
 large enough, or switch it off (host_ring_entries 0), in which case every
-record is dropped and counted. Timing-dependent behaviour is outside the model: DRAM errors
-and timeouts, ECC errors, pool overruns, the lost-beam timeout and host ring
-backpressure that fills the ring. Bank 1 holds the tables and settings of the
-case and is committed for the first block with a new epoch; bank 0 keeps its
-reset values and no tables.
+record is dropped and counted. DRAM error responses and timeouts
+(pmt_model_mem) and double-bit errors (pmt_model_ecc) are modelled where the
+case names the burst or word they hit. Pool overruns and host ring
+backpressure that fills the ring depend on timing and stay outside the model.
+Bank 1 holds the tables and settings of the case and is committed for the
+first block with a new epoch; bank 0 keeps its reset values and no tables.
 
 Test case description (JSON)
 ----------------------------
