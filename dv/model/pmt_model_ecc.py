@@ -166,16 +166,21 @@ class WordFaults:
         if spec is None or (spec["beam"], spec["block"]) != (beam, block):
             return
         group, subband = spec["group"], spec["subband"]
-        start = 32 * block - int(delays.base[group, subband]) - 15
-        align = start % 16
-        first_seq = (start - align) & 0xFFFFFFFF
+        def window_start(each: int) -> int:
+            start = 32 * block - int(delays.base[each, subband]) - 15
+            return start - start % 16
+
+        # Earlier groups of the block can ask for the same window of the subband
+        align = (32 * block - int(delays.base[group, subband]) - 15) % 16
+        first_seq = window_start(group) & 0xFFFFFFFF
+        occurrence = sum(1 for each in range(group) if window_start(each) == window_start(group))
 
         # Window position 31 + a is read by every trial of the group. Its cache
         # address 2 (S q + s) + p div 32 depends on the slot q, which the
         # testbench takes from the request's tag.
         position = 31 + align
         self.window_line = (f"{beam} {subband} {first_seq:x} {position // 16} {position % CACHE_LANES} "
-                            f"{position // CACHE_LANES} {block:x}\n")
+                            f"{position // CACHE_LANES} {block:x} {occurrence}\n")
 
     # --------------------------------------------------------------------------
     # Effects

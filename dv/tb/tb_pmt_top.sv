@@ -393,7 +393,7 @@ module tb_pmt_top #(
     int unsigned subband;
     int unsigned first_seq;
     int unsigned tag;
-    bit          current;
+    bit          target;
   } window_request_t;
 
   typedef struct packed {
@@ -421,12 +421,14 @@ module tb_pmt_top #(
   end
 
   // Targets from +window_fault and +tile_fault
-  window_request_t                   window_requests       [$];
+  window_request_t                   window_requests          [$];
   window_request_t                   window_target;
   int unsigned                       window_target_beat;
   int unsigned                       window_target_lane;
   int unsigned                       window_target_half;
   int unsigned                       window_target_block;
+  int unsigned                       window_target_occurrence;
+  int unsigned                       window_matches;
   bit                                window_block_started;
   int unsigned                       window_target_address;
   int unsigned                       window_response_beat;
@@ -435,7 +437,7 @@ module tb_pmt_top #(
   longint unsigned                   window_flip_cycle;
   int unsigned                       window_faults_hit;
 
-  tile_request_t                     tile_requests         [$];
+  tile_request_t                     tile_requests            [$];
   tile_request_t                     tile_target;
   int unsigned                       tile_target_beat;
   int unsigned                       tile_response_beat;
@@ -463,15 +465,16 @@ module tb_pmt_top #(
       fd = $fopen(path, "r");
       if (fd == 0 || $fscanf(
               fd,
-              "%d %d %h %d %d %d %h",
+              "%d %d %h %d %d %d %h %d",
               window_target.beam,
               window_target.subband,
               window_target.first_seq,
               window_target_beat,
               window_target_lane,
               window_target_half,
-              window_target_block
-          ) != 7) begin
+              window_target_block,
+              window_target_occurrence
+          ) != 8) begin
         $fatal(1, "cannot read the window-cache fault from %s", path);
       end
       $fclose(fd);
@@ -496,28 +499,37 @@ module tb_pmt_top #(
 
   // Window requests and responses. A first sequence can recur in another
   // block of the beam, so only requests made after stage 2 has taken the
-  // target beam-block's token can match.
+  // target beam-block's token are counted.
   always @(negedge clk) begin
     if (!reset_n) begin
       window_requests.delete();
       window_response_beat = 0;
       window_block_started = 1'b0;
+      window_matches = 0;
     end else if (window_fault_armed && !window_fault_seen) begin
       if (dut.sb2_token.valid && dut.sb2_token.ready) begin
         window_block_started = int'(dut.sb2_token.token.beam) == window_target.beam &&
             int'(dut.sb2_token.token.block) == window_target_block;
+        window_matches = 0;
       end
+
+      // Several groups of the block can ask for the same window of a
+      // subband, so the target is the request of the given occurrence
       if (dut.window_read.req_valid && dut.window_read.req_ready) begin
-        window_requests.push_back('{int'(dut.window_read.req_beam),
-                                  int'(dut.window_read.req_subband),
-                                  int'(dut.window_read.req_first_seq),
-                                  int'(dut.window_read.req_tag), window_block_started});
+        bit target;
+        target = window_block_started && int'(dut.window_read.req_beam) == window_target.beam &&
+            int'(dut.window_read.req_subband) == window_target.subband &&
+            int'(dut.window_read.req_first_seq) == window_target.first_seq;
+        if (target) begin
+          target = window_matches == window_target_occurrence;
+          window_matches++;
+        end
+        window_requests.push_back(
+            '{int'(dut.window_read.req_beam), int'(dut.window_read.req_subband),
+            int'(dut.window_read.req_first_seq), int'(dut.window_read.req_tag), target});
       end
       if (dut.window_read.rsp_valid && window_requests.size() > 0) begin
-        if (window_requests[0].current && window_requests[0].beam == window_target.beam &&
-            window_requests[0].subband == window_target.subband &&
-            window_requests[0].first_seq == window_target.first_seq &&
-            window_response_beat == window_target_beat) begin
+        if (window_requests[0].target && window_response_beat == window_target_beat) begin
           window_fault_seen = 1'b1;
           window_target_address = 2 * (NUM_SUBBANDS * (window_requests[0].tag / 32) +
                                        window_target.subband) + window_target_half;

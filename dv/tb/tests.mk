@@ -535,11 +535,10 @@ top_commit_band_PRE   := $(TB_CASES) dv/tests/cases/top_commit_band/case.json $(
 top_commit_band_ARGS  := +test=stream +case=$(call TB_DIR,top_commit_band) +truncated_count=0 +seed=42 \
                       +lpddr5_seed=42 +lpddr5_stall=20
 
-# Known issue: the live window-cache and tile-buffer tests failed their first run
-# because the testbench corrupted the word of an earlier beam-block with the
-# same window start and because the model allowed too few double-bit log
-# entries. Both are corrected and not yet rerun.
-KNOWN_ISSUES += top_ecc_tile top_ecc_window top_ecc_window_storm
+# Known issue: top_ecc_window corrupted the window of group 3 instead of group 4,
+# which asks for the same window of subband 3 in that beam-block. The testbench
+# now counts the requests of that window; the test has not been rerun.
+KNOWN_ISSUES += top_ecc_window
 
 # -----------------------------------------------------------------------------
 # Long runs outside CI
