@@ -249,8 +249,7 @@ class pmt_tb_env;
   //                     bank is free
   //   write ADDR DATA   register write that must return OKAY
   //   inject RAM BITS [WORD]
-  //                     flip BITS bits of every word of a RAM, or of word WORD
-  //                     only (tb_pmt_top)
+  //                     flip BITS bits of every word of a RAM, or of one word
   //   wait CYCLES       wait core cycles
   //   resume            release the stream
   // The ring service pauses from hold to resume.
@@ -269,6 +268,7 @@ class pmt_tb_env;
     string              command;
     string              name;
     int unsigned        number;
+    int                 word;
     logic        [31:0] address;
     logic        [31:0] data;
     logic        [31:0] value;
@@ -319,20 +319,15 @@ class pmt_tb_env;
           registers.write_okay(address[15:0], data);
         end
         "inject": begin
-          inject_word = -1;
-          void'($sscanf(line, "inject %s %d %d", name, number, inject_word));
+          if ($sscanf(line, "inject %s %d %d", name, number, word) != 3) word = -1;
           inject_ram     = name;
           inject_bits    = number;
+          inject_word    = word;
           inject_pending = 1'b1;
           while (inject_pending) @(posedge axil_vif.clk);
-          if (inject_word < 0) begin
-            pmt_tb_log::note("env", $sformatf(
-                             "%0d-bit errors written into every word of %s", number, name));
-          end else begin
-            pmt_tb_log::note("env", $sformatf(
-                             "%0d-bit error written into word %0d of %s", number, inject_word, name
-                             ));
-          end
+          pmt_tb_log::note(
+              "env", $sformatf(
+              "%0d-bit errors written into %s (word %0d, -1 for every word)", number, name, word));
         end
         "wait": begin
           void'($sscanf(line, "wait %d", number));

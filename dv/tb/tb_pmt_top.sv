@@ -315,8 +315,11 @@ module tb_pmt_top #(
 
   always @(posedge clk) begin
     if (env != null && env.inject_pending) begin
-      if (env.inject_word < 0) inject(env.inject_ram, env.inject_bits);
-      else inject_word(env.inject_ram, env.inject_bits, env.inject_word);
+      if (env.inject_word < 0 || !inject_word(
+              env.inject_ram, env.inject_bits, env.inject_word
+          )) begin
+        inject(env.inject_ram, env.inject_bits);
+      end
       env.inject_pending = 1'b0;
     end
   end
@@ -334,7 +337,7 @@ module tb_pmt_top #(
   //   dut.u_sb2.u_sum.g_cache[0..31].u_cache (write port) and .u_ram.storage
   //   dut.u_sb1.u_lanes.g_bank[0..15].u_tile_a and u_tile_b (write port) and .u_ram.storage
   //   dut.window_read and dut.tile_read (request and response signals)
-  `define PMT_TB_FLIP_WORD(STORAGE) \
+  `define PMT_TB_FLIP_ONE(STORAGE) \
     if (word >= $size(STORAGE)) begin \
       pmt_tb_log::error("inject", $sformatf("word %0d is outside %s", word, ram)); \
     end else begin \
@@ -342,38 +345,40 @@ module tb_pmt_top #(
       if (bits > 1) STORAGE[word][1] = ~STORAGE[word][1]; \
     end
 
-  task automatic inject_word(string ram, int unsigned bits, int unsigned word);
+  // Returns 0 for a RAM it does not know, which inject then takes
+  function automatic bit inject_word(string ram, int unsigned bits, int unsigned word);
+    inject_word = 1'b1;
     case (ram)
       "nrm_statistics": begin
-        `PMT_TB_FLIP_WORD(dut.u_nrm.u_stats.u_ram.u_ram.storage)
+        `PMT_TB_FLIP_ONE(dut.u_nrm.u_stats.u_ram.u_ram.storage)
       end
       "box_history": begin
-        `PMT_TB_FLIP_WORD(dut.u_box.u_history.u_history_ram.u_ram.storage)
+        `PMT_TB_FLIP_ONE(dut.u_box.u_history.u_history_ram.u_ram.storage)
       end
       "box_statistics": begin
-        `PMT_TB_FLIP_WORD(dut.u_box.u_history.u_statistics_ram.u_ram.storage)
+        `PMT_TB_FLIP_ONE(dut.u_box.u_history.u_statistics_ram.u_ram.storage)
       end
       "plan_copy0": begin
-        `PMT_TB_FLIP_WORD(dut.u_sb1.u_table.u_entries.g_copy[0].u_copy.u_ram.storage)
+        `PMT_TB_FLIP_ONE(dut.u_sb1.u_table.u_entries.g_copy[0].u_copy.u_ram.storage)
       end
       "plan_copy1": begin
-        `PMT_TB_FLIP_WORD(dut.u_sb1.u_table.u_entries.g_copy[1].u_copy.u_ram.storage)
+        `PMT_TB_FLIP_ONE(dut.u_sb1.u_table.u_entries.g_copy[1].u_copy.u_ram.storage)
       end
       "delay_first_copy0": begin
-        `PMT_TB_FLIP_WORD(dut.u_sb2.u_table.u_first.g_copy[0].u_copy.u_ram.storage)
+        `PMT_TB_FLIP_ONE(dut.u_sb2.u_table.u_first.g_copy[0].u_copy.u_ram.storage)
       end
       "delay_first_copy1": begin
-        `PMT_TB_FLIP_WORD(dut.u_sb2.u_table.u_first.g_copy[1].u_copy.u_ram.storage)
+        `PMT_TB_FLIP_ONE(dut.u_sb2.u_table.u_first.g_copy[1].u_copy.u_ram.storage)
       end
       "delay_second_copy0": begin
-        `PMT_TB_FLIP_WORD(dut.u_sb2.u_table.u_second.g_copy[0].u_copy.u_ram.storage)
+        `PMT_TB_FLIP_ONE(dut.u_sb2.u_table.u_second.g_copy[0].u_copy.u_ram.storage)
       end
       "delay_second_copy1": begin
-        `PMT_TB_FLIP_WORD(dut.u_sb2.u_table.u_second.g_copy[1].u_copy.u_ram.storage)
+        `PMT_TB_FLIP_ONE(dut.u_sb2.u_table.u_second.g_copy[1].u_copy.u_ram.storage)
       end
-      default: pmt_tb_log::error("inject", $sformatf("unknown RAM %s", ram));
+      default: inject_word = 1'b0;
     endcase
-  endtask
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Errors written into a live word between its write and its read
