@@ -535,11 +535,6 @@ top_commit_band_PRE   := $(TB_CASES) dv/tests/cases/top_commit_band/case.json $(
 top_commit_band_ARGS  := +test=stream +case=$(call TB_DIR,top_commit_band) +truncated_count=0 +seed=42 \
                       +lpddr5_seed=42 +lpddr5_stall=20
 
-# Known issue: top_ecc_window corrupted the window of group 3 instead of group 4,
-# which asks for the same window of subband 3 in that beam-block. The testbench
-# now counts the requests of that window; the test has not been rerun.
-KNOWN_ISSUES += top_ecc_window
-
 # -----------------------------------------------------------------------------
 # Long runs outside CI
 # -----------------------------------------------------------------------------
