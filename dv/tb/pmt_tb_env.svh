@@ -248,12 +248,14 @@ class pmt_tb_env;
   //   commit_wait       wait until no commit is pending and the inactive
   //                     bank is free
   //   write ADDR DATA   register write that must return OKAY
-  //   inject RAM BITS   flip BITS bits of every word of a RAM (tb_pmt_top)
+  //   inject RAM BITS [WORD]
+  //                     flip BITS bits of every word of a RAM, or of one word
   //   wait CYCLES       wait core cycles
   //   resume            release the stream
   // The ring service pauses from hold to resume.
   string       inject_ram;
   int unsigned inject_bits;
+  int          inject_word;
   bit          inject_pending;
 
   localparam int unsigned SB2_BLOCKS = 0;
@@ -266,6 +268,7 @@ class pmt_tb_env;
     string              command;
     string              name;
     int unsigned        number;
+    int                 word;
     logic        [31:0] address;
     logic        [31:0] data;
     logic        [31:0] value;
@@ -316,13 +319,15 @@ class pmt_tb_env;
           registers.write_okay(address[15:0], data);
         end
         "inject": begin
-          void'($sscanf(line, "inject %s %d", name, number));
+          if ($sscanf(line, "inject %s %d %d", name, number, word) != 3) word = -1;
           inject_ram     = name;
           inject_bits    = number;
+          inject_word    = word;
           inject_pending = 1'b1;
           while (inject_pending) @(posedge axil_vif.clk);
-          pmt_tb_log::note("env", $sformatf(
-                           "%0d-bit errors written into every word of %s", number, name));
+          pmt_tb_log::note(
+              "env", $sformatf(
+              "%0d-bit errors written into %s (word %0d, -1 for every word)", number, name, word));
         end
         "wait": begin
           void'($sscanf(line, "wait %d", number));
