@@ -16,9 +16,10 @@ S/N and clustering (pmt_model_detect), and the coincidence veto with its
 trigger messages (pmt_model_coi). Records leave in the order the host
 ring receives them per beam, with no drops, so a case must keep the ring
 large enough, or switch it off (host_ring_entries 0), in which case every
-record is dropped and counted. Timing-dependent behaviour is outside the model: DRAM errors
-and timeouts, ECC errors, pool overruns, the lost-beam timeout and host ring
-backpressure that fills the ring. Bank 1 holds the tables and settings of the
+record is dropped and counted. Timing-dependent behaviour is modelled only
+where the case pins it down: DRAM errors and timeouts, ECC errors, the
+lost-beam timeout and pool overruns. Host ring backpressure that fills the
+ring is left to the testbench. Bank 1 holds the tables and settings of the
 case and is committed for the first block with a new epoch; bank 0 keeps its
 reset values and no tables.
 
@@ -62,8 +63,14 @@ commit            {block, new_epoch, f_low, f_high, config}: bank 0 settings
                   (counted from the first block) by writes made while the
                   stream is held two blocks earlier
 ecc               list of {block, rams, bits, scrub_interval, scrub_cycles}:
-                  errors written into every word of the RAMs (ECC_RAMS)
-                  while the stream is held before block
+                  errors written into the RAMs (ECC_RAMS) while the stream
+                  is held before block, into every word or, for the RAMs of
+                  WORD_RAMS, into the words that ecc_event names
+watch             list of {ram, beam, seq, word}: a double-bit error written
+                  into the pool word or the queue entry of one slot as it
+                  passes (watch_event)
+pool_timing       true to report packets whose overrun depends on how fast
+                  pmt_nrm returns buffers; such a case fails to build
 ring_drops        true when the host ring is expected to overflow: pmt_dma's
                   counters are left to the testbench
 ================  =============================================================
@@ -136,11 +143,11 @@ import pmt_registers  # noqa: E402
 import pmt_tables  # noqa: E402
 from pmt_model_dd import Stage1, Stage2, load_delays, load_plan  # noqa: E402
 from pmt_model_coi import Coincidence, CoincidenceSettings  # noqa: E402
-from pmt_model_detect import Boxcar, Clustering, DetectSettings  # noqa: E402
+from pmt_model_detect import OPEN_CLUSTERS, Boxcar, Clustering, DetectSettings  # noqa: E402
 from pmt_model_ing import Binding, Ingest  # noqa: E402
 from pmt_model_mem import INVALID_UNIT_CODE, INVALID_UNITS, LogEntry, Memory  # noqa: E402
 from pmt_model_nrm import NormalizeSettings, Normalize  # noqa: E402
-from pmt_model_rob import Reorder  # noqa: E402
+from pmt_model_rob import POOL_PER_BEAM, Reorder  # noqa: E402
 
 # ------------------------------------------------------------------------------
 # Sizes and configuration
@@ -191,6 +198,7 @@ class Config:
 
 CORE_PER_MAC_CYCLE = 400.0 / 390.625
 UNIT_ING, UNIT_ROB, UNIT_NRM, UNIT_MEM, UNIT_SB1, UNIT_SB2, UNIT_BOX, UNIT_CND, UNIT_COI, UNIT_DMA = range(1, 11)
+UNIT_CSR, ECC_CORRECTED, ECC_UNCORRECTABLE, COUNTER_RESTARTED = 11, 4, 11, 18
 NORMALIZE_IDS = {"SPECTRA": 0, "NO_VALID_CHANNELS": 3, "EPOCH_CLEAR": 7}
 
 
@@ -259,13 +267,19 @@ class Model:
         # Double-bit errors in every word of a RAM, {block: [ram, ...]}
         self.ecc_blocks: Dict[int, List[str]] = {}
 
+        # Double-bit errors in single words
+        self.pool_errors: Dict[tuple, int] = {}
+        self.table_errors: Dict[tuple, List[int]] = {}
+        self.counter_restarts: List[tuple] = []
+        self.frame_hooks: Dict[int, list] = {}
+
     def count(self, unit: int, counter: int, beam: int, amount: int = 1):
         if amount:
             key = (unit, counter, beam)
             self.counts[key] = self.counts.get(key, 0) + amount
 
     # Input ring writer
-    def _spectrum(self, token, spectrum: np.ndarray):
+    def _spectrum(self, token, spectrum: np.ndarray, invalid: bool = False):
         beam, seq = token.beam, token.seq
         state = self.writer[beam]
         new_epoch = state is None or token.epoch_start
@@ -290,6 +304,8 @@ class Model:
         state["full"] = state["full"] or seq & 31 == 31
         self.writer[beam] = state
         self.memory.input_write(beam, seq >> 5, state["slot"], seq)
+        if invalid:
+            self.memory.invalid_spectrum(beam, state["slot"])
         self.stage1.store(beam, seq, spectrum)
         if seq & 31 == 31:
             self._block(beam, state)
@@ -331,6 +347,12 @@ class Model:
             self.count(UNIT_BOX, 1, beam, trials)
             self.unit_log += [LogEntry(UNIT_BOX, 2, beam, trial << 16 | block & 0xFFFF, subset=True)
                               for trial in range(trials)]
+        lost_slots = self.table_errors.pop((block & 0x7FFFFFF, beam), [])
+        if lost_slots:
+            self.clustering.lose_slots(beam, lost_slots)
+            self.count(UNIT_CND, 3, beam, len(lost_slots))
+            mask = sum(1 << slot for slot in lost_slots)
+            self.unit_log.append(LogEntry(UNIT_CND, 2, beam, mask << 16 | block & 0xFFFF))
         records_before = len(self.clustering.records[beam])
         self.clustering.marks[beam] = []
         opened_before = self.clustering.clusters_opened[beam]
@@ -383,9 +405,17 @@ class Model:
             self.count(UNIT_NRM, 5, token.beam)
             self.unit_log += [LogEntry(UNIT_NRM, 1, token.beam, (token.seq & 0xFFFF) << 16 | channel, subset=True)
                               for channel in range(0, self.config.channels, 2)]
+        # A pool word read with a double-bit error flags its eight channels and the spectrum
+        word = self.pool_errors.pop((token.beam, token.seq), None)
+        if word is not None:
+            if not token.has_buffer:
+                raise ValueError(f"beam {token.beam} seq {token.seq} has no buffer for its pool error")
+            valid[8 * word:8 * word + 8] = False
+            self.count(UNIT_NRM, 4, token.beam)
+            self.unit_log.append(LogEntry(UNIT_NRM, 2, token.beam, token.seq))
         spectrum = self.normalize.spectrum(token.beam, raw, valid, token.epoch_start,
                                            self.normalize_settings[token.bank])
-        self._spectrum(token, spectrum)
+        self._spectrum(token, spectrum, word is not None)
 
     def host_records(self) -> List[List[dict]]:
         """Records as the host ring receives them, per beam."""
@@ -404,6 +434,8 @@ class Model:
         if self.config.beam_timeout and times is None:
             raise ValueError("a beam timeout needs the frame times")
         for index, (frame, tuser) in enumerate(frames):
+            for hook in self.frame_hooks.get(index, []):
+                hook()
             admitted = self.ingest.receive(frame, tuser)
             if admitted is None:
                 # A header that passed every check is started towards pmt_rob before FCS and length fail
@@ -419,6 +451,7 @@ class Model:
             self.reorder.finish()
         if self.config.coincidence_built:
             self.coincidence.finish()
+        self.unit_log += [LogEntry(UNIT_ROB, 6, beam, info) for beam, info in self.reorder.quarantine_log]
         return self.host_records()
 
     def counter_values(self) -> Dict[tuple, int]:
@@ -434,6 +467,15 @@ class Model:
             for (counter, beam), value in self.coincidence.counter_values().items():
                 values[(UNIT_COI, counter, beam)] = value
         values.update(self.memory.counts)
+
+        # A counter word with a double-bit error restarts at its next increment
+        for key, before in self.counter_restarts:
+            after = values.get(key, 0) - before
+            if after <= 0:
+                raise ValueError(f"counter {key} is not incremented after its error, so a read would fail")
+            values[key] = after
+            restarted = (UNIT_CSR, COUNTER_RESTARTED, 0)
+            values[restarted] = values.get(restarted, 0) + 1
         return values
 
     def counters(self) -> dict:
@@ -485,28 +527,39 @@ def second_commit(commit: dict, config: Config, model: Model, first_seq: int, pa
 # ECC_CORRECTED and ECC_UNCORRECTABLE) and their words at the reduced size
 ECC_RAMS = {
     "nrm_statistics": (0, lambda config: config.beams * config.channels // 2),
+    "rob_pool": (1, lambda config: POOL_PER_BEAM * config.beams * config.channels // 8),
+    "rob_free_list": (1, lambda config: POOL_PER_BEAM * config.beams),
+    "rob_queue": (1, lambda config: POOL_PER_BEAM * config.beams),
+    "rob_queue_tag": (1, lambda config: POOL_PER_BEAM * config.beams),
     "box_history": (4, None),
     "box_statistics": (4, lambda config: config.beams * config.trials),
+    "cnd_table": (5, lambda config: config.beams * OPEN_CLUSTERS),
+    "sb2_counters": (6, lambda config: 32 * config.beams),
 }
-UNIT_CSR, ECC_CORRECTED, ECC_UNCORRECTABLE = 11, 4, 11
+WORD_RAMS = ("rob_free_list", "cnd_table", "sb2_counters")
 
 
 def ecc_event(event: dict, model: Model, first_seq: int, packets, scrub_counts: Dict[tuple, int]) -> List[str]:
-    """Testbench actions of one injection into every word of the named RAMs.
+    """Testbench actions of one injection into the named RAMs.
 
     With the stream held at a block boundary and the pipeline drained, the
     next access of every word belongs to that block, so its effect is known.
-    Double-bit errors (bits 2) act in the block. Single-bit errors (bits 1)
-    are left to the scrubber, which runs for scrub_cycles at scrub_interval
-    while the stream is still held, and each word counts once.
+    Double-bit errors (bits 2) act in the block. They go into every word,
+    except in the RAMs of WORD_RAMS, which take one word: the newest
+    ``entries`` entries of the free list, slot ``slot`` of beam ``beam`` in
+    the cluster table, or counter ``counter`` of beam ``beam`` in the bank of
+    pmt_sb2. Single-bit errors (bits 1) go into every word and are left to
+    the scrubber, which runs for scrub_cycles at scrub_interval while the
+    stream is still held, and each word counts once.
     """
     block = event["block"]
     bits = event.get("bits", 2)
-    actions = [f"hold {hold_frame(packets, first_seq, block)}", f"drain {block}"]
-    actions += [f"inject {ram} {bits}" for ram in event["rams"]]
-    if bits == 2:
-        model.ecc_blocks.setdefault(((first_seq >> 5) + block) & 0x7FFFFFF, []).extend(event["rams"])
-    else:
+    hold = hold_frame(packets, first_seq, block)
+    absolute_block = ((first_seq >> 5) + block) & 0x7FFFFFF
+    beams = model.config.beams
+    actions = [f"hold {hold}", f"drain {block}"]
+    if bits == 1:
+        actions += [f"inject {ram} 1" for ram in event["rams"]]
         actions += [f"write {pmt_registers.SCRUB_INTERVAL:04x} {event['scrub_interval']:08x}",
                     f"wait {event['scrub_cycles']}", f"write {pmt_registers.SCRUB_INTERVAL:04x} 00000000"]
         for port in range(7):
@@ -515,10 +568,49 @@ def ecc_event(event: dict, model: Model, first_seq: int, packets, scrub_counts: 
         for ram in event["rams"]:
             port, words = ECC_RAMS[ram]
             scrub_counts[(UNIT_CSR, ECC_CORRECTED + port, 0)] += words(model.config)
+        return actions + ["resume"]
+
+    for ram in event["rams"]:
+        if ram not in WORD_RAMS:
+            actions.append(f"inject {ram} 2")
+            model.ecc_blocks.setdefault(absolute_block, []).append(ram)
+        elif ram == "rob_free_list":
+            entries = event.get("entries", 1)
+            actions.append(f"inject {ram} 2 {entries}")
+            model.frame_hooks.setdefault(hold, []).append(lambda: model.reorder.quarantine_free(entries))
+        elif ram == "cnd_table":
+            actions.append(f"inject {ram} 2 {event['beam'] * OPEN_CLUSTERS + event['slot']}")
+            model.table_errors.setdefault((absolute_block, event["beam"]), []).append(event["slot"])
+        else:
+            key = (UNIT_SB2, event["counter"], event["beam"])
+            actions.append(f"inject {ram} 2 {event['counter'] * beams + event['beam']}")
+            model.frame_hooks.setdefault(hold, []).append(
+                lambda: model.counter_restarts.append((key, model.counts.get(key, 0))))
+            model.unit_log.append(LogEntry(UNIT_CSR, 5, 0, UNIT_SB2 << 16 | event["counter"] << 8 | event["beam"]))
     return actions + ["resume"]
 
 
+def watch_event(event: dict, model: Model, first_seq: int) -> str:
+    """Testbench action that arms a double-bit error for one slot of one beam.
+
+    rob_pool corrupts word ``word`` of the buffer of the slot as its token is
+    offered to pmt_nrm. rob_queue corrupts the slot's data queue entry once it
+    is written. ``seq`` counts spectra from first_seq.
+    """
+    seq = (first_seq + event["seq"]) & 0xFFFFFFFF
+    beam = event["beam"]
+    if event["ram"] == "rob_pool":
+        model.pool_errors[(beam, seq)] = event["word"]
+        return f"arm rob_pool {beam} {seq} {event['word']}"
+    if event["ram"] == "rob_queue":
+        model.reorder.queue_errors.add((beam, seq))
+        return f"arm rob_queue {beam} {seq} 0"
+    raise ValueError(f"unknown watched RAM {event['ram']}")
+
+
 FAULT_COUNTERS = ((UNIT_MEM, (3, 4, 6, 7, 10, 11, 12, 13)), (UNIT_SB1, (1,)), (UNIT_SB2, (1,)))
+SRAM_FAULT_COUNTERS = ((UNIT_ROB, (5, 8, 13)), (UNIT_NRM, (1, 4)), (UNIT_MEM, (1, 10, 11)), (UNIT_SB1, (1,)),
+                       (UNIT_SB2, (1,)), (UNIT_CND, (3,)))
 
 
 def write_log(folder: str, entries: List[LogEntry]):
@@ -554,6 +646,11 @@ def write_fault_files(folder: str, model: Model, counter_values: Dict[tuple, int
         for counter in ids:
             for beam in range(model.config.beams):
                 counter_values.setdefault((unit, counter, beam), 0)
+
+
+def own_fields(record: dict) -> dict:
+    """A record without coincidence_count, VETOED and TRIGGERED, which depend on other beams."""
+    return dict(record, coincidence_count=0, flags=record["flags"] & ~0x06)
 
 
 def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
@@ -620,8 +717,10 @@ def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
     if "commit" in case:
         actions += second_commit(case["commit"], config, model, first_seq, packets)
     scrub_counts = {}
+    actions = [watch_event(event, model, first_seq) for event in case.get("watch", [])] + actions
     for event in case.get("ecc", []):
         actions += ecc_event(event, model, first_seq, packets, scrub_counts)
+    model.reorder.pool_timing = bool(case.get("pool_timing"))
     if case.get("trace"):
         model.trace = []
     frame_gap = case.get("frame_gap", 3)
@@ -629,6 +728,8 @@ def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
     records = model.run(frames, times)
     for warning in model.reorder.ambiguous:
         print(f"warning: {warning}", file=sys.stderr)
+    if case.get("pool_timing") and model.reorder.ambiguous:
+        raise SystemExit("the case leaves pmt_nrm too little time to return buffers before a packet needs one")
 
     # Beams the faults do not touch must match the fault-free run bit for bit.
     # The fatal state touches every beam.
@@ -641,6 +742,23 @@ def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
                                  "fault-free run")
         if all(clean[beam] == records[beam] for beam in touched):
             raise SystemExit("the faults change no record, so the case cannot show containment")
+
+    # Beams that no SRAM fault reaches must match the fault-free run, except
+    # for the fields that depend on other beams
+    sram_faults = "watch" in case or any(ram in WORD_RAMS for event in case.get("ecc", [])
+                                         if event.get("bits", 2) == 2 for ram in event["rams"])
+    if sram_faults:
+        clean_case = {key: value for key, value in case.items() if key not in ("ecc", "watch", "pool_timing")}
+        clean = build_case(clean_case, None, quiet=True)["records"]
+        touched = {event["beam"] for event in case.get("watch", [])}
+        touched |= {event["beam"] for event in case.get("ecc", []) if "cnd_table" in event["rams"]}
+        if any(model.reorder.counts.get((5, beam)) for beam in range(config.beams)):
+            touched = set(range(config.beams))
+        for beam in sorted(set(range(config.beams)) - touched):
+            if [own_fields(record) for record in clean[beam]] != [own_fields(record) for record in records[beam]]:
+                raise SystemExit(f"beam {beam} is untouched by the faults but its records differ from the "
+                                 "fault-free run")
+        print(f"beams {sorted(set(range(config.beams)) - touched) or 'none'} match the fault-free run")
 
     result = dict(records=records, pulses=pulses, spectra=spectra, noise=noise, band=band, model=model,
                   config=config)
@@ -684,6 +802,11 @@ def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
         # Which records a full ring drops depends on host timing, so the
         # testbench checks pmt_dma's counters against the records it sees
         counter_values = {key: value for key, value in counter_values.items() if key[0] != UNIT_DMA}
+    if sram_faults:
+        for unit, ids in SRAM_FAULT_COUNTERS:
+            for counter in ids:
+                for beam in range(config.beams):
+                    counter_values.setdefault((unit, counter, beam), 0)
     if dram_faults:
         write_fault_files(folder, model, counter_values)
     elif model.unit_log:

@@ -214,6 +214,13 @@ class Clustering:
             self.record_sequence[beam] += 1
             cluster.state = CLOSED
 
+    def lose_slots(self, beam: int, slots: List[int]):
+        """Saved slots read back with a double-bit error: their clusters go without a record."""
+        for n in slots:
+            if self.tables[beam][n].state == FREE:
+                raise ValueError(f"cluster slot {n} of beam {beam} is free, so its loss has no known effect")
+            self.tables[beam][n].state = FREE
+
     def block(self, beam: int, block: int, epoch_start: bool, result: BoxResult, settings: DetectSettings):
         table = self.tables[beam]
         threshold = _signed16(settings.candidate_threshold)

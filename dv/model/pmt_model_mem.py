@@ -40,6 +40,7 @@ from typing import Dict, List, Optional, Set, Tuple
 from pmt_arith import serial
 
 UNIT_MEM, UNIT_SB1, UNIT_SB2 = 4, 5, 6
+INVALID_SPECTRA = 1
 INPUT_WRITE_ERROR, SERIES_WRITE_ERROR, TILE_READ_ERROR, WINDOW_READ_ERROR = 3, 4, 6, 7
 TILE_BAD_SLOT, WINDOW_BAD_SLOT, TILE_GUARD, WINDOW_GUARD = 10, 11, 12, 13
 INVALID_UNITS = 1
@@ -152,6 +153,11 @@ class Memory:
         self.input_bad[beam].add(slot)
         self._count(UNIT_MEM, INPUT_WRITE_ERROR, beam)
         self.log.append(LogEntry(UNIT_MEM, INPUT_WRITE_ERROR, beam, fault.resp << 30 | block))
+
+    def invalid_spectrum(self, beam: int, slot: int):
+        """A spectrum that arrived with invalid set spoils its input-ring slot."""
+        self.input_bad[beam].add(slot)
+        self._count(UNIT_MEM, INVALID_SPECTRA, beam)
 
     def tile_reads(self, beam: int, block: int, slot: int, histories: Optional[List[int]],
                    first_valid_seq: Optional[int]) -> Set[int]:

@@ -7,9 +7,15 @@ Every packet is decided at once, so tokens leave in the order the window
 releases them. The lost-beam timeout is followed when every packet comes with
 its arrival time in core cycles; a gap within TIMEOUT_MARGIN cycles of the
 limit is reported as ambiguous, because the declaration also depends on the
-pipeline and on the order in which beams are checked. Buffer pool overruns and
-the wait for a beam that is still finishing an earlier epoch before a
-resynchronization are left out.
+pipeline and on the order in which beams are checked. The wait for a beam that
+is still finishing an earlier epoch before a resynchronization is left out.
+
+The buffer pool is followed for overruns. A buffer is held from its packet
+until its token leaves the window, and pmt_nrm is taken to return it at
+once. With pool_timing set, a packet is reported as ambiguous where pmt_nrm,
+taking NRM_TOKEN_CYCLES per channel block of a token, would still hold enough
+buffers to change whether the packet finds one, so a case that relies on
+overruns must leave pmt_nrm time to drain between packets.
 """
 
 import dataclasses
@@ -21,6 +27,8 @@ WINDOW = 16
 BLOCK = 32
 MASK = 0xFFFFFFFF
 TIMEOUT_MARGIN = 256
+POOL_PER_BEAM = 17
+NRM_TOKEN_CYCLES = 160
 
 # Counter ids
 WRITTEN = 0
@@ -34,8 +42,13 @@ ABORTED = 7
 SLOT_FLAGGED = 8
 BEAM_LOST = 9
 STREAM_RESYNC = 10
-COUNTER_NAMES = ("WRITTEN", "DUPLICATE", "LATE", "AHEAD", "OUTSIDE", "OVERRUN", "REJOIN_DROP", "ABORTED",
-                 "SLOT_FLAGGED", "BEAM_LOST", "STREAM_RESYNC")
+QUARANTINE = 13
+COUNTER_NAMES = {WRITTEN: "WRITTEN", DUPLICATE: "DUPLICATE", LATE: "LATE", AHEAD: "AHEAD", OUTSIDE: "OUTSIDE",
+                 OVERRUN: "OVERRUN", REJOIN_DROP: "REJOIN_DROP", ABORTED: "ABORTED", SLOT_FLAGGED: "SLOT_FLAGGED",
+                 BEAM_LOST: "BEAM_LOST", STREAM_RESYNC: "STREAM_RESYNC", QUARANTINE: "QUARANTINE"}
+
+# QUARANTINE log info
+FROM_FREE_LIST, FROM_QUEUE = 0, 1
 
 
 @dataclasses.dataclass
@@ -81,6 +94,18 @@ class Reorder:
         self.counts: Dict[tuple, int] = {}
         self.beam_timeout = beam_timeout
         self.ambiguous: List[str] = []
+
+        # Buffer pool
+        self.pool_buffers = POOL_PER_BEAM * num_beams
+        self.quarantined = 0
+        self.nrm_token_cycles = NRM_TOKEN_CYCLES * channel_blocks
+        self.nrm_idle = 0.0
+        self.returns: List[float] = []
+        self.now: Optional[float] = None
+        self.pool_timing = False
+        # Queue entries lost to a double-bit error, (beam, seq), and QUARANTINE log (beam, info)
+        self.queue_errors: set = set()
+        self.quarantine_log: List[tuple] = []
         # Block and NEW_EPOCH of a commit of bank 0 written in mid-run
         self.second_commit: Optional[tuple] = None
 
@@ -104,6 +129,30 @@ class Reorder:
         self._count(ABORTED, beam)
 
     # ------------------------------------------------------------------------------
+    # Buffer pool
+    # ------------------------------------------------------------------------------
+    def quarantine_free(self, entries: int):
+        """Free list entries read with a double-bit error: their buffers leave the pool."""
+        self.quarantined += entries
+        for _ in range(entries):
+            self._count(QUARANTINE, 0)
+            self.quarantine_log.append((0, FROM_FREE_LIST))
+
+    def _held(self) -> int:
+        return sum(1 for state in self.beams for slot in state.slots.values() if slot)
+
+    def _buffer_free(self, beam: int, seq: int) -> bool:
+        """Whether a packet finds a buffer at its header."""
+        free = self.pool_buffers - self.quarantined - self._held()
+        if self.pool_timing and self.now is not None:
+            draining = sum(1 for cycle in self.returns if cycle > self.now)
+            self.returns = [cycle for cycle in self.returns if cycle > self.now]
+            if (free > 0) != (free - draining > 0):
+                self.ambiguous.append(f"beam {beam} seq {seq}: {free} buffers free, {draining} of them may "
+                                      "still be in pmt_nrm")
+        return free > 0
+
+    # ------------------------------------------------------------------------------
     # Release
     # ------------------------------------------------------------------------------
     def _pass_head(self, beam: int, out: List[SlotToken]):
@@ -115,6 +164,19 @@ class Reorder:
         for block, payload in slot.items():
             present |= 1 << block
             data[block] = payload
+        if (beam, seq) in self.queue_errors and present:
+            # The queue entry is dropped, so the slot leaves flagged and its buffer is out of use
+            self.queue_errors.discard((beam, seq))
+            present = 0
+            data = [None] * self.channel_blocks
+            self.quarantined += 1
+            self._count(QUARANTINE, beam)
+            self.quarantine_log.append((beam, FROM_QUEUE))
+        if self.pool_timing and self.now is not None:
+            start = max(self.now, self.nrm_idle)
+            self.nrm_idle = start + self.nrm_token_cycles
+            if present:
+                self.returns.append(self.nrm_idle)
         epoch = state.epoch_seq == seq
         if epoch:
             state.epoch_seq = None
@@ -212,7 +274,12 @@ class Reorder:
         beam, seq = packet.beam, packet.seq & MASK
         state = self.beams[beam]
         out: List[SlotToken] = []
+        self.now = now
         self._check_timeout(beam, now)
+
+        # The buffer is taken at the header, before the packet moves the window
+        needs_buffer = self.synced and not state.slots.get(seq)
+        buffer_free = not needs_buffer or self._buffer_free(beam, seq)
 
         # Outside packets
         if not self.synced or abs(serial(seq, self.time_base)) > self.max_jump:
@@ -253,6 +320,8 @@ class Reorder:
                 slot = state.slots.setdefault(seq, {})
                 if packet.block in slot:
                     self._count(DUPLICATE, beam)
+                elif not slot and not buffer_free:
+                    self._count(OVERRUN, beam)
                 else:
                     slot[packet.block] = packet.data
                     self._count(WRITTEN, beam)

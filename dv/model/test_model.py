@@ -286,6 +286,28 @@ def test_rob_lost_beam_rejoins_at_block():
     assert all(not token.has_buffer for token in beam2 if 20 <= token.seq < 64)
 
 
+def test_rob_pool_overrun_and_queue_error():
+    rob = pmt_model_rob.Reorder(4, 1, 128, 2)
+    _feed(rob, [(beam, seq) for seq in range(0, 8) for beam in range(4)])
+    # 20 buffers out of use leave 48, so spectra 9 to 20 of every beam fill the pool
+    # behind the lost spectrum 8, and 21 to 23 overrun
+    rob.quarantine_free(20)
+    rob.queue_errors.add((1, 12))
+    tokens = _feed(rob, [(beam, seq) for seq in range(9, 24) for beam in range(4)])
+    assert all(token.seq < 8 for token in tokens)
+    assert all(rob.counts[(pmt_model_rob.OVERRUN, beam)] == 3 for beam in range(4))
+    # Beam 0 at 24 finds no buffer either, slides and releases 8 to 20
+    tokens = _feed(rob, [(0, 24)])
+    assert [token.seq for token in tokens] == list(range(8, 21))
+    assert rob.counts[(pmt_model_rob.OVERRUN, 0)] == 4
+    # Beam 1 then finds a buffer; its slot 12 leaves without one and quarantines it
+    tokens = _feed(rob, [(1, 24)])
+    beam1 = {token.seq: token.has_buffer for token in tokens if token.beam == 1}
+    assert list(beam1) == list(range(8, 21)) and not beam1[8] and not beam1[12] and beam1[13]
+    assert rob.counts[(pmt_model_rob.QUARANTINE, 1)] == 1 and rob.counts[(pmt_model_rob.QUARANTINE, 0)] == 20
+    assert rob.quarantine_log[-1] == (1, pmt_model_rob.FROM_QUEUE)
+
+
 def test_fault_stays_in_beam():
     # Beam 2 runs 64 spectra ahead for 120 spectra; the other beams must give the same records
     case = dict(seed=41, blocks=14, pulses=[dict(beam=0, trial=40, width=8, arrival=200, snr=25.0),

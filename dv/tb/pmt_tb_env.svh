@@ -248,13 +248,24 @@ class pmt_tb_env;
   //   commit_wait       wait until no commit is pending and the inactive
   //                     bank is free
   //   write ADDR DATA   register write that must return OKAY
-  //   inject RAM BITS   flip BITS bits of every word of a RAM (tb_pmt_top)
+  //   inject RAM BITS [WORD]
+  //                     flip BITS bits of every word of a RAM, or of one word
+  //                     (for rob_free_list, of the WORD newest entries)
+  //   arm RAM BEAM SEQ WORD
+  //                     double-bit error in the pool word WORD or the queue
+  //                     entry of slot SEQ of BEAM when it passes (tb_pmt_top)
   //   wait CYCLES       wait core cycles
   //   resume            release the stream
   // The ring service pauses from hold to resume.
   string       inject_ram;
   int unsigned inject_bits;
+  int          inject_word;
   bit          inject_pending;
+  string       arm_ram;
+  int unsigned arm_beam;
+  int unsigned arm_seq;
+  int unsigned arm_word;
+  bit          arm_pending;
 
   localparam int unsigned SB2_BLOCKS = 0;
   localparam int unsigned STATUS_BANK_BUSY = 9;
@@ -266,6 +277,7 @@ class pmt_tb_env;
     string              command;
     string              name;
     int unsigned        number;
+    int                 word;
     logic        [31:0] address;
     logic        [31:0] data;
     logic        [31:0] value;
@@ -316,13 +328,23 @@ class pmt_tb_env;
           registers.write_okay(address[15:0], data);
         end
         "inject": begin
-          void'($sscanf(line, "inject %s %d", name, number));
+          if ($sscanf(line, "inject %s %d %d", name, number, word) != 3) word = -1;
           inject_ram     = name;
           inject_bits    = number;
+          inject_word    = word;
           inject_pending = 1'b1;
           while (inject_pending) @(posedge axil_vif.clk);
-          pmt_tb_log::note("env", $sformatf(
-                           "%0d-bit errors written into every word of %s", number, name));
+          pmt_tb_log::note(
+              "env", $sformatf(
+              "%0d-bit errors written into %s (word %0d, -1 for every word)", number, name, word));
+        end
+        "arm": begin
+          if ($sscanf(line, "arm %s %d %d %d", name, arm_beam, arm_seq, arm_word) != 4) begin
+            pmt_tb_log::error("env", $sformatf("bad line in %s: %s", path, line));
+          end
+          arm_ram     = name;
+          arm_pending = 1'b1;
+          while (arm_pending) @(posedge axil_vif.clk);
         end
         "wait": begin
           void'($sscanf(line, "wait %d", number));

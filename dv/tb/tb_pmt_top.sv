@@ -298,6 +298,12 @@ module tb_pmt_top #(
       if (bits > 1) STORAGE[word][1] = ~STORAGE[word][1]; \
     end
 
+  `define PMT_TB_FLIP_WORD(STORAGE, WORD) \
+    begin \
+      STORAGE[WORD][0] = ~STORAGE[WORD][0]; \
+      if (bits > 1) STORAGE[WORD][1] = ~STORAGE[WORD][1]; \
+    end
+
   task automatic inject(string ram, int unsigned bits);
     case (ram)
       "nrm_statistics": begin
@@ -309,9 +315,165 @@ module tb_pmt_top #(
       "box_statistics": begin
         `PMT_TB_FLIP(dut.u_box.u_history.u_statistics_ram.u_ram.storage)
       end
+
+      // Reorder, clustering and counter RAMs
+      "rob_pool": begin
+        `PMT_TB_FLIP(dut.u_rob.u_pool.u_ram.u_ram.storage)
+      end
+      "rob_free_list": begin
+        if (env.inject_word < 0) begin
+          `PMT_TB_FLIP(dut.u_rob.u_free_list.u_ram.u_ram.storage)
+        end else begin
+          flip_newest_free(env.inject_word, bits);
+        end
+      end
+      "rob_queue": begin
+        `PMT_TB_FLIP(dut.u_rob.u_queue.u_ram.u_ram.storage)
+      end
+      "rob_queue_tag": begin
+        `PMT_TB_FLIP(dut.u_rob.u_queue_tag.u_ram.u_ram.storage)
+      end
+      "cnd_table": begin
+        if (env.inject_word < 0) begin
+          `PMT_TB_FLIP(dut.u_cnd.u_table_ram.u_ram.storage)
+        end else begin
+          `PMT_TB_FLIP_WORD(dut.u_cnd.u_table_ram.u_ram.storage, env.inject_word)
+        end
+      end
+      "sb2_counters": begin
+        if (env.inject_word < 0) begin
+          `PMT_TB_FLIP(dut.u_csr.u_counters.g_bank[UNIT_SB2-1].u_bank.u_ram.u_ram.storage)
+        end else begin
+          `PMT_TB_FLIP_WORD(dut.u_csr.u_counters.g_bank[UNIT_SB2-1].u_bank.u_ram.u_ram.storage,
+                            env.inject_word)
+        end
+      end
+
       default: pmt_tb_log::error("inject", $sformatf("unknown RAM %s", ram));
     endcase
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Errors in the reorder pool, free list and queue of one slot
+  // ---------------------------------------------------------------------------
+  // Paths into pmt_rob, besides the RAM storage above: read_pointer and
+  // write_pointer of the free list and queue FIFOs, ram_write and push_data
+  // of the queue (word {beam, seq, buffer, present}), and the slot interface
+  // instance of pmt_top (dut.slot).
+  localparam int QUEUE_W = BEAM_W + SEQ_W + BUFFER_W + CHANNEL_BLOCKS;
+  localparam int POOL_WORDS = NUM_CHANNELS / 8;
+
+  // Entries behind the head lie from read_pointer up to write_pointer; the
+  // head itself sits in a register and cannot be hit
+  task automatic flip_newest_free(int unsigned entries, int unsigned bits);
+    int unsigned write_pointer = int'(dut.u_rob.u_free_list.write_pointer);
+    int unsigned stored = (write_pointer + POOL_BUFFERS - int'(dut.u_rob.u_free_list.read_pointer)) %
+        POOL_BUFFERS;
+
+    if (stored < entries) begin
+      pmt_tb_log::error(
+          "inject", $sformatf(
+          "the free list holds %0d entries in RAM, %0d are to be corrupted", stored, entries));
+      return;
+    end
+    for (int unsigned entry = 1; entry <= entries; entry++) begin
+      int unsigned address = (write_pointer + POOL_BUFFERS - entry) % POOL_BUFFERS;
+      `PMT_TB_FLIP_WORD(dut.u_rob.u_free_list.u_ram.u_ram.storage, address)
+    end
+  endtask
+
+  // A watch arms at most one pool word and one queue entry. The word is
+  // found at a rising edge and corrupted at the next falling edge, after the
+  // RAM write of that edge and before any read of the slot.
+  bit          pool_armed = 1'b0;
+  beam_t       pool_beam;
+  seq_t        pool_seq;
+  int unsigned pool_word;
+  int          pool_address = -1;
+  bit          queue_armed = 1'b0;
+  beam_t       queue_beam;
+  seq_t        queue_seq;
+  int          queue_address = -1;
+
+  always @(posedge clk) begin
+    if (env != null && env.arm_pending) begin
+      case (env.arm_ram)
+        "rob_pool": begin
+          pool_armed = 1'b1;
+          pool_beam  = beam_t'(env.arm_beam);
+          pool_seq   = seq_t'(env.arm_seq);
+          pool_word  = env.arm_word;
+        end
+        "rob_queue": begin
+          queue_armed = 1'b1;
+          queue_beam  = beam_t'(env.arm_beam);
+          queue_seq   = seq_t'(env.arm_seq);
+        end
+        default: pmt_tb_log::error("inject", $sformatf("no watch for RAM %s", env.arm_ram));
+      endcase
+      env.arm_pending = 1'b0;
+    end
+
+    if (pool_armed && reset_n && dut.slot.valid && dut.slot.token.beam == pool_beam &&
+        dut.slot.token.seq == pool_seq) begin
+      pool_armed = 1'b0;
+      if (!dut.slot.token.has_buffer) begin
+        pmt_tb_log::error("inject", $sformatf(
+                          "beam %0d seq %0d left without a buffer", pool_beam, pool_seq));
+      end else begin
+        pool_address = int'(dut.slot.token.buffer) * POOL_WORDS + int'(pool_word);
+      end
+    end
+
+    if (queue_armed && reset_n && dut.u_rob.u_queue.ram_write &&
+        dut.u_rob.u_queue.push_data[QUEUE_W-1-:BEAM_W] == queue_beam &&
+        dut.u_rob.u_queue.push_data[QUEUE_W-1-BEAM_W-:SEQ_W] == queue_seq) begin
+      queue_armed   = 1'b0;
+      queue_address = int'(dut.u_rob.u_queue.write_pointer);
+    end
+  end
+
+  always @(negedge clk) begin
+    int unsigned bits = 2;
+
+    if (pool_address >= 0) begin
+      `PMT_TB_FLIP_WORD(dut.u_rob.u_pool.u_ram.u_ram.storage, pool_address)
+      pmt_tb_log::note(
+          "inject", $sformatf(
+          "double-bit error in pool word %0d, beam %0d seq %0d", pool_address, pool_beam, pool_seq
+          ));
+      pool_address = -1;
+    end
+
+    if (queue_address >= 0) begin
+      int unsigned read_pointer = int'(dut.u_rob.u_queue.read_pointer);
+      int unsigned behind = (queue_address + POOL_BUFFERS - read_pointer) % POOL_BUFFERS;
+      int unsigned stored = (int'(dut.u_rob.u_queue.write_pointer) + POOL_BUFFERS - read_pointer) %
+          POOL_BUFFERS;
+      if (behind >= stored) begin
+        pmt_tb_log::error("inject", $sformatf(
+                          "queue entry of beam %0d seq %0d left the RAM before its error was written",
+                          queue_beam,
+                          queue_seq
+                          ));
+      end else begin
+        `PMT_TB_FLIP_WORD(dut.u_rob.u_queue.u_ram.u_ram.storage, queue_address)
+        pmt_tb_log::note("inject", $sformatf(
+                         "double-bit error in queue entry %0d, beam %0d seq %0d",
+                         queue_address,
+                         queue_beam,
+                         queue_seq
+                         ));
+      end
+      queue_address = -1;
+    end
+  end
+
+  // Every armed watch must have fired by the end of the run
+  function void check_watches();
+    if (pool_armed) pmt_tb_log::error("inject", "the armed pool word was never reached");
+    if (queue_armed) pmt_tb_log::error("inject", "the armed queue entry was never written");
+  endfunction
 
   always @(posedge clk) begin
     if (env != null && env.inject_pending) begin
@@ -442,6 +604,7 @@ module tb_pmt_top #(
     endcase
 
     env.report();
+    check_watches();
     if (dram.address_faults_hit != dram.address_faults.size()) begin
       pmt_tb_log::error("test", $sformatf(
                         "%0d of %0d DRAM faults of the case found their burst",

@@ -309,7 +309,7 @@ top_dram_fatal_ARGS  := +test=stream +case=$(call TB_DIR,top_dram_fatal) +trunca
 # -----------------------------------------------------------------------------
 # ECC errors in working SRAM
 # -----------------------------------------------------------------------------
-TOP_TESTS += top_ecc_working top_ecc_scrub
+TOP_TESTS += top_ecc_working top_ecc_scrub top_ecc_reorder top_ecc_control top_ecc_scrub_control top_overrun
 
 # Double-bit errors in every word of the normalization statistics (block 4),
 # the boxcar history (block 6) and the boxcar statistics (block 8)
@@ -330,6 +330,54 @@ top_ecc_scrub_SIZE  := reduced
 top_ecc_scrub_PRE   := $(TB_CASES) dv/tests/cases/top_ecc_scrub/case.json $(call TB_DIR,top_ecc_scrub)
 top_ecc_scrub_ARGS  := +test=stream +case=$(call TB_DIR,top_ecc_scrub) +truncated_count=0 +seed=37 \
                        +lpddr5_seed=37 +lpddr5_stall=20
+
+# Double-bit errors while the stream runs: pool word 5 of beam 1's spectrum 140,
+# the queue entry of beam 2's spectrum 208 (behind a lost spectrum 200, so the
+# entry waits in the queue), and the newest free list entry at block 9; beams
+# 0 and 3 must match the fault-free run
+top_ecc_reorder_TOP   := $(TB_TOP)
+top_ecc_reorder_FILES := $(TB_FILES)
+top_ecc_reorder_RTL   := $(TB_RTL)
+top_ecc_reorder_SIZE  := reduced
+top_ecc_reorder_PRE   := $(TB_CASES) dv/tests/cases/top_ecc_reorder/case.json $(call TB_DIR,top_ecc_reorder)
+top_ecc_reorder_ARGS  := +test=stream +case=$(call TB_DIR,top_ecc_reorder) +truncated_count=0 +seed=61 \
+                         +lpddr5_seed=61 +lpddr5_stall=20
+
+# Double-bit errors in the saved cluster slot of beam 1's open cluster (block 6)
+# and in the word of pmt_sb2's block counter of beam 2 (block 8)
+top_ecc_control_TOP   := $(TB_TOP)
+top_ecc_control_FILES := $(TB_FILES)
+top_ecc_control_RTL   := $(TB_RTL)
+top_ecc_control_SIZE  := reduced
+top_ecc_control_PRE   := $(TB_CASES) dv/tests/cases/top_ecc_control/case.json $(call TB_DIR,top_ecc_control)
+top_ecc_control_ARGS  := +test=stream +case=$(call TB_DIR,top_ecc_control) +truncated_count=0 +seed=62 \
+                         +lpddr5_seed=62 +lpddr5_stall=20
+
+# Single-bit errors in every word of the reorder RAMs, the cluster table and
+# pmt_sb2's counter bank, corrected by the scrubber and counted per port
+top_ecc_scrub_control_TOP   := $(TB_TOP)
+top_ecc_scrub_control_FILES := $(TB_FILES)
+top_ecc_scrub_control_RTL   := $(TB_RTL)
+top_ecc_scrub_control_SIZE  := reduced
+top_ecc_scrub_control_PRE   := $(TB_CASES) dv/tests/cases/top_ecc_scrub_control/case.json \
+                               $(call TB_DIR,top_ecc_scrub_control)
+top_ecc_scrub_control_ARGS  := +test=stream +case=$(call TB_DIR,top_ecc_scrub_control) +truncated_count=0 \
+                               +seed=63 +lpddr5_seed=63 +lpddr5_stall=20
+
+# Pool overrun: 20 free list entries quarantined at block 3 leave 48 buffers,
+# so the windows held behind a spectrum lost on every beam run out. Frames are
+# 1,200 cycles apart, so pmt_nrm returns each buffer before the next packet.
+top_overrun_TOP   := $(TB_TOP)
+top_overrun_FILES := $(TB_FILES)
+top_overrun_RTL   := $(TB_RTL)
+top_overrun_SIZE  := reduced
+top_overrun_PRE   := $(TB_CASES) dv/tests/cases/top_overrun/case.json $(call TB_DIR,top_overrun)
+top_overrun_ARGS  := +test=stream +case=$(call TB_DIR,top_overrun) +truncated_count=0 +seed=64 \
+                     +lpddr5_seed=64 +lpddr5_stall=20 +max_cycles=8000000
+
+# Known issue: top_ecc_reorder, top_ecc_control, top_ecc_scrub_control and
+# top_overrun have not completed a run against the design
+KNOWN_ISSUES += top_ecc_reorder top_ecc_control top_ecc_scrub_control top_overrun
 
 # -----------------------------------------------------------------------------
 # Host ring full
