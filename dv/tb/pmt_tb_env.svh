@@ -591,6 +591,8 @@ class pmt_tb_env;
     end
     truncated_logged = 0;
     dump_log();
+    registers.read_okay(REG_LOG_OVERFLOW, value);
+    $display("%s: LOG_OVERFLOW reads %0d", phase, value);
     if (truncated_info >= 0 && truncated_logged != 1) begin
       pmt_tb_log::error("env", $sformatf(
                         "%s: %0d TRUNCATED log entries with info %0d, expected one",

@@ -26,6 +26,7 @@ package pmt_tb_pkg;
   localparam logic [15:0] REG_LOG_HEAD = 16'h0164;
   localparam logic [15:0] REG_LOG_INFO = 16'h0168;
   localparam logic [15:0] REG_LOG_POP = 16'h016C;
+  localparam logic [15:0] REG_LOG_OVERFLOW = 16'h0170;
   localparam logic [15:0] REG_MEASURE_CONTROL = 16'h0040;
   localparam logic [15:0] REG_MEASURE_CYCLES = 16'h0044;
   localparam logic [15:0] REG_MEASURE_BUSY = 16'h0048;

@@ -231,11 +231,6 @@ top_coi_reset_PRE   := $(TB_CASES) dv/tests/cases/top_coi_reset/case_a.json $(ca
 top_coi_reset_ARGS  := +test=reset_trigger +case=$(call TB_DIR,top_coi_reset)/a \
                        +case_b=$(call TB_DIR,top_coi_reset)/b +seed=47 +lpddr5_seed=47 +lpddr5_stall=20
 
-# Known issue: the interference in top_coi_boundary sends a trigger. The
-# cluster of beam 0 closes at the end of the block after its peak, and the
-# tail of its wide boxes opens a continuation cluster whose peak cell only
-# beam 0 marks, so it passes the veto
-KNOWN_ISSUES += top_coi_boundary
 
 # -----------------------------------------------------------------------------
 # Trigger latency at the full-load pace (make latency, outside CI)
@@ -375,9 +370,12 @@ top_overrun_PRE   := $(TB_CASES) dv/tests/cases/top_overrun/case.json $(call TB_
 top_overrun_ARGS  := +test=stream +case=$(call TB_DIR,top_overrun) +truncated_count=0 +seed=64 \
                      +lpddr5_seed=64 +lpddr5_stall=20 +max_cycles=8000000
 
-# Known issue: top_ecc_reorder, top_ecc_control, top_ecc_scrub_control and
-# top_overrun have not completed a run against the design
-KNOWN_ISSUES += top_ecc_reorder top_ecc_control top_ecc_scrub_control top_overrun
+# Known issues: in top_ecc_scrub_control ECC_CORRECTED of the reorder port
+# counts 2,176 corrections, those of the pool alone, against 2,380 in its four
+# RAMs, as if the free list and queue corrections made in the same scrub tick
+# as a pool correction were not counted. In top_overrun 16 of the 20
+# QUARANTINE log entries reach the error log and LOG_DROPPED stays 0.
+KNOWN_ISSUES += top_ecc_scrub_control top_overrun
 
 # -----------------------------------------------------------------------------
 # Host ring full
