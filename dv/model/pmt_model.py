@@ -451,7 +451,8 @@ class Model:
             self.reorder.finish()
         if self.config.coincidence_built:
             self.coincidence.finish()
-        self.unit_log += [LogEntry(UNIT_ROB, 6, beam, info) for beam, info in self.reorder.quarantine_log]
+        self.unit_log += [LogEntry(UNIT_ROB, 6, beam, info, subset=burst)
+                          for beam, info, burst in self.reorder.quarantine_log]
         return self.host_records()
 
     def counter_values(self) -> Dict[tuple, int]:

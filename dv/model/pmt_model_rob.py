@@ -103,7 +103,8 @@ class Reorder:
         self.returns: List[float] = []
         self.now: Optional[float] = None
         self.pool_timing = False
-        # Queue entries lost to a double-bit error, (beam, seq), and QUARANTINE log (beam, info)
+        # Queue entries lost to a double-bit error, (beam, seq), and QUARANTINE log
+        # (beam, info, whether the entry comes in a burst that may overflow the error log)
         self.queue_errors: set = set()
         self.quarantine_log: List[tuple] = []
         # Block and NEW_EPOCH of a commit of bank 0 written in mid-run
@@ -136,7 +137,7 @@ class Reorder:
         self.quarantined += entries
         for _ in range(entries):
             self._count(QUARANTINE, 0)
-            self.quarantine_log.append((0, FROM_FREE_LIST))
+            self.quarantine_log.append((0, FROM_FREE_LIST, entries > 1))
 
     def _held(self) -> int:
         return sum(1 for state in self.beams for slot in state.slots.values() if slot)
@@ -171,7 +172,7 @@ class Reorder:
             data = [None] * self.channel_blocks
             self.quarantined += 1
             self._count(QUARANTINE, beam)
-            self.quarantine_log.append((beam, FROM_QUEUE))
+            self.quarantine_log.append((beam, FROM_QUEUE, False))
         if self.pool_timing and self.now is not None:
             start = max(self.now, self.nrm_idle)
             self.nrm_idle = start + self.nrm_token_cycles

@@ -305,7 +305,7 @@ def test_rob_pool_overrun_and_queue_error():
     beam1 = {token.seq: token.has_buffer for token in tokens if token.beam == 1}
     assert list(beam1) == list(range(8, 21)) and not beam1[8] and not beam1[12] and beam1[13]
     assert rob.counts[(pmt_model_rob.QUARANTINE, 1)] == 1 and rob.counts[(pmt_model_rob.QUARANTINE, 0)] == 20
-    assert rob.quarantine_log[-1] == (1, pmt_model_rob.FROM_QUEUE)
+    assert rob.quarantine_log[-1] == (1, pmt_model_rob.FROM_QUEUE, False)
 
 
 def test_fault_stays_in_beam():
