@@ -250,6 +250,10 @@ class pmt_tb_env;
   //   write ADDR DATA   register write that must return OKAY
   //   inject RAM BITS [WORD]
   //                     flip BITS bits of every word of a RAM, or of one word
+  //                     (for rob_free_list, of the WORD newest entries)
+  //   arm RAM BEAM SEQ WORD
+  //                     double-bit error in the pool word WORD or the queue
+  //                     entry of slot SEQ of BEAM when it passes (tb_pmt_top)
   //   wait CYCLES       wait core cycles
   //   resume            release the stream
   // The ring service pauses from hold to resume.
@@ -257,6 +261,11 @@ class pmt_tb_env;
   int unsigned inject_bits;
   int          inject_word;
   bit          inject_pending;
+  string       arm_ram;
+  int unsigned arm_beam;
+  int unsigned arm_seq;
+  int unsigned arm_word;
+  bit          arm_pending;
 
   localparam int unsigned SB2_BLOCKS = 0;
   localparam int unsigned STATUS_BANK_BUSY = 9;
@@ -328,6 +337,14 @@ class pmt_tb_env;
           pmt_tb_log::note(
               "env", $sformatf(
               "%0d-bit errors written into %s (word %0d, -1 for every word)", number, name, word));
+        end
+        "arm": begin
+          if ($sscanf(line, "arm %s %d %d %d", name, arm_beam, arm_seq, arm_word) != 4) begin
+            pmt_tb_log::error("env", $sformatf("bad line in %s: %s", path, line));
+          end
+          arm_ram     = name;
+          arm_pending = 1'b1;
+          while (arm_pending) @(posedge axil_vif.clk);
         end
         "wait": begin
           void'($sscanf(line, "wait %d", number));
@@ -574,6 +591,8 @@ class pmt_tb_env;
     end
     truncated_logged = 0;
     dump_log();
+    registers.read_okay(REG_LOG_OVERFLOW, value);
+    $display("%s: LOG_OVERFLOW reads %0d", phase, value);
     if (truncated_info >= 0 && truncated_logged != 1) begin
       pmt_tb_log::error("env", $sformatf(
                         "%s: %0d TRUNCATED log entries with info %0d, expected one",
