@@ -64,6 +64,8 @@ commit            {block, new_epoch, f_low, f_high, config}: bank 0 settings
 ecc               list of {block, rams, bits, scrub_interval, scrub_cycles}:
                   errors written into every word of the RAMs (ECC_RAMS)
                   while the stream is held before block
+descriptor_errors list of {block}: a double-bit error in the beam-block
+                  queue descriptor of beam 2 for that block (reduced size)
 ring_drops        true when the host ring is expected to overflow: pmt_dma's
                   counters are left to the testbench
 ================  =============================================================
@@ -102,7 +104,7 @@ Output folder
     Only counters the model follows are listed, and a counter that is not
     listed is expected to read 0 only where the case is loss- and fault-free.
 ``actions.txt``
-    Only for cases with a mid-run commit or ECC errors: testbench steps, one
+    Only for cases with a mid-run commit or RAM errors: testbench steps, one
     per line (hold FRAME, drain BLOCKS, commit_wait, write ADDRESS DATA,
     inject RAM BITS, wait CYCLES, resume), described in the testbench.
 ``trace.txt``
@@ -135,7 +137,7 @@ import pmt_pulses  # noqa: E402
 import pmt_registers  # noqa: E402
 import pmt_tables  # noqa: E402
 from pmt_model_dd import Stage1, Stage2, load_delays, load_plan  # noqa: E402
-from pmt_model_coi import Coincidence, CoincidenceSettings  # noqa: E402
+from pmt_model_coi import BLOCK_MASK, Coincidence, CoincidenceSettings  # noqa: E402
 from pmt_model_detect import Boxcar, Clustering, DetectSettings  # noqa: E402
 from pmt_model_ing import Binding, Ingest  # noqa: E402
 from pmt_model_mem import INVALID_UNIT_CODE, INVALID_UNITS, LogEntry, Memory  # noqa: E402
@@ -518,6 +520,36 @@ def ecc_event(event: dict, model: Model, first_seq: int, packets, scrub_counts: 
     return actions + ["resume"]
 
 
+# Register block counters and log entry of the pmt_coi scrub port
+ECC_CORRECTED_COI = 20
+ECC_UNCORRECTABLE_COI = 21
+ECC_UNCORRECTABLE_CODE = 0x04
+COI_SCRUB_PORT = 1 << 7
+
+
+def descriptor_event(event: dict, model: Model, first_seq: int, packets, scrub_counts: Dict[tuple, int]) -> List[str]:
+    """Testbench actions of a double-bit error in the descriptor of beam-block (2, block).
+
+    The stream is held before beam 3's last packet of the block, so beams 0
+    to 2 finish the block and wait for beam 3. Their descriptors fill the two
+    registers and one RAM word of the beam-block queue, and that word gets
+    the error. Scrubbing is turned off for the rest of the run, because the
+    word keeps its error until the queue comes round to it again.
+    """
+    if model.config.beams != 4:
+        raise SystemExit("descriptor errors need the four beams of the reduced size")
+    block = event["block"]
+    last_seq = (first_seq + 32 * block + 31) & 0xFFFFFFFF
+    hold = next(index for index, packet in enumerate(packets) if packet.beam == 3 and packet.seq == last_seq)
+    model.coincidence.damaged.add((2, ((first_seq >> 5) + block) & BLOCK_MASK))
+    scrub_counts.setdefault((UNIT_CSR, ECC_CORRECTED_COI, 0), 0)
+    detections = (UNIT_CSR, ECC_UNCORRECTABLE_COI, 0)
+    scrub_counts[detections] = scrub_counts.get(detections, 0) + 1
+    model.unit_log.append(LogEntry(UNIT_CSR, ECC_UNCORRECTABLE_CODE, 0, COI_SCRUB_PORT))
+    return [f"hold {hold}", f"write {pmt_registers.SCRUB_INTERVAL:04x} 00000000", "inject coi_block_queue 2",
+            "resume"]
+
+
 FAULT_COUNTERS = ((UNIT_MEM, (3, 4, 6, 7, 10, 11, 12, 13)), (UNIT_SB1, (1,)), (UNIT_SB2, (1,)))
 
 
@@ -622,11 +654,15 @@ def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
     scrub_counts = {}
     for event in case.get("ecc", []):
         actions += ecc_event(event, model, first_seq, packets, scrub_counts)
+    for event in case.get("descriptor_errors", []):
+        actions += descriptor_event(event, model, first_seq, packets, scrub_counts)
     if case.get("trace"):
         model.trace = []
     frame_gap = case.get("frame_gap", 3)
     times = pmt_frames.frame_times(frames, frame_gap, CORE_PER_MAC_CYCLE)
     records = model.run(frames, times)
+    if config.coincidence_built:
+        model.unit_log += [LogEntry(UNIT_COI, code, beam, info) for code, beam, info in model.coincidence.log]
     for warning in model.reorder.ambiguous:
         print(f"warning: {warning}", file=sys.stderr)
 

@@ -21,7 +21,11 @@ FLAG_COUNT_UNKNOWN = 1 << 6
 # Counter ids of unit 9
 RECORDS_VETOED, TRIGGERS_SENT, TRIGGERS_HELD_OFF, TRIGGERS_DROPPED = 0, 1, 2, 3
 MAP_ERRORS, MAP_STALE, RECORDS_LOST = 4, 5, 6
+BLOCKS_FORCED = 9
 FOLLOWED_COUNTERS = range(7)
+
+# Log code of unit 9
+RECORD_LOST = 0x03
 
 
 def block_serial(a: int, b: int) -> int:
@@ -50,6 +54,7 @@ class BeamBlock:
     beam: int
     block: int
     records: List[dict]
+    damaged: bool = False
 
 
 class Coincidence:
@@ -60,6 +65,11 @@ class Coincidence:
     never complete (a silent beam at the end of a run) is decided by finish(),
     as the deadline would. The message queue is either drained at once or
     never drained (stalled) while records are decided.
+
+    damaged names the beam-blocks, as (beam, block), whose descriptor is
+    read from the beam-block queue RAM with a double-bit error. Rule 4 for
+    a full queue is not modelled, so blocks_forced is followed only where a
+    case damages a descriptor.
     """
 
     def __init__(self, num_beams: int, num_trials: int, settings: CoincidenceSettings, stalled: bool = False):
@@ -77,6 +87,8 @@ class Coincidence:
         self.records: List[List[dict]] = [[] for _ in range(num_beams)]
         self.messages: List[dict] = []
         self.counts: Dict[Tuple[int, int], int] = {}
+        self.damaged: set = set()
+        self.log: List[Tuple[int, int, int]] = []
 
     def count(self, counter: int, beam: int):
         self.counts[(counter, beam)] = self.counts.get((counter, beam), 0) + 1
@@ -104,7 +116,7 @@ class Coincidence:
             self.mark(beam, seq, trial)
         block &= BLOCK_MASK
         self.last_done[beam] = block
-        self.pending.append(BeamBlock(beam, block, records))
+        self.pending.append(BeamBlock(beam, block, records, (beam, block) in self.damaged))
         self._decide_ready()
 
     def _reached(self, beam: int, block: int) -> bool:
@@ -118,6 +130,9 @@ class Coincidence:
     def _decide_ready(self):
         while self.pending:
             head = self.pending[0]
+            if head.damaged:
+                self._force(self.pending.pop(0))
+                continue
             complete = all(self._reached(beam, head.block) for beam in range(self.num_beams))
             if not complete and not self._late(head.block):
                 return
@@ -126,13 +141,25 @@ class Coincidence:
     def finish(self):
         """Decides what still waits, as the deadline does at the end of a run."""
         while self.pending:
-            self._decide(self.pending.pop(0), True)
+            head = self.pending.pop(0)
+            if head.damaged:
+                self._force(head)
+            else:
+                self._decide(head, True)
 
     def _decide(self, beam_block: BeamBlock, counts_as_decided: bool):
         if counts_as_decided:
             self.decided_block = beam_block.block
         for record in beam_block.records:
             self.records[beam_block.beam].append(self._record(dict(record), beam_block.block))
+
+    # Descriptor with a double-bit error
+    def _force(self, beam_block: BeamBlock):
+        """Rule 4 at once: the decided block stays, and every record is lost with block 0 in its log entry."""
+        self.count(BLOCKS_FORCED, beam_block.beam)
+        for _ in beam_block.records:
+            self.count(RECORDS_LOST, beam_block.beam)
+            self.log.append((RECORD_LOST, beam_block.beam, 0))
 
     def _record(self, record: dict, decided_block: int) -> dict:
         beam = record["beam"]
@@ -197,8 +224,9 @@ class Coincidence:
 
     def counter_values(self) -> Dict[Tuple[int, int], int]:
         """Every followed counter of every beam, zeros included."""
+        counters = list(FOLLOWED_COUNTERS) + ([BLOCKS_FORCED] if self.damaged else [])
         return {(counter, beam): self.counts.get((counter, beam), 0)
-                for counter in FOLLOWED_COUNTERS for beam in range(self.num_beams)}
+                for counter in counters for beam in range(self.num_beams)}
 
 
 def _serial32(a: int, b: int) -> int:

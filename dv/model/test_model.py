@@ -463,6 +463,28 @@ def test_continuation_never_triggers():
     assert coincidence.counts == {(2, 0): 1, (1, 0): 1}
 
 
+def test_damaged_descriptor_forced():
+    settings = pmt_model_coi.CoincidenceSettings(veto_beams=2, trigger_holdoff=0)
+    coincidence = pmt_model_coi.Coincidence(2, 128, settings)
+    coincidence.damaged.add((1, 11))
+    coincidence.beam_block(0, 10, [], [])
+    coincidence.beam_block(1, 10, [], [])
+    # (1, 11) is forced at the head although beam 0 has not reached block 11,
+    # its two records are lost, and the decided block stays at 10
+    coincidence.beam_block(1, 11, [_record(1, 330, 40), _record(1, 340, 60, sequence=1)], [(330, 40)])
+    assert coincidence.records[1] == []
+    assert coincidence.log == [(0x03, 1, 0), (0x03, 1, 0)]
+    assert coincidence.decided_block == 10
+    coincidence.beam_block(0, 11, [_record(0, 331, 40, sequence=2)], [(331, 40)])
+    coincidence.beam_block(1, 12, [_record(1, 400, 40, sequence=3)], [(400, 40)])
+    coincidence.beam_block(0, 12, [], [])
+    assert [record["record_sequence"] for record in coincidence.records[0]] == [2]
+    assert [record["record_sequence"] for record in coincidence.records[1]] == [3]
+    assert coincidence.records[0][0]["coincidence_count"] == 2
+    assert coincidence.counts == {(9, 1): 1, (6, 1): 2, (1, 0): 1, (1, 1): 1}
+    assert coincidence.counter_values()[(9, 1)] == 1
+
+
 def test_message_layout():
     record = _record(3, 0x00012345, 100, flags=(1 << 2) | 1, sequence=0xBEEF)
     record["coincidence_count"] = 1
