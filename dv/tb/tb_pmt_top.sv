@@ -288,6 +288,76 @@ module tb_pmt_top #(
   );
 
   // ---------------------------------------------------------------------------
+  // Beam-block queue of pmt_coi
+  // ---------------------------------------------------------------------------
+  // The hook waits until exactly one descriptor sits in the RAM and that
+  // descriptor is of block +descriptor_block, then corrupts that word only.
+  // The block is read back from the SECDED codeword (59 data bits, 7 check
+  // bits and the overall parity), because descriptors of the block before
+  // can still be waiting when the stream is held.
+  localparam int BLOCK_QUEUE_WAIT = 60000;
+  localparam int QUEUE_DATA_BITS = 59;
+  localparam int QUEUE_CODE_BITS = 67;
+
+  bit          block_queue_request = 1'b0;
+  int unsigned block_queue_bits;
+
+  function automatic logic [QUEUE_DATA_BITS-1:0] queue_data(logic [QUEUE_CODE_BITS-1:0] codeword);
+    logic [QUEUE_DATA_BITS-1:0] data = '0;
+    int                         index = 0;
+    for (int position = 1; position < QUEUE_CODE_BITS; position++) begin
+      if ((position & (position - 1)) != 0) begin
+        data[index] = codeword[position-1];
+        index++;
+      end
+    end
+    return data;
+  endfunction
+
+  if (ENABLE_COINCIDENCE) begin : g_block_queue_errors
+    always @(posedge clk) begin
+      if (block_queue_request) begin
+        automatic int unsigned                       waited = 0;
+        automatic int                                word;
+        automatic int unsigned                       target;
+        automatic logic        [QUEUE_DATA_BITS-1:0] stored;
+
+        if (!$value$plusargs("descriptor_block=%d", target)) begin
+          pmt_tb_log::error("inject", "+descriptor_block is missing");
+        end else begin
+          do begin
+            @(posedge clk);
+            waited++;
+            word = int'(dut.g_coincidence.u_coi.u_decide.u_group_queue.ram_read_address);
+            stored = queue_data(
+                dut.g_coincidence.u_coi.u_decide.u_group_queue.u_ram.u_ram.storage[word]);
+          end while (!(dut.g_coincidence.u_coi.u_decide.u_group_queue.ram_count == 1 &&
+                       stored[58:32] == 27'(target)) && waited < BLOCK_QUEUE_WAIT);
+          if (waited >= BLOCK_QUEUE_WAIT) begin
+            pmt_tb_log::error("inject", $sformatf(
+                              "no lone descriptor of block %0d in the beam-block queue RAM", target
+                              ));
+          end else begin
+            dut.g_coincidence.u_coi.u_decide.u_group_queue.u_ram.u_ram.storage[word][0] =
+                ~dut.g_coincidence.u_coi.u_decide.u_group_queue.u_ram.u_ram.storage[word][0];
+            if (block_queue_bits > 1) begin
+              dut.g_coincidence.u_coi.u_decide.u_group_queue.u_ram.u_ram.storage[word][1] =
+                  ~dut.g_coincidence.u_coi.u_decide.u_group_queue.u_ram.u_ram.storage[word][1];
+            end
+            pmt_tb_log::note("inject", $sformatf(
+                             "beam-block queue word %0d (block %0d) corrupted after %0d cycles",
+                             word,
+                             target,
+                             waited
+                             ));
+          end
+        end
+        block_queue_request = 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Errors written into RAM storage on request of the environment
   // ---------------------------------------------------------------------------
   // Every word of the named RAM gets its low BITS codeword bits inverted.
@@ -308,6 +378,15 @@ module tb_pmt_top #(
       end
       "box_statistics": begin
         `PMT_TB_FLIP(dut.u_box.u_history.u_statistics_ram.u_ram.storage)
+      end
+      "coi_block_queue": begin
+        if (!ENABLE_COINCIDENCE) begin
+          pmt_tb_log::error("inject", "no beam-block queue without the coincidence unit");
+        end else begin
+          block_queue_bits    = bits;
+          block_queue_request = 1'b1;
+          wait (!block_queue_request);
+        end
       end
       default: pmt_tb_log::error("inject", $sformatf("unknown RAM %s", ram));
     endcase

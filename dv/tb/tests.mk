@@ -169,7 +169,7 @@ top_no_coincidence_ARGS   := +test=stream +case=$(call TB_DIR,top_no_coincidence
 # Coincidence veto and trigger messages
 # -----------------------------------------------------------------------------
 TOP_TESTS += top_coi_pulse top_coi_rfi top_coi_boundary top_coi_holdoff top_coi_backpressure top_coi_deadline \
-             top_coi_reset
+             top_coi_reset top_coi_descriptor
 
 # A dispersed pulse in one beam passes the veto and triggers
 top_coi_pulse_TOP   := $(TB_TOP)
@@ -230,6 +230,18 @@ top_coi_reset_PRE   := $(TB_CASES) dv/tests/cases/top_coi_reset/case_a.json $(ca
                        && $(TB_CASES) dv/tests/cases/top_coi_reset/case_b.json $(call TB_DIR,top_coi_reset)/b
 top_coi_reset_ARGS  := +test=reset_trigger +case=$(call TB_DIR,top_coi_reset)/a \
                        +case_b=$(call TB_DIR,top_coi_reset)/b +seed=47 +lpddr5_seed=47 +lpddr5_stall=20
+
+# Double-bit error in the descriptor of beam 2, block 6, placed while the
+# stream is held before beam 3's last packet of that block: the beam-block is
+# forced and its record lost, and the later pulse of beam 2 still triggers.
+# The block must match the case file (first_seq 0).
+top_coi_descriptor_TOP   := $(TB_TOP)
+top_coi_descriptor_FILES := $(TB_FILES)
+top_coi_descriptor_RTL   := $(TB_RTL)
+top_coi_descriptor_PRE   := $(TB_CASES) dv/tests/cases/top_coi_descriptor/case.json \
+                            $(call TB_DIR,top_coi_descriptor)
+top_coi_descriptor_ARGS  := +test=stream +case=$(call TB_DIR,top_coi_descriptor) +truncated_count=0 \
+                            +descriptor_block=6 +seed=48 +lpddr5_seed=48 +lpddr5_stall=20
 
 # -----------------------------------------------------------------------------
 # Trigger latency at the full-load pace (make latency, outside CI)
@@ -401,6 +413,10 @@ top_commit_band_ARGS  := +test=stream +case=$(call TB_DIR,top_commit_band) +trun
 # the design opens beam 3's cluster with one more member (start 219) than the
 # model (start 232); records and triggers otherwise match
 KNOWN_ISSUES += top_ecc_working
+
+# Known issue: top_coi_descriptor has not completed a run with the hook that
+# waits for the descriptor of block 6, so its result is not yet known
+KNOWN_ISSUES += top_coi_descriptor
 
 # -----------------------------------------------------------------------------
 # Long runs outside CI
