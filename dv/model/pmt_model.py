@@ -137,7 +137,7 @@ import pmt_pulses  # noqa: E402
 import pmt_registers  # noqa: E402
 import pmt_tables  # noqa: E402
 from pmt_model_dd import Stage1, Stage2, load_delays, load_plan  # noqa: E402
-from pmt_model_coi import BLOCK_MASK, Coincidence, CoincidenceSettings  # noqa: E402
+from pmt_model_coi import BLOCK_MASK, RECORDS_LOST, Coincidence, CoincidenceSettings  # noqa: E402
 from pmt_model_detect import Boxcar, Clustering, DetectSettings  # noqa: E402
 from pmt_model_ing import Binding, Ingest  # noqa: E402
 from pmt_model_mem import INVALID_UNIT_CODE, INVALID_UNITS, LogEntry, Memory  # noqa: E402
@@ -663,6 +663,11 @@ def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
     records = model.run(frames, times)
     if config.coincidence_built:
         model.unit_log += [LogEntry(UNIT_COI, code, beam, info) for code, beam, info in model.coincidence.log]
+        # Records lost in pmt_coi never reach pmt_dma
+        for beam in range(config.beams):
+            lost = model.coincidence.counts.get((RECORDS_LOST, beam), 0)
+            if lost:
+                model.count(UNIT_DMA, 0 if config.host_ring_entries else 3, beam, -lost)
     for warning in model.reorder.ambiguous:
         print(f"warning: {warning}", file=sys.stderr)
 
