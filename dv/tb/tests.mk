@@ -414,11 +414,6 @@ top_commit_band_ARGS  := +test=stream +case=$(call TB_DIR,top_commit_band) +trun
 # model (start 232); records and triggers otherwise match
 KNOWN_ISSUES += top_ecc_working
 
-# Known issue: top_coi_descriptor matched the model in records, triggers, log
-# and every coincidence counter, but the model still counted the lost record in
-# pmt_dma's records written. The model is corrected and the test not yet rerun.
-KNOWN_ISSUES += top_coi_descriptor
-
 # -----------------------------------------------------------------------------
 # Long runs outside CI
 # -----------------------------------------------------------------------------
