@@ -72,6 +72,8 @@ watch             list of {ram, beam, seq, word}: a double-bit error written
                   passes (watch_event)
 pool_timing       true to report packets whose overrun depends on how fast
                   pmt_nrm returns buffers; such a case fails to build
+descriptor_errors list of {block}: a double-bit error in the beam-block
+                  queue descriptor of beam 2 for that block (reduced size)
 ring_drops        true when the host ring is expected to overflow: pmt_dma's
                   counters are left to the testbench
 ecc_words         list of {block, faults}: double-bit errors in single words,
@@ -117,7 +119,7 @@ Output folder
     Only counters the model follows are listed, and a counter that is not
     listed is expected to read 0 only where the case is loss- and fault-free.
 ``actions.txt``
-    Only for cases with a mid-run commit or ECC errors: testbench steps, one
+    Only for cases with a mid-run commit or RAM errors: testbench steps, one
     per line (hold FRAME, drain BLOCKS, commit_wait, write ADDRESS DATA,
     inject RAM BITS [WORD], wait CYCLES, resume), described in the testbench.
 ``window_fault.txt``, ``tile_fault.txt``
@@ -153,7 +155,7 @@ import pmt_pulses  # noqa: E402
 import pmt_registers  # noqa: E402
 import pmt_tables  # noqa: E402
 from pmt_model_dd import Stage1, Stage2, load_delays, load_plan  # noqa: E402
-from pmt_model_coi import Coincidence, CoincidenceSettings  # noqa: E402
+from pmt_model_coi import BLOCK_MASK, RECORDS_LOST, Coincidence, CoincidenceSettings  # noqa: E402
 from pmt_model_detect import OPEN_CLUSTERS, Boxcar, Clustering, DetectSettings  # noqa: E402
 from pmt_model_ecc import WordFaults  # noqa: E402
 from pmt_model_ing import Binding, Ingest  # noqa: E402
@@ -626,22 +628,34 @@ def ecc_event(event: dict, model: Model, first_seq: int, packets, scrub_counts: 
     return actions + ["resume"]
 
 
-def watch_event(event: dict, model: Model, first_seq: int) -> str:
-    """Testbench action that arms a double-bit error for one slot of one beam.
+# Register block counters and log entry of the pmt_coi scrub port
+ECC_CORRECTED_COI = 20
+ECC_UNCORRECTABLE_COI = 21
+ECC_UNCORRECTABLE_CODE = 0x04
+COI_SCRUB_PORT = 1 << 7
 
-    rob_pool corrupts word ``word`` of the buffer of the slot as its token is
-    offered to pmt_nrm. rob_queue corrupts the slot's data queue entry once it
-    is written. ``seq`` counts spectra from first_seq.
+
+def descriptor_event(event: dict, model: Model, first_seq: int, packets, scrub_counts: Dict[tuple, int]) -> List[str]:
+    """Testbench actions of a double-bit error in the descriptor of beam-block (2, block).
+
+    The stream is held before beam 3's last packet of the block, so beams 0
+    to 2 finish the block and wait for beam 3. Their descriptors fill the two
+    registers and one RAM word of the beam-block queue, and that word gets
+    the error. Scrubbing is turned off for the rest of the run, because the
+    word keeps its error until the queue comes round to it again.
     """
-    seq = (first_seq + event["seq"]) & 0xFFFFFFFF
-    beam = event["beam"]
-    if event["ram"] == "rob_pool":
-        model.pool_errors[(beam, seq)] = event["word"]
-        return f"arm rob_pool {beam} {seq} {event['word']}"
-    if event["ram"] == "rob_queue":
-        model.reorder.queue_errors.add((beam, seq))
-        return f"arm rob_queue {beam} {seq} 0"
-    raise ValueError(f"unknown watched RAM {event['ram']}")
+    if model.config.beams != 4:
+        raise SystemExit("descriptor errors need the four beams of the reduced size")
+    block = event["block"]
+    last_seq = (first_seq + 32 * block + 31) & 0xFFFFFFFF
+    hold = next(index for index, packet in enumerate(packets) if packet.beam == 3 and packet.seq == last_seq)
+    model.coincidence.damaged.add((2, ((first_seq >> 5) + block) & BLOCK_MASK))
+    scrub_counts.setdefault((UNIT_CSR, ECC_CORRECTED_COI, 0), 0)
+    detections = (UNIT_CSR, ECC_UNCORRECTABLE_COI, 0)
+    scrub_counts[detections] = scrub_counts.get(detections, 0) + 1
+    model.unit_log.append(LogEntry(UNIT_CSR, ECC_UNCORRECTABLE_CODE, 0, COI_SCRUB_PORT))
+    return [f"hold {hold}", f"write {pmt_registers.SCRUB_INTERVAL:04x} 00000000", "inject coi_block_queue 2",
+            "resume"]
 
 
 FAULT_COUNTERS = ((UNIT_MEM, (3, 4, 6, 7, 10, 11, 12, 13)), (UNIT_SB1, (1,)), (UNIT_SB2, (1,)))
@@ -756,28 +770,20 @@ def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
     actions = [watch_event(event, model, first_seq) for event in case.get("watch", [])] + actions
     for event in case.get("ecc", []):
         actions += ecc_event(event, model, first_seq, packets, scrub_counts)
-    for event in case.get("ecc_words", []):
-        block = event["block"]
-        actions += [f"hold {hold_frame(packets, first_seq, block)}", f"drain {block}"]
-
-        # Scrubbing stops while table errors are in place, so that every repair
-        # and detection comes from a read of the unit and the counts are exact
-        if any(spec["ram"] in ("plan", "delay") for spec in event["faults"]):
-            actions.append(f"write {pmt_registers.SCRUB_INTERVAL:04x} 00000000")
-        for spec in event["faults"]:
-            actions += model.word_faults.add(((first_seq >> 5) + block) & 0x7FFFFFF, spec, [block] * config.beams)
-        actions.append("resume")
-    tile_fault = None
-    if "window_fault" in case:
-        model.word_faults.add_window(case["window_fault"], first_seq >> 5)
-    if "tile_fault" in case:
-        tile_fault = model.word_faults.add_tile(case["tile_fault"], first_seq >> 5)
-    model.reorder.pool_timing = bool(case.get("pool_timing"))
+    for event in case.get("descriptor_errors", []):
+        actions += descriptor_event(event, model, first_seq, packets, scrub_counts)
     if case.get("trace"):
         model.trace = []
     frame_gap = case.get("frame_gap", 3)
     times = pmt_frames.frame_times(frames, frame_gap, CORE_PER_MAC_CYCLE)
     records = model.run(frames, times)
+    if config.coincidence_built:
+        model.unit_log += [LogEntry(UNIT_COI, code, beam, info) for code, beam, info in model.coincidence.log]
+        # Records lost in pmt_coi never reach pmt_dma
+        for beam in range(config.beams):
+            lost = model.coincidence.counts.get((RECORDS_LOST, beam), 0)
+            if lost:
+                model.count(UNIT_DMA, 0 if config.host_ring_entries else 3, beam, -lost)
     for warning in model.reorder.ambiguous:
         print(f"warning: {warning}", file=sys.stderr)
     if case.get("pool_timing") and model.reorder.ambiguous:
