@@ -326,6 +326,20 @@ def write_scenario(name, outdir):
         emit_block(1, 23, stats_lost=(77,))
         emit_block(0, 24, lost=(17,))
         emit_block(1, 24)
+    elif name == "log_hold":
+        # Two history errors logged while the log port is held (P 1 to P 0). The queue
+        # then holds two of its four entries, so the rest of the beam-block must go on.
+        for block in range(20, 23):
+            for beam in range(2):
+                emit_block(beam, block, epoch=int(block == 20))
+        stim.append("P 1")
+        stim.append("D H 0 17 1 3 2")
+        stim.append("D H 0 40 0 0 2")
+        emit_block(0, 23, lost=(17, 40))
+        emit_block(1, 23)
+        stim.append("P 0")
+        emit_block(0, 24, lost=(17,))
+        emit_block(1, 24)
     elif name == "reset":
         counters_checked = False
         for block in range(50, 52):

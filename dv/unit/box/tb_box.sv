@@ -39,6 +39,7 @@ module tb_box;
   string directory;
   bit    full_rate;
   bit    scrubbing;
+  bit    log_held = 1'b0;
 
   // Scrub steps at random while traffic runs
   always @(posedge clk) scrub.tick <= scrubbing && $urandom_range(7) == 0;
@@ -191,7 +192,7 @@ module tb_box;
 
   always @(posedge clk) begin
     box.ready <= full_rate ? 1'b1 : ($urandom_range(7) != 0);
-    log.ready <= full_rate ? 1'b1 : ($urandom_range(3) != 0);
+    log.ready <= !log_held && (full_rate || $urandom_range(3) != 0);
   end
 
   always @(posedge clk) begin
@@ -326,6 +327,10 @@ module tb_box;
         int cycles;
         void'($sscanf(line, "R %d", cycles));
         reset_in_traffic(cycles);
+      end else if (line.substr(0, 0) == "P") begin
+        int held;
+        void'($sscanf(line, "P %d", held));
+        log_held = held != 0;
       end
     end
     fine.valid <= 1'b0;

@@ -44,3 +44,12 @@ box_full_RTL   := $(BOX_RTL)
 box_full_SIZE  := full
 box_full_PRE   := python3 dv/unit/box/box_model.py full $(BUILD)/test/box_full
 box_full_ARGS  := +dir=build/test/box_full
+
+# Log port held while two entries wait in the four-entry queue
+UNIT_TESTS += box_log_hold
+
+box_log_hold_TOP   := tb_box
+box_log_hold_FILES := dv/unit/box/tb_box.sv
+box_log_hold_RTL   := $(BOX_RTL)
+box_log_hold_PRE   := python3 dv/unit/box/box_model.py log_hold $(BUILD)/test/box_log_hold
+box_log_hold_ARGS  := +dir=build/test/box_log_hold

@@ -335,6 +335,23 @@ def write_scenario(name, outdir):
         peaks = [r[0] for r in model.records if r[7] == 0]
         if peaks != sorted(peaks) or 110 not in peaks or 131 not in peaks and 130 not in peaks:
             raise SystemExit("order scenario does not give the expected records")
+    elif name == "gap":
+        # Events that reach a cluster only through the time gap G_S = 2, before its
+        # start and after its end, and one event a sample too early to join
+        for step in range(3):
+            block = 700 + step
+            field = Field(rng, noise_rate=0.0)
+            if step == 0:
+                for sample in (10, 11, 12):
+                    field.put(40, sample, 1500, 0)
+                field.put(41, 8, 1400, 0)
+                field.put(42, 6, 1300, 0)
+                field.put(43, 14, 1200, 0)
+                field.put(90, 20, 1500, 0)
+                field.put(91, 17, 1400, 0)
+            emit_block(0, block, field, epoch=int(step == 0))
+        if len(model.records) != 3:
+            raise SystemExit("gap scenario does not give three records")
     elif name == "reset":
         # Reset in mid-traffic, inside a beam-block, then a fresh start
         counters_checked = False

@@ -60,3 +60,12 @@ detect_chain_FILES := +incdir+dv/unit/cnd dv/unit/cnd/tb_detect_chain.sv
 detect_chain_RTL   := $(CND_RTL) rtl/box/pmt_box.f rtl/box/pmt_box_checkers.f
 detect_chain_PRE   := python3 dv/unit/cnd/chain_model.py $(BUILD)/test/detect_chain
 detect_chain_ARGS  := +dir=build/test/detect_chain +scrub
+
+# Membership through the time gap on both sides of a cluster
+UNIT_TESTS += cnd_gap
+
+cnd_gap_TOP   := tb_cnd
+cnd_gap_FILES := $(CND_FILES)
+cnd_gap_RTL   := $(CND_RTL)
+cnd_gap_PRE   := python3 dv/unit/cnd/cnd_model.py gap $(BUILD)/test/cnd_gap
+cnd_gap_ARGS  := +dir=build/test/cnd_gap

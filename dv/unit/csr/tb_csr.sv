@@ -884,7 +884,26 @@ module tb_csr;
       end
     end
     if (period != 10 || ticks < 9) fail($sformatf("scrub period %0d ticks %0d", period, ticks));
+
+    // Shortest interval: a tick in every cycle
+    write_expect(SCRUB_INTERVAL, 32'd1, OKAY);
+    repeat (2) @(negedge clk);
+    ticks = 0;
+    for (int cycle = 0; cycle < 50; cycle++) begin
+      @(negedge clk);
+      if (scrub_tick[2]) ticks++;
+    end
+    if (ticks != 50) fail($sformatf("%0d scrub ticks in 50 cycles at an interval of 1", ticks));
+
+    // Interval 0: scrubbing off
     write_expect(SCRUB_INTERVAL, 32'd0, OKAY);
+    repeat (2) @(negedge clk);
+    ticks = 0;
+    for (int cycle = 0; cycle < 100; cycle++) begin
+      @(negedge clk);
+      if (scrub_tick[2]) ticks++;
+    end
+    if (ticks != 0) fail($sformatf("%0d scrub ticks with scrubbing off", ticks));
   endtask
 
   // ---------------------------------------------------------------------------

@@ -255,6 +255,7 @@ module tb_mem;
   int counts[64];
   int log_codes[64];
   logic [31:0] last_log_info[64];
+  logic [3:0] log_responses[64];
 
   assign log.ready = 1'b1;
 
@@ -278,6 +279,7 @@ module tb_mem;
         end
         log_codes[log.event_entry.code]++;
         last_log_info[log.event_entry.code] = log.event_entry.info;
+        log_responses[log.event_entry.code][log.event_entry.info[31:30]] = 1'b1;
       end
     end
   end
@@ -757,6 +759,7 @@ module tb_mem;
     end
     foreach (counts[index]) counts[index] = 0;
     foreach (log_codes[index]) log_codes[index] = 0;
+    foreach (log_responses[index]) log_responses[index] = '0;
     spectra_sent      = 0;
     blocks_expected   = 0;
     spectra_done      = 1'b0;
@@ -1029,6 +1032,13 @@ module tb_mem;
             counts[18] < 1 || log_codes[18] != 1 || counts[MEM_INPUT_WRITE_ERROR] < 1) begin
           $display("TEST FAILED: write timeouts, fatal %0b timeouts %0d %0d late %0d", fatal_error,
                    counts[14], counts[15], counts[18]);
+          errors++;
+        end
+        // No burst failed with an error response, so every write error names code 0
+        if (log_responses[MEM_INPUT_WRITE_ERROR] != 4'b0001 ||
+            (log_responses[MEM_SERIES_WRITE_ERROR] & 4'b1110) != 4'b0000) begin
+          $display("TEST FAILED: write errors logged with response codes %b (input), %b (series)",
+                   log_responses[MEM_INPUT_WRITE_ERROR], log_responses[MEM_SERIES_WRITE_ERROR]);
           errors++;
         end
       end

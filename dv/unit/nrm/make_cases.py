@@ -23,11 +23,13 @@ stimulus.txt holds one command per line (hexadecimal unless stated):
   W cycles         wait until idle, then the given number of cycles (decimal)
   R cycles         reset in mid-traffic for the given cycles (decimal), with the
                    last token still inside the unit; its spectrum is skipped
+  L held           wait until idle, then hold the log port (1) or release it (0)
 spectra.txt: per spectrum "S beam seq epoch bank invalid_from counters"
   (invalid_from = first invalid beat, ff for none; counters = bit mask of the
   counter ids the spectrum increments), then NUM_CHANNELS/32 lines of 64 hex
   digits, or "X" for a beat whose data is not checked.
 log.txt: code beam info, in any order.
+lost.txt: LOG_LOST increments (decimal), which are not tied to a spectrum.
 """
 
 import argparse
@@ -101,10 +103,26 @@ class Model:
         self.spectra = []
         self.counts = {}
         self.log = []
+        self.log_held = False
+        self.log_fill = 0
+        self.lost = 0
 
     def count(self, ident, beam):
         self.counts[(ident, beam)] = self.counts.get((ident, beam), 0) + 1
         self.spectrum_counters |= 1 << ident
+
+    def event(self, code, beam, info):
+        """An error-log event. While the port is held the four-entry FIFO fills,
+        and every later event is lost and counted."""
+        if self.log_held and self.log_fill == 4:
+            self.lost += 1
+            return
+        self.log_fill += self.log_held
+        self.log.append((code, beam, info))
+
+    def hold_log(self, held):
+        self.log_held = held
+        self.log_fill = 0
 
     def reset(self):
         self.stats = [[None] * self.channels for _ in range(NUM_BEAMS)]
@@ -146,7 +164,7 @@ class Model:
             if (beam, p) in self.ecc_words:
                 self.ecc_words.discard((beam, p))
                 ecc_seen = True
-                self.log.append((LOG_STATISTICS_ECC, beam, ((seq & 0xFFFF) << 16) | (2 * p)))
+                self.event(LOG_STATISTICS_ECC, beam, ((seq & 0xFFFF) << 16) | (2 * p))
                 for c in lanes:
                     self.stats[beam][c] = None
             for c in lanes:
@@ -167,11 +185,11 @@ class Model:
         invalid_from = None
         if read_error:
             invalid_from = 0
-            self.log.append((LOG_READ_ERROR, beam, seq))
+            self.event(LOG_READ_ERROR, beam, seq)
         elif buffer_ecc:
             invalid_from = UE_BEAT
         if buffer_ecc:
-            self.log.append((LOG_BUFFER_ECC, beam, seq))
+            self.event(LOG_BUFFER_ECC, beam, seq)
         beats = []
         for b in range(n // 32):
             if buffer_ecc and b == UE_BEAT:
@@ -291,6 +309,17 @@ def build(out, channels, seed, zero_dm_build):
     token(3)
     token(3)
 
+    # Six statistics errors of one spectrum while the log port is held: four
+    # events wait in the FIFO and two are lost
+    lines.append("L 1")
+    model.hold_log(True)
+    for pair in (4, 11, 17, 30, 45, 70):
+        lines.append(f"S 0 {pair:x}")
+        model.ecc_words.add((0, pair))
+    token(0)
+    lines.append("L 0")
+    model.hold_log(False)
+
     # Double-bit error in the spectrum buffer
     lines.append("W 20")
     lines.append("U")
@@ -326,7 +355,9 @@ def build(out, channels, seed, zero_dm_build):
     with open(os.path.join(out, "log.txt"), "w") as handle:
         for code, beam, info in model.log:
             handle.write(f"{code:02x} {beam:02x} {info:08x}\n")
-    print(f"{len(model.spectra)} spectra, {len(model.log)} log events")
+    with open(os.path.join(out, "lost.txt"), "w") as handle:
+        handle.write(f"{model.lost}\n")
+    print(f"{len(model.spectra)} spectra, {len(model.log)} log events, {model.lost} lost")
 
 
 def main():

@@ -240,12 +240,13 @@ module tb_nrm #(
   // ---------------------------------------------------------------------------
   int    totals[int];
   string log_seen[$];
+  logic  log_held = 1'b0;
 
-  assign log.ready = 1'b1;
+  assign log.ready = !log_held;
 
   always @(negedge clk) begin
     if (!reset && count.valid) totals[int'(count.counter)*256+int'(count.beam)] += 1;
-    if (!reset && log.valid) begin
+    if (!reset && log.valid && log.ready) begin
       if (log.event_entry.unit != UNIT_NRM) fail("log unit is not UNIT_NRM");
       log_seen.push_back(
           $sformatf(
@@ -397,6 +398,11 @@ module tb_nrm #(
           wait_idle();
           repeat (int'(a)) @(negedge clk);
         end
+        "L": begin
+          fields = $fscanf(fd, "%h\n", a);
+          wait_idle();
+          log_held = a[0];
+        end
         "R": begin
           fields = $fscanf(fd, "%d\n", a);
           while (tokens_sent - spectra_seen > 1) @(negedge clk);
@@ -454,7 +460,13 @@ module tb_nrm #(
 
   task automatic check_totals();
     int expected[int];
+    int fd;
+    int lost;
     expected = expected_totals;
+    fd = $fopen({cases, "/lost.txt"}, "r");
+    if (fd == 0 || $fscanf(fd, "%d", lost) != 1) fail("lost.txt missing");
+    $fclose(fd);
+    if (lost > 0) expected[int'(NRM_LOG_LOST)*256] = lost;
     foreach (expected[key]) begin
       if (!totals.exists(key) || totals[key] != expected[key])
         fail($sformatf(

@@ -99,6 +99,35 @@ def subband_series(plan, history, leaf):
     return series
 
 
+def plan_cost(words):
+    """Cost of a plan by the loader formula: rows, levels and subbands."""
+    table = dict(words)
+    rows = sum((data >> 23) & 0xF for address, data in words if 0x80 <= address < 0xFFF0)
+    levels = sum((table[0x40 + s] >> 16) & 7 for s in range(SUBBANDS))
+    return rows + 8 * levels + 8 * SUBBANDS
+
+
+def edge_plan(words):
+    """The generated plan with reads past its sources: histories cut short,
+    leaf indices of 32 and above, and one level-1 entry per subband a row short."""
+    table = dict(words)
+    edited = []
+    for address, data in words:
+        if address < TILES:
+            data = max(0, data - 9)
+        elif 0x80 <= address < 0xFFF0:
+            subband = max(s for s in range(SUBBANDS) if table[0x40 + s] & 0xFFFF <= address)
+            position = address - (table[0x40 + subband] & 0xFFFF)
+            if position == 0:
+                data = (data & ~0xFF) | (32 if subband % 2 == 0 else 0x45)
+            elif position == 2 and (data >> 23) & 0xF > 2:
+                data -= 1 << 23
+            elif position == 3:
+                data = (data & ~0xFF00) | (32 << 8)
+        edited.append((address, data))
+    return edited
+
+
 # -----------------------------------------------------------------------------
 # Scenario data
 # -----------------------------------------------------------------------------
@@ -191,6 +220,10 @@ def main(scenario, out):
     f_low = 885.0 if scenario == "widest" else 1200.0
     tables = pmt_tables.build_tables(f_low, 1500.0, CHANNELS, TRIALS)
     plan_words = tables["plan_words"]
+    cost = tables["cost"]
+    if scenario == "edges":
+        plan_words = edge_plan(plan_words)
+        cost = plan_cost(plan_words)
     histories, plans = decode_plan(plan_words)
     b0 = FIRST_BLOCK
     tokens = [(0, b0, 0, 1), (2, b0, 0, 1), (0, (b0 + 1) & BLOCK_MASK, 0, 0),
@@ -229,8 +262,8 @@ def main(scenario, out):
     data = make_data(rng, tokens)
     writes = expected_writes(checked, data, histories, plans, valid_banks, invalid_reads, corrupt_subband,
                              no_plan)
-    write_files(out, tokens, data, writes, plan_words, tables["cost"], invalid_reads, extra)
-    print(f"{scenario}: {len(tokens)} tokens, {len(writes)} series, cost {tables['cost']}")
+    write_files(out, tokens, data, writes, plan_words, cost, invalid_reads, extra)
+    print(f"{scenario}: {len(tokens)} tokens, {len(writes)} series, cost {cost}")
     return 0
 
 

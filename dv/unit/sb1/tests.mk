@@ -54,3 +54,13 @@ sb1_ecc_both_FILES := $(SB1_FILES)
 sb1_ecc_both_RTL   := $(SB1_RTL)
 sb1_ecc_both_PRE   := python3 dv/unit/sb1/sb1_cases.py ecc_both $(BUILD)/test/sb1_ecc_both
 sb1_ecc_both_ARGS  := +dir=build/test/sb1_ecc_both +scenario=ecc_both
+
+# Plan reads past their sources: short histories, leaf indices from 32 up, a
+# level-1 entry a row short
+UNIT_TESTS += sb1_edges
+
+sb1_edges_TOP     := tb_sb1
+sb1_edges_FILES   := $(SB1_FILES)
+sb1_edges_RTL     := $(SB1_RTL)
+sb1_edges_PRE     := python3 dv/unit/sb1/sb1_cases.py edges $(BUILD)/test/sb1_edges
+sb1_edges_ARGS    := +dir=build/test/sb1_edges +scenario=edges
