@@ -4,7 +4,13 @@
 
 BUILD     ?= build
 JOBS      ?= $(shell nproc)
-TESTS     ?= $(TOP_TESTS) $(UNIT_TESTS)
+TESTS     ?= $(TOP_TESTS) $(LONG_UNIT_TESTS) $(filter-out $(LONG_UNIT_TESTS),$(UNIT_TESTS))
+
+# Unit tests with the longest builds start right after the top-level ones
+LONG_UNIT_TESTS = $(foreach pattern,perf_throughput sb1_% csr_% mem_%,$(filter $(pattern),$(UNIT_TESTS)))
+
+# Compiler cache of the Verilator builds, shared with the mutant copies of the tree
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
 # Every target given on one command line shares one pool of JOBS jobs, and
 # the sub-makes below join it
@@ -103,8 +109,9 @@ test-%:
 	@BUILD=$(BUILD)/test/$*; export BUILD; dv/run_test.sh $* "$($*_KEY)" "$($*_TOP)" "$(call test_size,$*)" \
 	  "$(call test_rtl,$*)" "$($*_FILES)" "$($*_PRE)" "$($*_ARGS)" "$($*_PARAMS)"
 
-test:
-	@$(MAKE) --no-print-directory -k $(addprefix test-,$(TESTS))
+# The runner always exits 0 and leaves its verdict in the result file, so the
+# summary can depend on every test directly, in the same job pool as the builds
+test: $(addprefix test-,$(TESTS))
 	@dv/summarize.sh "$(TESTS)" "$(KNOWN_ISSUES)"
 
 # -----------------------------------------------------------------------------
@@ -113,26 +120,21 @@ test:
 # Each row of the table is planted in its own copy of the tree and run against
 # its test; anything but a kill or a written waiver fails the target.
 MUTANT_TABLE := dv/mutants/mutants.tsv
-MUTANTS      := $(shell awk -F'\t' '$$1 ~ /^M[0-9]+$$/ {print $$1}' $(MUTANT_TABLE))
+MUTANT_ROWS  := $(shell awk -F'\t' '$$1 ~ /^M[0-9]+$$/ {print $$1 "=" $$2 "=" $$9}' $(MUTANT_TABLE))
+mutant_field  = $(word $(2),$(subst =, ,$(1)))
 
-# Survivors that still wait for a sharper test or an equivalence proof, each
-# with the fault its test does not see:
-# M04 pmt_nrm counter report without its lost-increment term (nrm_spectra)
-# M06 FDMT leaf index bound 32 taken as valid (sb1_basic)
-# M11 history fetch ready flag with its release condition inverted (box_basic)
-# M15 read-port rsp_last reset to 1 (mem_reset)
-# M17 cluster end limit without the time gap (cnd_smear)
-# M19 log-queue room one entry smaller (box_basic)
-# M20 stage-1 lane of a bank without its lane offset (sb1_basic)
-# M28 flushed write response logged as EXOKAY instead of OKAY (mem_errors)
-# M32 scrubber off at an interval of 1 as well as 0 (csr_regs)
-# M35 a beam's last block reset to 1, unread before its first block_done
-#     (coi_decide)
-KNOWN_ISSUES += M04 M06 M11 M15 M17 M19 M20 M28 M32 M35
+# Units with the longest testbench builds go first
+MUTANT_FIRST := sb1 csr mem
+MUTANTS := $(strip \
+  $(foreach unit,$(MUTANT_FIRST),$(foreach row,$(MUTANT_ROWS),$(if $(filter $(unit),$(call mutant_field,$(row),2)),$(call mutant_field,$(row),1)))) \
+  $(foreach row,$(MUTANT_ROWS),$(if $(filter $(MUTANT_FIRST),$(call mutant_field,$(row),2)),,$(call mutant_field,$(row),1))))
+
+# A mutant starts once its test has been built from the unchanged tree, so that
+# its own build finds the runtime objects in the compiler cache
+$(foreach row,$(MUTANT_ROWS),$(eval mutant-$(call mutant_field,$(row),1): build-$$($(call mutant_field,$(row),3)_KEY)))
 
 .PHONY: mutants
-mutants:
-	@$(MAKE) --no-print-directory -k $(addprefix mutant-,$(MUTANTS))
+mutants: $(addprefix mutant-,$(MUTANTS))
 	@dv/mutants/summarize.sh $(MUTANT_TABLE) "$(KNOWN_ISSUES)"
 
 mutant-%:

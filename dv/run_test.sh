@@ -27,10 +27,14 @@ obj=build/obj/$key
 # Shared binary
 # -----------------------------------------------------------------------------
 # The C++ compile joins the jobserver of the calling make when there is one.
+# ccache, where it is installed, serves the Verilator runtime objects that every
+# build compiles alike. It rarely serves a model file, because those include a
+# precompiled header whose bytes differ from build to build.
 build() {
   local flist=() jobs=()
   for list in $lists; do flist+=(-f "$list"); done
   [[ "${MAKEFLAGS:-}" == *jobserver* ]] || jobs=(-j "${BUILD_JOBS:-2}")
+  command -v ccache > /dev/null && jobs+=(OBJCACHE=ccache)
   mkdir -p "$obj"
   (
     flock 9
