@@ -90,7 +90,11 @@ export RUN_ID
 # because theirs are the longest builds and runs.
 test_size   = $(SIZE_$(or $($(1)_SIZE),reduced))
 test_rtl    = $(or $($(1)_RTL),rtl/pmt_common.f rtl/pmt_common_checkers.f)
-test_inputs = "$($(1)_TOP)" "$(call test_size,$(1))" "$(call test_rtl,$(1))" "$($(1)_FILES)" "$($(1)_PARAMS)"
+test_opt    = $(or $($(1)_OPT),-Os)
+test_inputs = "$($(1)_TOP)" "$(call test_size,$(1))" "$(call test_rtl,$(1))" "$($(1)_FILES)" "$($(1)_PARAMS)" \
+              "$(call test_opt,$(1))"
+
+# NAME_OPT sets the optimization of a test's C++ (-Os by default)
 
 define test_build
 ifeq ($(filter python:%,$($(1)_TOP)),)
@@ -102,11 +106,11 @@ endef
 $(foreach test,$(TOP_TESTS) $(UNIT_TESTS),$(eval $(call test_build,$(test))))
 
 build-%:
-	@dv/run_test.sh --build $(BUILD_TEST) $* "$($(BUILD_TEST)_TOP)" "$(call test_size,$(BUILD_TEST))" \
+	@SIM_OPT=$(call test_opt,$(BUILD_TEST)) dv/run_test.sh --build $(BUILD_TEST) $* "$($(BUILD_TEST)_TOP)" "$(call test_size,$(BUILD_TEST))" \
 	  "$(call test_rtl,$(BUILD_TEST))" "$($(BUILD_TEST)_FILES)" "" "" "$($(BUILD_TEST)_PARAMS)"
 
 test-%:
-	@BUILD=$(BUILD)/test/$*; export BUILD; dv/run_test.sh $* "$($*_KEY)" "$($*_TOP)" "$(call test_size,$*)" \
+	@BUILD=$(BUILD)/test/$*; export BUILD; SIM_OPT=$(call test_opt,$*) dv/run_test.sh $* "$($*_KEY)" "$($*_TOP)" "$(call test_size,$*)" \
 	  "$(call test_rtl,$*)" "$($*_FILES)" "$($*_PRE)" "$($*_ARGS)" "$($*_PARAMS)"
 
 # The runner always exits 0 and leaves its verdict in the result file, so the

@@ -7,7 +7,8 @@
 # make builds it once with --build ahead of the tests that use it, and a test
 # run on its own builds it first. A run leaves PASS or FAIL in
 # build/test/NAME/result, the kind of failure in reason and the input, build
-# and run seconds in time. TEST_TIMEOUT sets the wall-clock limit of a run.
+# and run seconds in time. TEST_TIMEOUT sets the wall-clock limit of a run, and
+# SIM_OPT the optimization of the model's C++ (-Os unless given).
 set -u
 build_only=0
 if [ "$1" = --build ]; then
@@ -17,9 +18,10 @@ fi
 name=$1 key=$2 top=$3 defines=$4 lists=$5 files=$6 pre=$7 args=$8 params=${9:-}
 run=${RUN_ID:-$$}
 timeout=${TEST_TIMEOUT:-600}
+opt=${SIM_OPT:--Os}
 
 if [ -z "$key" ]; then
-  key=$(printf '%s|' "$top" "$defines" "$lists" "$files" "$params" | md5sum | cut -c1-16)
+  key=$(printf '%s|' "$top" "$defines" "$lists" "$files" "$params" "$opt" | md5sum | cut -c1-16)
 fi
 obj=build/obj/$key
 
@@ -31,10 +33,10 @@ obj=build/obj/$key
 # build compiles alike. It rarely serves a model file, because those include a
 # precompiled header whose bytes differ from build to build.
 build() {
-  local flist=() jobs=()
+  local flist=() options=(OPT_FAST="$opt")
   for list in $lists; do flist+=(-f "$list"); done
-  [[ "${MAKEFLAGS:-}" == *jobserver* ]] || jobs=(-j "${BUILD_JOBS:-2}")
-  command -v ccache > /dev/null && jobs+=(OBJCACHE=ccache)
+  [[ "${MAKEFLAGS:-}" == *jobserver* ]] || options+=(-j "${BUILD_JOBS:-2}")
+  command -v ccache > /dev/null && options+=(OBJCACHE=ccache)
   mkdir -p "$obj"
   (
     flock 9
@@ -47,7 +49,7 @@ build() {
         --x-assign unique --x-initial unique --verilate-jobs 2 --unroll-count 4096 --unroll-stmts 100000 \
         $defines $params -Irtl/pkg --top-module "$top" "${flist[@]}" $files \
         --Mdir "$obj" -o sim > "$obj/build.log" 2>&1 &&
-      make -C "$obj" -f "V$top.mk" "${jobs[@]}" sim >> "$obj/build.log" 2>&1; then
+      make -C "$obj" -f "V$top.mk" "${options[@]}" sim >> "$obj/build.log" 2>&1; then
       touch "$obj/built.$run"
     else
       touch "$obj/failed.$run"

@@ -19,3 +19,9 @@ csr_log_TOP        := tb_csr
 csr_log_FILES      := dv/unit/csr/tb_csr.sv
 csr_log_RTL        := $(CSR_RTL)
 csr_log_ARGS       := +test=log
+
+# The runs take seconds, and the generated functions are so large that -Os
+# triples the compile time
+csr_regs_OPT     := -O0
+csr_counters_OPT := -O0
+csr_log_OPT      := -O0

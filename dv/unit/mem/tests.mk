@@ -46,3 +46,6 @@ mem_epoch_TOP       := tb_mem
 mem_epoch_FILES     := $(MEM_FILES)
 mem_epoch_RTL       := $(MEM_RTL)
 mem_epoch_ARGS      := +scenario=epoch +lpddr5_seed=8 +lpddr5_stall=20
+
+# The runs take seconds, and -O0 compiles the testbench in two thirds of the time
+$(foreach test,mem_basic mem_reset mem_epoch mem_dr3_tile mem_dr3_window mem_dr3_write mem_dr11 mem_errors,$(eval $(test)_OPT := -O0))
