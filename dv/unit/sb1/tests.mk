@@ -63,3 +63,13 @@ sb1_tile_ecc_FILES := $(SB1_FILES)
 sb1_tile_ecc_RTL   := $(SB1_RTL)
 sb1_tile_ecc_PRE   := python3 dv/unit/sb1/sb1_cases.py tile_ecc $(BUILD)/test/sb1_tile_ecc
 sb1_tile_ecc_ARGS  := +dir=build/test/sb1_tile_ecc +scenario=tile_ecc
+
+# Plan reads past their sources: short histories, leaf indices from 32 up, a
+# level-1 entry a row short
+UNIT_TESTS += sb1_edges
+
+sb1_edges_TOP     := tb_sb1
+sb1_edges_FILES   := $(SB1_FILES)
+sb1_edges_RTL     := $(SB1_RTL)
+sb1_edges_PRE     := python3 dv/unit/sb1/sb1_cases.py edges $(BUILD)/test/sb1_edges
+sb1_edges_ARGS    := +dir=build/test/sb1_edges +scenario=edges
