@@ -18,8 +18,9 @@ kept. The second review's cases were found by reading and were not run when they
 ===========
 
 Rows DR-1 to DR-17 come from the first review and rows DR-18 to DR-22 from the second. Rows DR-23 to DR-26
-were found while the coincidence unit, the table copies and the bank locks were designed and tested, and each
-was shown with a failing case. The findings are
+were found while the coincidence unit, the table copies and the bank locks were designed and tested, and rows
+DR-27 to DR-29 while the sensitivity loss and the top-level fault runs were worked through. Each of these was
+shown with a failing case. The findings are
 listed in the following table. The test column names the make target or test that covers the
 finding, as run on the design in this repository. A finding whose covering test does not exist yet says so.
 
@@ -150,15 +151,30 @@ finding, as run on the design in this repository. A finding whose covering test 
    * - DR-24
      - Interference from spectrum 156 to 163 in all four beams, strongest in beam 0, is vetoed on its main clusters, but the tail of beam 0's wide boxes opens a continuation cluster whose peak cell only beam 0 marks, and it triggers.
      - serious
-     - A record with CONTINUATION set never triggers. Its offer is counted as held off, so a continuation cannot trigger on the tail of an event whose head was vetoed. Counting the neighbouring cells or the cluster's extent was not chosen, because it multiplies the map reads per record and still misses a tail beyond the neighbourhood.
+     - A record with CONTINUATION set never triggers. Its offer is counted as held off, so a continuation cannot trigger on the tail of an event whose head was vetoed. Counting the neighbouring cells or the cluster's extent was not chosen, because it multiplies the map reads per record and still misses a tail beyond the neighbourhood. The rule costs real triggers (DR-28).
      - top_coi_boundary, coi_decide
    * - DR-25
      - A double-bit error in a reorder free-list or queue entry leaves a corrupted buffer number in use, so a later spectrum overwrites a buffer that another slot still holds.
      - serious
-     - The entry is dropped and its buffer quarantined until reset. A second protected copy of each queue entry's beam lets the slot still leave once, flagged. The drop is counted (QUARANTINE) and logged.
-     - rob_ecc_reduced, Murphi protocol model (one lost entry per run, make model)
+     - The entry is dropped and its buffer quarantined. A second protected copy of each queue entry's beam lets the slot still leave once, flagged. The drop is counted (QUARANTINE) and logged. Quarantined buffers return at a pool rebuild, in the first cycle in which no buffer is held, counted (POOL_REBUILD) and logged.
+     - rob_ecc_reduced, rob_ecc_both, top_ecc_reorder, Murphi protocol model (one lost entry per run, without the rebuild, make model)
    * - DR-26
      - A coincidence-map word cleared after reset carries block 0, which reads as newer than any block at or above 2^26, so marks near the sequence wrap are thrown away.
      - minor
      - Map words carry a USED bit that the clear writes as 0, and an unused word holds nothing for any block.
      - coi_decide, top_wrap, top_wrap_burst
+   * - DR-27
+     - A pulse that spans a block boundary enters the baseline and variance of its trial, which its own later boxes then use, so wide pulses lose S/N.
+     - serious
+     - A trial with an event in a block keeps its baseline and variance, for at most hold_limit blocks in a row, so a trial with events in every block still updates (Datapath Specification, Detection, section 3.5).
+     - model_selftest, box_basic, top_pulses (hold_limit 2), make sensitivity
+   * - DR-28
+     - A continuation never triggers (DR-24), so a real pulse whose cluster opens as the continuation of a vetoed cluster, or whose head cluster stayed below trigger_threshold, gets no trigger message. top_pulses (beam 0, spectrum 275) and top_loss (beam 3) show it against the model.
+     - serious
+     - None yet. A candidate fix is to let pmt_cnd suppress the offer of a continuation only when its peak S/N does not exceed that of the closed cluster it continues.
+     - none (the model and RTL agree on the present rule)
+   * - DR-29
+     - Several ECC corrections reported in one cycle by the RAMs of one unit reach the register block as one, so ECC_CORRECTED undercounts.
+     - minor
+     - pmt_rob, pmt_nrm and pmt_box pass their reports through a queue that forwards one per cycle. pmt_sb1, pmt_sb2 and pmt_coi still forward one report per cycle without a queue.
+     - common_scrub_report, top_ecc_scrub_control

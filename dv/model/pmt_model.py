@@ -628,6 +628,24 @@ def ecc_event(event: dict, model: Model, first_seq: int, packets, scrub_counts: 
     return actions + ["resume"]
 
 
+def watch_event(event: dict, model: Model, first_seq: int) -> str:
+    """Testbench action that arms a double-bit error for one slot of one beam.
+
+    rob_pool corrupts word ``word`` of the buffer of the slot as its token is
+    offered to pmt_nrm. rob_queue corrupts the slot's data queue entry once it
+    is written. ``seq`` counts spectra from first_seq.
+    """
+    seq = (first_seq + event["seq"]) & 0xFFFFFFFF
+    beam = event["beam"]
+    if event["ram"] == "rob_pool":
+        model.pool_errors[(beam, seq)] = event["word"]
+        return f"arm rob_pool {beam} {seq} {event['word']}"
+    if event["ram"] == "rob_queue":
+        model.reorder.queue_errors.add((beam, seq))
+        return f"arm rob_queue {beam} {seq} 0"
+    raise ValueError(f"unknown watched RAM {event['ram']}")
+
+
 # Register block counters and log entry of the pmt_coi scrub port
 ECC_CORRECTED_COI = 20
 ECC_UNCORRECTABLE_COI = 21
@@ -770,6 +788,23 @@ def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
     actions = [watch_event(event, model, first_seq) for event in case.get("watch", [])] + actions
     for event in case.get("ecc", []):
         actions += ecc_event(event, model, first_seq, packets, scrub_counts)
+    for event in case.get("ecc_words", []):
+        block = event["block"]
+        actions += [f"hold {hold_frame(packets, first_seq, block)}", f"drain {block}"]
+
+        # Scrubbing stops while table errors are in place, so that every repair
+        # and detection comes from a read of the unit and the counts are exact
+        if any(spec["ram"] in ("plan", "delay") for spec in event["faults"]):
+            actions.append(f"write {pmt_registers.SCRUB_INTERVAL:04x} 00000000")
+        for spec in event["faults"]:
+            actions += model.word_faults.add(((first_seq >> 5) + block) & 0x7FFFFFF, spec, [block] * config.beams)
+        actions.append("resume")
+    tile_fault = None
+    if "window_fault" in case:
+        model.word_faults.add_window(case["window_fault"], first_seq >> 5)
+    if "tile_fault" in case:
+        tile_fault = model.word_faults.add_tile(case["tile_fault"], first_seq >> 5)
+    model.reorder.pool_timing = bool(case.get("pool_timing"))
     for event in case.get("descriptor_errors", []):
         actions += descriptor_event(event, model, first_seq, packets, scrub_counts)
     if case.get("trace"):

@@ -385,6 +385,40 @@ module tb_pmt_top #(
       "box_statistics": begin
         `PMT_TB_FLIP(dut.u_box.u_history.u_statistics_ram.u_ram.storage)
       end
+
+      // Reorder, clustering and counter RAMs
+      "rob_pool": begin
+        `PMT_TB_FLIP(dut.u_rob.u_pool.u_ram.u_ram.storage)
+      end
+      "rob_free_list": begin
+        if (env.inject_word < 0) begin
+          `PMT_TB_FLIP(dut.u_rob.u_free_list.u_ram.u_ram.storage)
+        end else begin
+          flip_newest_free(env.inject_word, bits);
+        end
+      end
+      "rob_queue": begin
+        `PMT_TB_FLIP(dut.u_rob.u_queue.u_ram.u_ram.storage)
+      end
+      "rob_queue_tag": begin
+        `PMT_TB_FLIP(dut.u_rob.u_queue_tag.u_ram.u_ram.storage)
+      end
+      "cnd_table": begin
+        if (env.inject_word < 0) begin
+          `PMT_TB_FLIP(dut.u_cnd.u_table_ram.u_ram.storage)
+        end else begin
+          `PMT_TB_FLIP_WORD(dut.u_cnd.u_table_ram.u_ram.storage, env.inject_word)
+        end
+      end
+      "sb2_counters": begin
+        if (env.inject_word < 0) begin
+          `PMT_TB_FLIP(dut.u_csr.u_counters.g_bank[UNIT_SB2-1].u_bank.u_ram.u_ram.storage)
+        end else begin
+          `PMT_TB_FLIP_WORD(dut.u_csr.u_counters.g_bank[UNIT_SB2-1].u_bank.u_ram.u_ram.storage,
+                            env.inject_word)
+        end
+      end
+
       "coi_block_queue": begin
         if (!ENABLE_COINCIDENCE) begin
           pmt_tb_log::error("inject", "no beam-block queue without the coincidence unit");
