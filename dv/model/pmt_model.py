@@ -716,11 +716,6 @@ def write_fault_files(folder: str, model: Model, counter_values: Dict[tuple, int
                 counter_values.setdefault((unit, counter, beam), 0)
 
 
-def own_fields(record: dict) -> dict:
-    """A record without coincidence_count, VETOED and TRIGGERED, which depend on other beams."""
-    return dict(record, coincidence_count=0, flags=record["flags"] & ~0x06)
-
-
 def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
     """Runs one case; writes its files unless folder is None."""
     size = case.get("size", "reduced")
@@ -849,7 +844,7 @@ def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
         if any(model.reorder.counts.get((5, beam)) for beam in range(config.beams)):
             touched = set(range(config.beams))
         for beam in sorted(set(range(config.beams)) - touched):
-            if [own_fields(record) for record in clean[beam]] != [own_fields(record) for record in records[beam]]:
+            if own_fields(clean[beam]) != own_fields(records[beam]):
                 raise SystemExit(f"beam {beam} is untouched by the faults but its records differ from the "
                                  "fault-free run")
         print(f"beams {sorted(set(range(config.beams)) - touched) or 'none'} match the fault-free run")
