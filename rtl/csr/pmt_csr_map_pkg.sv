@@ -217,6 +217,8 @@ package pmt_csr_map_pkg;
   localparam logic [31:0] PMT_DETECT_MIN_FRACTION_MASK = 32'h0000_00FF;
   localparam logic [31:0] PMT_DETECT_BASELINE_SHIFT_MASK = 32'h0000_0F00;
   localparam logic [31:0] PMT_DETECT_BASELINE_SHIFT_SHIFT = 32'd8;
+  localparam logic [31:0] PMT_DETECT_HOLD_LIMIT_MASK = 32'h0000_3000;
+  localparam logic [31:0] PMT_DETECT_HOLD_LIMIT_SHIFT = 32'd12;
   localparam logic [31:0] PMT_CLUSTER_TRIAL_GAP_MASK = 32'h0000_FFFF;
   localparam logic [31:0] PMT_CLUSTER_TIME_GAP_MASK = 32'h00FF_0000;
   localparam logic [31:0] PMT_CLUSTER_TIME_GAP_SHIFT = 32'd16;
