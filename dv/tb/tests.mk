@@ -500,15 +500,11 @@ top_overrun_PRE   := $(TB_CASES) dv/tests/cases/top_overrun/case.json $(call TB_
 top_overrun_ARGS  := +test=stream +case=$(call TB_DIR,top_overrun) +truncated_count=0 +seed=64 \
                      +lpddr5_seed=64 +lpddr5_stall=20 +max_cycles=8000000
 
-# Known issues: in top_ecc_scrub_control ECC_CORRECTED of the reorder port
-# counts 2,176 corrections, those of the pool alone, against 2,380 in its four
-# RAMs, as if the free list and queue corrections made in the same scrub tick
-# as a pool correction were not counted. top_overrun matched every record and
-# counter but expected all 20 QUARANTINE log entries, while the error log
-# overflowed (LOG_OVERFLOW 8) under them and the ECC reports of the scrubber;
-# its burst of entries is now compared as a subset and the test has not been
-# run since.
-KNOWN_ISSUES += top_ecc_scrub_control top_overrun
+# Known issue: top_overrun was written for buffers quarantined until reset.
+# The reorder specification now returns them at a pool rebuild, which the
+# model of this case does not follow, so the design writes more spectra per
+# beam than the model expects (253 against 237) and sends one more trigger.
+KNOWN_ISSUES += top_overrun
 
 # -----------------------------------------------------------------------------
 # Host ring full
