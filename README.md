@@ -117,7 +117,7 @@ tests hold the RTL to that model, record for record, at the reduced size.
 | Latency of the trigger | within 20 ms | 11.36 ms at the worst position: fill 8.43 ms (simulated input scaled to the full chip's per-beam rate), processing 0.44 ms (simulated at the throughput size and full-load pace), 2.49 ms computed for the beam-blocks of the other 28 beams at the measured stage-2 spacing of 35,533 cycles (cold start) | `make latency` |
 | Delay tables against the cold-plasma law | (no target) | mean error 0.240 samples, 76.0 % of channels exact, worst 1 sample at full size; 0.272 samples, 72.8 %, worst 2 at the reduced size | `make test-tables_selftest` |
 | Mutants (one-line RTL faults, half in control logic) | all killed, at most two waived | 33 rows: 31 killed, 2 waived with written reasons (M15, M35), none open | `make mutants` |
-CI_ROW_PLACEHOLDER
+| CI time (make lint test elab mutants) | about ten minutes | 1,520 s (25.3 minutes) on 8 cores from a clean clone with an empty HOME, before top_ecc_reorder was listed as a known issue: 131 tests passed, top_ecc_reorder and the known issue top_overrun failed, 33 mutants run (31 killed, 2 waived); not measured on 2 cores | `.ci/run` |
 | On-chip memory at full size, with check bits | about 75 Mbit (plan) | 75.77 Mbit in RAM wrappers (boxcar history 60.82, reorder pool 5.01) | `make synth` |
 | Static timing at full size, slow corner, 15 % margin | every path meets 400 MHz | every unit meets: worst slack 416 ps (pmt_rob) against the 375 ps required, top-level ports 806 ps, after buffering to a fanout of 20 (144,547 buffers); 1.32 M cells and 141,845 flops outside the RAM macros; 16.9 minutes and 6.2 GB for buffering and timing. At the reduced size every unit meets too (worst 457 ps, pmt_rob) | `make synth` |
 | Layout at the reduced size | routed, no DRC, timing met | not reached: the reduced top maps to about 890,000 cells outside the RAM macros, far past one layout run | `make pnr` |
@@ -176,6 +176,11 @@ Each line gives the issue and its reason.
   returns them at a pool rebuild, which the model of this case does not follow: the design writes more spectra
   per beam than the model expects (253 against 237) and sends one more trigger. It is not settled which side
   follows the specification.
+- top_ecc_reorder fails. After the pool rebuild, the queue count reset and the staged queue writes joined
+  pmt_rob, the queue-entry fault of beam 2 counts one quarantine where the model counts two and no pool rebuild
+  where the model counts one, and beam 2's records 1 and 2 differ in S/N, valid fraction and member count.
+  Beams 0, 1 and 3 match. It is not settled which side follows the specification, so this may be corrupted data
+  of the touched beam.
 - Double-bit errors in the coincidence map and the record queue are not modelled or tested at the top level; a
   beam-block queue descriptor error is (top_coi_descriptor). A damaged beam-block with no records gets no log
   entry and is reported on the scrub port only. Counter words were tested only in the bank of pmt_sb2, and the
@@ -223,7 +228,9 @@ Each line gives the issue and its reason.
 - pmt_rob moves the time base only when the quorum of beams has reached a sequence, so after one beam jumps the
   time base lags until a quorum beam's next packet. max_jump is sampled at the header lookup, so a change during
   a packet applies from the next packet.
-CI_NOTE
+- CI runs past the requirements' aim of ten minutes: 25.3 minutes on 8 cores for lint, test, elab and mutants.
+  The three pmt_top builds (about 850 CPU-s each) and their runs are the critical path. A machine with 2 cores
+  will take several times as long.
 - The coverage and formal targets of the requirements are not built yet.
 - slang runs with its default and extra warning groups as errors; -Weverything still reports sign-compare,
   arithmetic-width and unused-variable warnings that are not waived.
