@@ -177,13 +177,13 @@ clean:
 # the unit boundary budget of syn/unit.sdc.
 # pnr: the OpenROAD flow on the reduced size, RAM wrappers tiled onto macros.
 SYNTH_SIZES := full reduced
-UNITS       := pmt_ing pmt_rob pmt_nrm pmt_mem pmt_sb1 pmt_sb2 pmt_box pmt_cnd pmt_coi pmt_dma pmt_csr
+UNITS       := pmt_sb1 pmt_sb2 pmt_box pmt_mem pmt_rob pmt_nrm pmt_cnd pmt_coi pmt_ing pmt_dma pmt_csr
 SIZE        ?= reduced
 
 .PHONY: synth synth-unit pnr
 # Every run goes on after another fails, so that the summary shows them all
 synth:
-	-@$(MAKE) --no-print-directory -k -j2 $(addprefix synth-,$(SYNTH_SIZES)) $(addprefix synth-unit-,$(UNITS))
+	-@$(MAKE) --no-print-directory -k -j2 $(addprefix synth-unit-,$(UNITS)) $(addprefix synth-,$(SYNTH_SIZES))
 	@python3 syn/synth_summary.py $(BUILD)/synth $(UNITS) > $(BUILD)/synth/summary.txt; status=$$?; \
 	  cat $(foreach size,$(SYNTH_SIZES),$(BUILD)/synth/$(size)/report.txt) $(BUILD)/synth/summary.txt \
 	    > $(BUILD)/synth/report.txt; \
