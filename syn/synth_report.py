@@ -376,6 +376,8 @@ def main():
         lines.append("Port bits of the unit that are not registered, looking through buffers and inverters. An")
         lines.append("output is registered when a flop or RAM wrapper drives it. An input is registered when it")
         lines.append("reaches only flop or RAM wrapper inputs through at most one gate (load enable or reset).")
+        lines.append("Other outputs are decoded (logic on flops only), from_input (an input port in the cone)")
+        lines.append("or feedthrough (buffers only), and other inputs combinational or to_output.")
         lines.append("A signal between units must be registered on at least one side.")
         groups = defaultdict(lambda: defaultdict(int))
         for name, direction, kind in ports:

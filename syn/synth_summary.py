@@ -144,7 +144,7 @@ def main():
                 found += receivers(next_bit, seen | {next_bit})
         return found
 
-    groups = defaultdict(lambda: [0, 0, False])
+    groups = defaultdict(lambda: [0, 0, False, set()])
     for bit, (source, source_label) in driven.items():
         for sink, sink_label, through_glue in receivers(bit, frozenset()):
             source_class = classes.get((source, source_label))
@@ -152,27 +152,31 @@ def main():
             if source_class is None or sink_class is None:
                 if source in units and sink in units:
                     missing = source_label if source_class is None else sink_label
-                    problems.append(f"no class for {missing}")
+                    problems.append(f"no class for {source if source_class is None else sink} {missing}")
                 continue
             key = (source, re.sub(r"\[\d+\]$", "", source_label), sink, re.sub(r"\[\d+\]$", "", sink_label))
             groups[key][1] += 1
             groups[key][2] |= through_glue
             if source_class not in REGISTERED and sink_class not in REGISTERED:
                 groups[key][0] += 1
+                groups[key][3].add(f"{source_class}/{sink_class}")
 
     lines.append("")
     lines.append("Unit boundary")
     lines.append("-------------")
     lines.append("Signals between units whose bits are combinational on both sides, so that neither unit can")
     lines.append("keep to its share of the boundary budget (40 % driving, 60 % receiving). Classes from make")
-    lines.append("synth-unit. A mark (*) shows top-level gates between the units.")
-    lines.append(f"{'driving unit':<13}{'output':<28}{'receiving unit':<15}{'input':<28}{'bits':>11}")
+    lines.append("synth-unit: an output is decoded (logic on flops only), from_input (an input port in its")
+    lines.append("cone) or feedthrough, and an input is combinational (more than one gate before a flop) or")
+    lines.append("to_output. A mark (*) shows top-level gates between the units.")
+    lines.append(f"{'driving unit':<13}{'output':<26}{'receiving unit':<15}{'input':<26}{'bits':>10}  classes")
     flagged = 0
-    for (source, source_port, sink, sink_port), (bad, total, through_glue) in sorted(groups.items()):
+    for (source, source_port, sink, sink_port), (bad, total, through_glue, pairs) in sorted(groups.items()):
         if bad:
             flagged += 1
             mark = " *" if through_glue else ""
-            lines.append(f"{source:<13}{source_port:<28}{sink:<15}{sink_port:<28}{f'{bad}/{total}':>11}{mark}")
+            lines.append(f"{source:<13}{source_port:<26}{sink:<15}{sink_port:<26}{f'{bad}/{total}':>10}  "
+                         f"{', '.join(sorted(pairs))}{mark}")
     if not flagged:
         lines.append("none")
     if not groups:

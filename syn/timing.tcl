@@ -203,6 +203,17 @@ proc input_class {net gates} {
   return registered
 }
 
+# A combinational output is decoded when only flops feed its logic, and a
+# combinational input goes on to an output port when it reaches one
+proc reaches_port {objects} {
+  foreach object $objects {
+    if {[string first / [get_full_name $object]] < 0} {
+      return 1
+    }
+  }
+  return 0
+}
+
 if {$::env(PMT_TOP) != "pmt_top"} {
   foreach port [get_ports *] {
     set name [get_full_name $port]
@@ -213,9 +224,20 @@ if {$::env(PMT_TOP) != "pmt_top"} {
     if {[llength $net] == 0} {
       puts "PORT $name [get_property $port direction] unconnected"
     } elseif {[get_property $port direction] == "input"} {
-      puts "PORT $name input [input_class $net 1]"
+      set class [input_class $net 1]
+      if {$class == "combinational" && [reaches_port [get_fanout -from $port -flat -endpoints_only]]} {
+        set class to_output
+      }
+      puts "PORT $name input $class"
     } else {
-      puts "PORT $name output [output_class $net]"
+      set class [output_class $net]
+      if {$class == "combinational"} {
+        set class decoded
+        if {[reaches_port [get_fanin -to $port -flat -startpoints_only]]} {
+          set class from_input
+        }
+      }
+      puts "PORT $name output $class"
     }
   }
 }

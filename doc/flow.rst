@@ -1,0 +1,81 @@
+.. =============================================================================
+.. flow.rst : synthesis and layout of the units
+.. =============================================================================
+
+========================================
+Piemontite-FRB Synthesis and Layout Flow
+========================================
+
+The block is laid out unit by unit. Each unit of pmt_top (pmt_ing, pmt_rob, pmt_nrm, pmt_mem, pmt_sb1,
+pmt_sb2, pmt_box, pmt_cnd, pmt_coi, pmt_dma and pmt_csr) is synthesized and placed as a top of its own,
+with its interface ports flattened by the slang front end into ports named after the interface and the signal
+(fine.valid, box.snr). Every signal between two units is registered on at least one side, so that the
+period can be split between the two units by a fixed boundary budget.
+
+1. Boundary budget
+==================
+
+The shares of the 2,500 ps core period (2,560 ps for the MAC stream ports of pmt_ing) are given in the
+following table. They are applied by syn/unit.sdc as input and output delays on every port of the unit.
+
+.. list-table:: Port delays of a unit
+   :header-rows: 1
+
+   * - Port
+     - Maximum delay
+     - Minimum delay
+   * - Input from another unit
+     - 40 % of the period (driving unit)
+     - 5 % of the period
+   * - Output to another unit
+     - 60 % of the period (receiving unit)
+     - -5 % of the period
+   * - Chip port (m_axi_*, s_axil_*, s_axis_mac_*, m_axis_trigger_*, irq)
+     - 30 % of the period
+     - 5 % of the period (inputs), -5 % (outputs)
+
+A driving unit must therefore have its output settled 40 % of the period after the clock edge, and a
+receiving unit must capture within the remaining 60 %. The minimum delays hold every signal for 5 % of the
+period after the edge. Crossings between the core and MAC clocks in pmt_ing are held to one core period,
+as in the chip constraints.
+
+2. Synthesis
+============
+
+Synthesis maps onto the ASAP7 RVT cells at the slow corner, leaves the RAM wrappers (pmt_ram_1r1w,
+pmt_ram_sp) as black boxes timed as registered macros, and buffers the netlist with OpenROAD
+``repair_design`` to a fanout of 20 before timing. Because no wire is timed, every path must keep 15 % of its
+period as slack (375 ps at 400 MHz). The targets are listed in the next table.
+
+.. list-table:: Synthesis targets
+   :header-rows: 1
+
+   * - Target
+     - Top
+     - Result
+   * - ``make synth-unit UNIT=pmt_box SIZE=reduced``
+     - one unit, against the boundary budget
+     - cells outside the RAM macros after buffering, flops, memory bits, worst slack, unregistered port bits
+   * - ``make synth``
+     - every unit at the reduced size, then pmt_top at the reduced and full sizes
+     - one table per unit at both sizes, and the unit-to-unit signals that are combinational on both sides
+
+A unit must not exceed 50,000 cells outside the RAM macros after buffering at the reduced size, so that it
+lays out on one machine (about 18 GB for 60,000 cells). An output port is registered when a flop or RAM
+wrapper drives it through buffers and inverters only. An input port is registered when it reaches only flop
+or RAM wrapper inputs through at most one gate, because the library has no enable flop and a load enable or
+synchronous reset is a gate in front of D. Both targets fail on a timing miss, a unit over budget, a signal
+between units that is registered on neither side, or a missing report section.
+
+3. Layout
+=========
+
+``make pnr`` runs the OpenROAD flow on each unit at the reduced size, one unit after another, from
+syn/config.mk and syn/unit.sdc. PNR_UNITS picks the units (all by default, smallest first) and PNR_TARGETS
+the flow stages (``synth floorplan`` for a quick check). RAM wrappers over 4,096 bits are tiled onto the
+platform's fakeram7 (one port) and fakeregfile (one read and one write port) macros, whose simulation
+models are in rtl/common/macros. Setup and hold are checked at the WC and BC corners.
+
+A unit passes when every net is routed, the router reports no DRC violation, and neither corner has negative
+setup or hold slack. syn/pnr_check.sh prints, for each unit, the cells, area, utilization, power, DRC count
+and the setup and hold WNS and TNS of each corner, and fails on a missing figure or a failed rule.
