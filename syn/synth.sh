@@ -40,8 +40,8 @@ dont_use="-dont_use ${dont_use_cells// / -dont_use }"
 # -----------------------------------------------------------------------------
 # Elaboration
 # -----------------------------------------------------------------------------
-# The top module's connections and the arrays are recorded before the RAM
-# wrappers become black boxes.
+# The top module's connections and every array are recorded. synth_split.py
+# turns the RAM wrappers over 4,096 bits into black boxes.
 cat > "$out/elaborate.ys" <<YS
 read_slang -f $out/design.f --top $top --allow-toplevel-iface-ports --keep-hierarchy -j $jobs
 hierarchy -check -top $top
@@ -52,7 +52,6 @@ memory_collect
 select t:\$mem_v2
 write_json -selected $out/memories.json
 select -clear
-blackbox pmt_ram_1r1w* pmt_ram_sp*
 write_rtlil $out/design.il
 YS
 timeout "$limit" yosys -q -l "$out/elaborate.log" -s "$out/elaborate.ys" > /dev/null

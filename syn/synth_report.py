@@ -110,8 +110,9 @@ def main():
 
     lines.append(f"Synthesis of {top}, {size} size, Yosys with ASAP7 RVT cells at the slow corner.")
     lines.append("Cells from the SIMPLE, INVBUF, AO, OA and SEQ Liberty groups, without the x1p and xp drive")
-    lines.append("strengths, scan flops and clock gates. RAM wrappers (pmt_ram_1r1w, pmt_ram_sp) are black")
-    lines.append("boxes and are not counted as cells.")
+    lines.append("strengths, scan flops and clock gates. RAM wrappers (pmt_ram_1r1w, pmt_ram_sp) over 4,096")
+    lines.append("bits are black boxes and are not counted as cells. Smaller ones are mapped to flops, as in")
+    lines.append("the layout.")
 
     # Cells and flops by unit
     section(SECTIONS[0])
@@ -165,7 +166,7 @@ def main():
             path = module.split("$", 1)[1] if "$" in module else module
             count = 1
             kind = module.split("$", 1)[0]
-            if kind in ("pmt_ram_1r1w", "pmt_ram_sp"):
+            if kind in ("pmt_ram_1r1w", "pmt_ram_sp") and width * depth > MACRO_MIN_BITS:
                 rams.append((path, kind, width, depth, count))
             else:
                 memid = cell["parameters"].get("MEMID", "?").lstrip("\\")
@@ -229,8 +230,8 @@ def main():
                  f"  {'':<20}{sums[2]:>8,}{sums[3]:>12,.0f}")
 
     section(SECTIONS[6])
-    lines.append("Arrays of 1,024 bits or more that Yosys infers outside pmt_ram_1r1w and pmt_ram_sp,")
-    lines.append("including ROMs. Those marked * exceed the 4,096-bit memory limit of the layout flow.")
+    lines.append("Arrays of 1,024 bits or more that are mapped to flops, including ROMs and RAM wrappers up")
+    lines.append("to 4,096 bits. Those marked * exceed the 4,096-bit memory limit of the layout flow.")
     lines.append(f"{'array':<72}{'width':>7}{'depth':>8}{'bits':>10}")
     small = [0, 0]
     for path, width, depth, count in sorted(others):

@@ -4,8 +4,10 @@
 # =============================================================================
 """Usage: synth_split.py DESIGN.il JOBS OUTPUT_PREFIX
 
-The elaborated design has one module per instance. Modules that are identical
-apart from source locations and instance names are mapped once, and
+The elaborated design has one module per instance. RAM wrappers over
+MACRO_MIN_BITS become black boxes, and smaller ones are mapped to flops.
+Modules that are identical apart from source locations and instance names
+are mapped once, and
 OUTPUT_PREFIXalias.json names the module mapped in place of each one, and
 instances refer to that module, so the mapped netlists link as one design.
 Every mapped module goes to exactly one job. A job file also holds a black-box
@@ -27,9 +29,26 @@ PER_INSTANCE = re.compile(r"^\s*attribute \\(src|hdlname) ")
 AUTO_INDEX = re.compile(r"\$(\d+)(?!\d)")
 PORT_FIELDS = re.compile(r"^  wire (?:width (\d+) )?(input|output) \d+ \\(\S+)$")
 
+MEM_PARAMETER = re.compile(r"^    parameter \\(WIDTH|SIZE) (\d+)$")
+
+# Arrays up to this size stay in flops in the layout
+MACRO_MIN_BITS = 4096
+
 # The fakeram7 macros have 218 ps clock to output and 50 ps setup at the slow
 # corner; the rest covers the wrapper's tile select and decode
 RAM_DELAY = 250
+
+
+def array_bits(body):
+    width = depth = 0
+    for line in body:
+        match = MEM_PARAMETER.match(line)
+        if match:
+            if match.group(1) == "WIDTH":
+                width = int(match.group(2))
+            else:
+                depth = int(match.group(2))
+    return width * depth
 
 
 def read_modules(path):
@@ -60,6 +79,14 @@ def main():
     path, jobs, prefix = sys.argv[1], int(sys.argv[2]), sys.argv[3]
     header, modules = read_modules(path)
     blackbox = {name for name, body in modules.items() if any(l.startswith("attribute \\blackbox") for l in body)}
+
+    # RAM wrappers that the layout places on macros become black boxes, and
+    # the smaller ones are mapped to flops as in the layout
+    for name, body in list(modules.items()):
+        if name.lstrip("\\").startswith(("pmt_ram_1r1w", "pmt_ram_sp")) and array_bits(body) > MACRO_MIN_BITS:
+            modules[name] = ["attribute \\blackbox 1\n"] + [l for l in body if l.startswith("module ")] + \
+                [l for l in body if PORT.match(l)] + ["end\n"]
+            blackbox.add(name)
 
     # RAM wrappers become library cells, and OpenSTA looks up a cell whose name
     # holds brackets with the brackets escaped, so brackets are renamed away
