@@ -157,7 +157,10 @@ proc pins_of {net direction} {
 proc output_class {net} {
   set drivers [pins_of $net output]
   if {[llength $drivers] == 0} {
-    return feedthrough
+    if {[llength [get_ports -quiet -of_objects $net -filter "direction == input"]] > 0} {
+      return feedthrough
+    }
+    return constant
   }
   set cell [get_cells -of_objects [lindex $drivers 0]]
   switch [cell_kind $cell] {
