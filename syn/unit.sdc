@@ -5,17 +5,18 @@
 # -----------------------------------------------------------------------------
 # Clocks
 # -----------------------------------------------------------------------------
-set core_period 2500.0
+# The layout flow takes the synthesis period from the first clk_period
+set clk_period  2500.0
 set mac_period  2560.0
 
-create_clock -name core_clk -period $core_period [get_ports clk]
+create_clock -name core_clk -period $clk_period [get_ports clk]
 
 # Only pmt_ing has the MAC clock
 set has_mac_clock [expr {[llength [get_ports -quiet mac_clk]] > 0}]
 if {$has_mac_clock} {
   create_clock -name mac_clk -period $mac_period [get_ports mac_clk]
-  set_max_delay $core_period -from [get_clocks mac_clk] -to [get_clocks core_clk]
-  set_max_delay $core_period -from [get_clocks core_clk] -to [get_clocks mac_clk]
+  set_max_delay $clk_period -from [get_clocks mac_clk] -to [get_clocks core_clk]
+  set_max_delay $clk_period -from [get_clocks core_clk] -to [get_clocks mac_clk]
   set_false_path -hold -from [get_clocks mac_clk] -to [get_clocks core_clk]
   set_false_path -hold -from [get_clocks core_clk] -to [get_clocks mac_clk]
 }
@@ -61,7 +62,7 @@ foreach port [get_ports *] {
     set period $mac_period
   } else {
     set clock  core_clk
-    set period $core_period
+    set period $clk_period
   }
   if {[pmt_matches $name $chip_pattern]} {
     set input_share  $chip_share
