@@ -208,7 +208,7 @@ synth-%:
 # run. PNR_UNITS picks one unit or a group, and PNR_TARGETS the flow stages
 # (synth floorplan for a quick check). A unit that fails does not stop the
 # ones after it, and the target fails at the end.
-PNR_UNITS   ?= pmt_csr pmt_dma pmt_ing pmt_cnd pmt_coi pmt_nrm pmt_rob pmt_mem pmt_sb2 pmt_box pmt_sb1
+PNR_UNITS   ?= pmt_ing pmt_dma pmt_coi pmt_nrm pmt_csr pmt_cnd pmt_rob pmt_mem pmt_box pmt_sb1 pmt_sb2
 PNR_TARGETS ?= finish
 
 pnr:
