@@ -49,7 +49,7 @@ for unit in units:
     rows = [
         ("cells", metric("finish__design__instance__count"), None),
         ("area (um2)", metric("finish__design__instance__area"), None),
-        ("utilization (%)", metric("finish__design__instance__utilization"), None),
+        ("utilization", metric("finish__design__instance__utilization"), None),
         ("power (W)", metric("finish__power__total"), None),
         ("router DRC violations", metric("detailedroute__route__drc_errors"), lambda v: v == 0),
     ]
