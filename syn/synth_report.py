@@ -342,9 +342,9 @@ def main():
     if not buffered:
         problems.append("no cell count after buffering")
     if top == "pmt_top":
-        lines.append("Leaf cells after repair_design, RAM wrappers left out. The buffers that repair_design")
-        lines.append("inserts have no hierarchy in their names and are counted under the top level, so the")
-        lines.append(f"{CELL_BUDGET:,}-cell budget of a unit is checked by make synth-unit, not here.")
+        lines.append("Leaf cells after repair_design by unit, RAM wrappers left out. The inserted buffers")
+        lines.append("are named within the hierarchy of the net they drive. The budget of a unit is checked by")
+        lines.append("make synth-unit against its own port budget.")
         lines.append(f"{'unit':<24}{'cells':>12}{'flops':>10}")
         for unit in sorted(buffered):
             lines.append(f"{unit:<24}{buffered[unit][0]:>12,}{buffered[unit][1]:>10,}")

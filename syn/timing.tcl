@@ -50,9 +50,7 @@ puts "RAMS $ram_count"
 # -----------------------------------------------------------------------------
 # Cells after buffering
 # -----------------------------------------------------------------------------
-# Counted by the first level of hierarchy, RAM wrappers left out. Buffers that
-# repair_design inserts have no hierarchy in their names, so in pmt_top they
-# fall under the top level.
+# Counted by the first level of hierarchy, RAM wrappers left out
 proc unit_of {name} {
   set parts [split $name /]
   if {[llength $parts] > 1} {
