@@ -180,7 +180,9 @@ def main():
     for path, kind, width, depth, count in sorted(rams):
         bits = width * depth * count
         total_bits += bits
-        unit = path.split(".")[1] if "." in path else path
+        # Units under a generate block (g_coincidence.u_coi) keep its name
+        parts = path.split(".")[1:] or [path]
+        unit = ".".join(parts[:2]) if parts[0].startswith("g_") and len(parts) > 1 else parts[0]
         per_unit[unit] += bits
         short = "1r1w" if kind == "pmt_ram_1r1w" else "sp"
         lines.append(f"{path.removeprefix(top + '.'):<64}{short:>6}{width:>7}{depth:>8}{bits:>12,}")
