@@ -13,6 +13,8 @@ module pmt_nrm_checker
     input logic                          read_valid,
     input logic                          read_data_valid,
     input logic                          response_room,
+    input logic                          emit_push,
+    input logic                          emit_room,
     input logic                          free_valid,
     input logic                          spectrum_valid,
     input logic                          spectrum_ready,
@@ -55,6 +57,9 @@ module pmt_nrm_checker
 
   response_never_dropped :
   assert property (@(posedge clk) disable iff (reset) read_data_valid |-> response_room);
+
+  emit_never_dropped :
+  assert property (@(posedge clk) disable iff (reset) emit_push |-> emit_room);
 
   // A buffer is returned once, and only after its token was taken
   return_follows_token :

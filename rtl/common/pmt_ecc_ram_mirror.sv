@@ -132,8 +132,11 @@ module pmt_ecc_ram_mirror #(
         .read_corrected     (decoded_corrected[copy]),
         .read_uncorrectable (decoded_uncorrectable[copy]),
         .scrub_tick         (1'b0),
+        // Scrub is off in each copy; the repair path reports instead
+        /* verilator lint_off PINCONNECTEMPTY */
         .scrub_corrected    (),
         .scrub_uncorrectable()
+        /* verilator lint_on PINCONNECTEMPTY */
     );
   end
 

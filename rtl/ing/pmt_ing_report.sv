@@ -89,7 +89,10 @@ module pmt_ing_report
       .out_valid(log.valid),
       .out_ready(log.ready),
       .out_data (log.event_entry),
+      // Room is read from in_ready
+      /* verilator lint_off PINCONNECTEMPTY */
       .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // ---------------------------------------------------------------------------

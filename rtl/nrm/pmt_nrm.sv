@@ -179,7 +179,10 @@ module pmt_nrm
       .out_valid(descriptor_valid),
       .out_ready(pop),
       .out_data (descriptor),
+      // Room is read from in_ready
+      /* verilator lint_off PINCONNECTEMPTY */
       .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   assign {descriptor_present, descriptor_last} = descriptor;
@@ -191,12 +194,19 @@ module pmt_nrm
       .clk      (clk),
       .reset    (reset),
       .in_valid (slot.read_data_valid),
+      // Reads are issued only with a descriptor slot free, so a response
+      // always finds room (checked by response_never_dropped)
+      /* verilator lint_off PINCONNECTEMPTY */
       .in_ready (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .in_data  ({slot.read_error, slot.read_data}),
       .out_valid(response_valid),
       .out_ready(pop && descriptor_present),
       .out_data (response),
+      // Occupancy follows the descriptor FIFO
+      /* verilator lint_off PINCONNECTEMPTY */
       .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // ---------------------------------------------------------------------------

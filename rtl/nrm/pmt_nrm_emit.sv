@@ -151,7 +151,11 @@ module pmt_nrm_emit
       .clk      (clk),
       .reset    (reset),
       .in_valid (beat_valid),
+      // Reads start only with room for their beat counted in out_count, so
+      // the push always finds room (checked by emit_never_dropped)
+      /* verilator lint_off PINCONNECTEMPTY */
       .in_ready (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .in_data  (out_beat),
       .out_valid(spectrum.valid),
       .out_ready(spectrum.ready),

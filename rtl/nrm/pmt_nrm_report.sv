@@ -59,7 +59,10 @@ module pmt_nrm_report
       .out_valid(summary_valid_out),
       .out_ready(summary_pop),
       .out_data ({head_beam, head_flags}),
+      // Room is read from in_ready
+      /* verilator lint_off PINCONNECTEMPTY */
       .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   assign summary_pop = summary_valid_out && !walking;
@@ -140,7 +143,10 @@ module pmt_nrm_report
       .out_valid(log.valid),
       .out_ready(log.ready),
       .out_data (log.event_entry),
+      // Room is read from in_ready
+      /* verilator lint_off PINCONNECTEMPTY */
       .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // ---------------------------------------------------------------------------

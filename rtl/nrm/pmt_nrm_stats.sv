@@ -234,7 +234,10 @@ module pmt_nrm_stats
         .reset       (reset),
         .in_valid    (stage_valid[2]),
         .in_value    (floored[lane]),
+        // The pipeline keeps its own valid stages
+        /* verilator lint_off PINCONNECTEMPTY */
         .out_valid   (),
+        /* verilator lint_on PINCONNECTEMPTY */
         .out_mantissa(inverse_mantissa[lane]),
         .out_shift   (inverse_shift[lane])
     );
