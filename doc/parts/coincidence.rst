@@ -27,11 +27,12 @@ Port                  Type                        Use
 cfg_output            cfg_output_t                veto_beams, decide_deadline, trigger_holdoff, bins
 beam_lost             logic [NUM_BEAMS-1:0]       from pmt_rob: the beam is declared lost
 beam_ahead            logic [NUM_BEAMS-1:0]       from pmt_rob: the beam runs more than a window ahead
-record_in             pmt_record_if.sink          records from pmt_cnd
+record_in             pmt_record_if.sink          records from pmt_cnd, with their chain number
 offer                 pmt_offer_if.sink           offers, event marks and block_done from pmt_cnd
 record_out            pmt_record_if.source        records towards pmt_dma
 m_axis_trigger_*      flat AXI4-Stream manager    trigger messages (section 6)
 count, log, scrub     unit interfaces             counters, error log, scrub pacing and ECC reports
+log_dropped           logic [1:0]                 log entries not queued in the cycle (section 7)
 ===================== =========================== ==================================================
 
 Records and offers are taken in every cycle outside reset and the map clear (section 8). Because
@@ -166,31 +167,85 @@ cell cannot let a vetoable event trigger.
 ~~~~~~~~~~~
 
 A record that arrives with TRIGGERED set (clustering found its peak S/N at or above the
-trigger_threshold of its bank) is a trigger candidate. Each beam b keeps the peak_seq of the last
-message queued for it, and no such peak after reset. For a candidate of beam b with peak p, the
-steps are taken in this order:
+trigger_threshold of its bank) is a trigger candidate. Every record is either judged on its own or
+suppressed by its chain (section 3.5). Each beam b keeps the peak_seq of the last message queued
+for it, and no such peak after reset. For a candidate of beam b with peak p that is judged on its
+own, the steps are taken in this order:
 
 1. vetoed or COUNT_UNKNOWN: no message;
-2. held off, when the record has CONTINUATION set, or when beam b has a last peak q and
-   0 <= d(p, q) < trigger_holdoff (in spectra): no message, counted in held_off;
+2. held off, when beam b has a last peak q and 0 <= d(p, q) < trigger_holdoff (in spectra): no
+   message, counted in triggers_held_off;
 3. otherwise the message takes the next message sequence number, then:
 
-   - the message queue holds four messages: the message is dropped, counted in dropped,
+   - the message queue holds four messages: the message is dropped, counted in triggers_dropped,
    - otherwise it is queued, and q becomes p.
 
-A continuation never triggers, whatever its own count. It is opened by events that match a cluster
-closed one beam-block earlier, so it is the tail of an event whose head cluster was already judged:
-a pulse has had its message with the head, and interference has had its veto there. Its own peak cell
-is often marked by the strongest beam alone, because the wide boxes of that beam reach furthest past
-the end of the interference, so its count alone cannot stand for the event. The record of the
-continuation still carries its own count and VETOED flag.
+A suppressed candidate gets no message and is counted in triggers_held_off. The record leaves with
+TRIGGERED set only when its message was queued, and with TRIGGERED clear in every other case. A
+dropped message does not start a holdoff. trigger_holdoff = 0 turns the holdoff off. The message
+sequence number counts every message that reached step 3 since reset, modulo 2^16, so a gap in the
+numbers seen by the beamformer shows dropped messages.
 
-The record leaves with TRIGGERED set only when its message was queued, and with TRIGGERED clear in
-every other case. A dropped message does not start a holdoff. trigger_holdoff = 0 turns the holdoff
-off. The message sequence number counts every message that reached step 3 since reset, modulo
-2^16, so a gap in the numbers seen by the beamformer shows dropped messages.
+3.5 Chains
+~~~~~~~~~~
 
-3.5 Record fields
+An event that lasts past the block after its peak leaves clustering as a head record followed by
+continuation records (Detection, section 4.6). The tail of an interference burst is often marked
+by its strongest beam alone, because that beam's wide boxes reach furthest past the burst, so the
+tail cannot be judged by its own count. A real pulse, on the other hand, must get its message with
+the head and not again with its tail. pmt_coi therefore keeps the outcome of each chain and judges
+a continuation against it.
+
+The chain table holds CHAIN_ENTRIES = 64 entries per beam. Chain n of beam b uses entry n mod 64 of
+beam b, and the entry holds the fields below.
+
+=========  =====  ===========================================================================
+Field      Width  Content
+=========  =====  ===========================================================================
+valid      1      the entry was written since reset
+tag        10     n >> 6
+settled    1      the record that wrote the entry was vetoed, had COUNT_UNKNOWN, had its
+                  message queued, or was held off in step 2 of section 3.4
+snr        16 s   peak S/N of the record that wrote the entry
+end_seq    32     end_seq of the record that wrote the entry
+=========  =====  ===========================================================================
+
+The chain number n of a record is its own record_sequence for a head (CONTINUATION clear) and the
+chain field that came with it for a continuation. The entry E of (b, n) is available when it was
+read without a double-bit error, has valid set and has tag n >> 6. An available entry suppresses a
+continuation when E.settled is 1, d(peak_seq, E.end_seq) <= 64 and snr <= E.snr. The record is
+handled by the first row of the next table that applies.
+
+======================================  =================  ==================  ==============
+Record                                  Trigger            Entry of (b, n)     Counter
+======================================  =================  ==================  ==============
+head                                    judged on its own  written             --
+continuation, double-bit error in E     no message         written, settled 1  chain_errors
+continuation, E not available           judged on its own  written             chains_missing
+continuation, E suppresses it           suppressed         unchanged           --
+continuation, any other                 judged on its own  written             --
+======================================  =================  ==================  ==============
+
+An entry is written with valid 1, tag n >> 6, snr and end_seq of the record, and settled as defined
+above. A continuation judged on its own thus becomes the reference of its chain, so a tail that
+crosses the threshold after a weak head triggers once, and a later tail of that pulse is suppressed
+against it. Comparisons of snr are signed, and 64 is the widest box (MAX_BOX_WIDTH). Every record
+sees the entries written by all records judged before it, and a record lost to a double-bit error
+(section 7) writes nothing.
+
+Decisions of one beam come in block order, and records of a beam-block in release order, so a head
+is judged before its continuations. A continuation that pmt_cnd did not offer is handled like any
+other, so the chain state passes through it. A head's entry is replaced only by the record of chain
+n + 64 of its beam. A continuation that can be suppressed has its peak at most 64 samples past the
+head's end and therefore closes at most three beam-blocks after the head, and at most 64 records of
+the beam are released in those four closes, so such a continuation finds its entry in normal
+operation. An entry is missing after a record-queue error, after a jump of the stream, or when the
+head was released before a reset, and the continuation is then judged on its own.
+
+A record with COUNT_UNKNOWN, and a continuation whose entry had a double-bit error, never trigger,
+and they leave a settled entry, so the weaker part of their tail is suppressed as after a veto.
+
+3.6 Record fields
 ~~~~~~~~~~~~~~~~~
 
 pmt_coi changes only coincidence_count and flag bits 1 (VETOED), 2 (TRIGGERED) and 6
@@ -264,9 +319,9 @@ new messages (section 3.4), so backpressure on TREADY never reaches the search.
 7. Errors, counters and log
 ---------------------------
 
-The map, the record queue and the RAM part of the beam-block queue are SECDED RAMs with a scrub
-port. Single-bit errors are corrected and reported on the scrub port. Double-bit errors are handled
-as follows and are reported on the scrub port as well.
+The map, the record queue, the RAM part of the beam-block queue and the chain table are SECDED RAMs
+with a scrub port. Single-bit errors are corrected and reported on the scrub port. Double-bit errors
+are handled as follows and are reported on the scrub port as well.
 
 - Map read for a mark: the word is rewritten as DAMAGED (section 2.2) and a map_mark entry is
   logged.
@@ -278,6 +333,15 @@ as follows and are reported on the scrub port as well.
   decided most recently (rule 2) is left unchanged. Every record of the beam-block is then lost as for
   a record queue error. Its beam and record count are held outside the RAM, so later beam-blocks are
   decided and sent as usual. A beam-block without records is reported on the scrub port only.
+- Chain table read for a continuation: the continuation gets no message, its entry is rewritten
+  (section 3.5), it counts in chain_errors, and a chain_read entry is logged. A head or a record
+  judged on its own rewrites its entry without using it, so an error in that read is reported on
+  the scrub port only. The entry belongs to one beam, so the error stays inside that beam.
+
+The scrub port carries, in each cycle, the number of single-bit corrections and the number of
+double-bit detections that the unit's RAMs found in the cycle before, by reads and by scrub steps
+alike. Several RAMs that report in one cycle are therefore all counted in ECC_CORRECTED and
+ECC_UNCORRECTABLE.
 
 The counters of pmt_coi (unit 9) are listed below, each per beam.
 
@@ -286,7 +350,7 @@ Id  Counter            Counts
 ==  =================  ==========================================================================
 0   records_vetoed     records that left with VETOED set
 1   triggers_sent      messages whose last beat was taken on the trigger stream
-2   triggers_held_off  candidates held off or continuations (section 3.4 step 2)
+2   triggers_held_off  candidates held off in step 2 or suppressed by their chain (section 3.4)
 3   triggers_dropped   messages dropped on a full queue
 4   map_errors         records with COUNT_UNKNOWN from a double-bit error or a DAMAGED word
 5   map_stale          records with COUNT_UNKNOWN because their cell was taken by a newer block
@@ -294,13 +358,18 @@ Id  Counter            Counts
 7   blocks_late        beam-blocks decided by rule 2 (LATE)
 8   blocks_deadline    beam-blocks decided by rule 3 (DEADLINE)
 9   blocks_forced      beam-blocks decided by rule 4 (FORCED)
+10  chain_errors       continuations whose chain entry had a double-bit error
+11  chains_missing     continuations judged on their own because their chain entry was missing
 ==  =================  ==========================================================================
 
 The log codes are listed next. The beam field holds the beam, bits 15:0 of the info field hold bits
 15:0 of the block, and bits 31:16 are given in the table. A log entry waits in a queue of four
 entries. When a map_mark entry and a decision's entry meet, the map_mark entry is queued first and
-the other waits in a one-entry register. An entry that finds the queue full, or the register taken,
-is not logged, because marks never wait, but its counter and scrub report still count.
+the other waits in a one-entry register. A record with both a map_read and a chain_read entry
+offers only the map_read entry. An entry that finds the queue full or the register taken, and the
+chain_read entry of such a record, are not logged, because marks never wait. Their counters and
+scrub reports still count, and every entry not logged is reported on log_dropped in its cycle and
+counted by the register block in LOG_OVERFLOW as a dropped log entry.
 
 ====  =================  ===============================================================
 Code  Name               Info bits 31:16
@@ -308,23 +377,25 @@ Code  Name               Info bits 31:16
 0x01  map_read           map address of the record's cell
 0x02  map_mark           map address of the mark's cell
 0x03  record_lost        0
+0x04  chain_read         chain number of the continuation
 ====  =================  ===============================================================
 
-For map_read and map_mark the block is that of the record's peak or of the mark, and for
+For map_read, chain_read and map_mark the block is that of the record's peak or of the mark, and for
 record_lost the block of the beam-block, or 0 when its descriptor had a double-bit error.
 
 8. Reset
 --------
 
 A core reset empties the record and beam-block queues, the message queue and every pipeline,
-forgets the last block of every beam, the decided block and every holdoff, and restarts the message
-sequence at 0. Records, offers and messages in flight are lost. The core reset is also ARESETn of the trigger stream, so
+forgets the last block of every beam, the decided block, every holdoff and every chain, and
+restarts the message sequence at 0. Records, offers and messages in flight are lost. The core reset is also ARESETn of the trigger stream, so
 TVALID is low from the first cycle of reset, even in the middle of a message. The receiver is reset
 with the core, so it discards a message cut short this way. After reset the stream starts with
 beat 0 of a new message.
 
-After reset, pmt_coi writes every word of the map, of the record queue and of the beam-block queue
-RAM once, one word of each per cycle, which takes 2,048 cycles (MAP_WORDS). Records and offers are
+After reset, pmt_coi writes every word of the map, of the record queue, of the beam-block queue
+RAM and of the chain table once, one word of each per cycle, which takes 2,048 cycles (MAP_WORDS).
+Every chain entry is written with valid 0. Records and offers are
 not taken until then. No mark or block_done can arrive in that time, because pmt_cnd cannot finish
 a beam-block within 2,048 cycles of reset, and an assertion checks it.
 
@@ -333,5 +404,6 @@ a beam-block within 2,048 cycles of reset, and an assertion checks it.
 
 With ENABLE_COINCIDENCE = 0, records go from pmt_cnd to pmt_dma unchanged, with coincidence_count 0
 and TRIGGERED as set by clustering. Offers are taken and dropped, marks and block_done are ignored,
-the trigger port keeps TVALID low, and the counters and log of unit 9 never count. BUILD bit 24
+the trigger port keeps TVALID low, and the counters and log of unit 9 never count. The chain field
+beside each record is not used. BUILD bit 24
 reads 0, and OUT_COINCIDENCE_BINS still reads and writes.

@@ -49,7 +49,7 @@ pmt_box          count, log, scrub               counters, error log, scrub paci
 pmt_box          cleared (out)                   the RAM clear after reset has ended (section 6)
 pmt_cnd          cfg_search[2]                   search settings, bank chosen by the result's bank bit
 pmt_cnd          box (pmt_box_if.sink)           box results
-pmt_cnd          record (pmt_record_if.source)   candidate records towards pmt_coi or pmt_dma
+pmt_cnd          record (pmt_record_if.source)   candidate records with their chain number (4.6)
 pmt_cnd          offer (pmt_offer_if.source)     trigger offers, event marks, end of beam-block
 pmt_cnd          count, log, scrub               counters, error log, scrub pacing and ECC reports
 pmt_cnd          cleared (out)                   the RAM clear after reset has ended (section 6)
@@ -228,6 +228,7 @@ peak                peak time, trial, width index and snr of the peak event
 member_count        number of member events, saturating at 65535
 min_fraction        smallest valid fraction F of the member events
 continuation        set when the cluster was opened as a continuation
+chain               chain number, 16 bits (section 4.6)
 ==================  ===========================================================================
 
 An event matches a slot when all four of these hold:
@@ -246,7 +247,10 @@ greater than the peak snr, so the earlier event keeps the peak on a tie. Cluster
 
 An event that matches no OPEN slot opens a new cluster with itself as the only member. The new
 cluster takes the lowest-numbered FREE slot, or, when no slot is FREE, the lowest-numbered CLOSED
-slot. Its continuation bit is set when the event matched at least one CLOSED slot. When all 16
+slot. Its continuation bit is set when the event matched at least one CLOSED slot, and it then
+takes the chain number of its parent, the lowest-numbered CLOSED slot that the event matched. The
+parent is read before the new cluster is written, so a continuation that takes the slot of its
+own parent still gets the parent's chain number. When all 16
 slots are OPEN the table is full: the event is dropped, it is counted, and the beam's table-full
 mark is set (section 4.4). A dropped event still produces its event mark.
 
@@ -379,6 +383,25 @@ cnd   0x02     table_ecc          mask of the slots lost on restore, bit n for s
 
 The table_full entry is logged once per beam-block in which events were dropped, at its end. The
 table_ecc entry carries the block of the beam-block whose first result caused the restore.
+
+4.6 Chains
+~~~~~~~~~~
+
+A head is a cluster opened without a continuation. A head and every continuation that descends
+from it through parents form one chain, which pmt_coi uses to judge the continuations of an event
+together with its head. The chain number of a chain is the record_sequence of the head's record.
+
+- When a head is released, its slot takes the record_sequence of its record as chain number, so
+  that later continuations can copy it while the slot is CLOSED.
+- A continuation keeps the chain number it copied from its parent when it opened.
+
+Every record leaves on the record port with a 16-bit chain field beside it, which is not part of
+record_t and does not reach the host ring. It holds the record's own record_sequence for a head
+and the slot's chain number for a continuation. Because a chain number is a value and not a slot
+index, a slot that is freed and taken by another cluster while its chain still has live
+continuations changes nothing for that chain. Chain numbers repeat only after 65,536 records of one
+beam. At an epoch start every slot becomes FREE, so no chain continues across it, and a lost slot
+(section 5) ends its chain at that slot.
 
 6. Throughput, concurrency and reset
 ------------------------------------
