@@ -238,9 +238,12 @@
 #define PMT_COI_COUNT_BLOCKS_LATE              7u
 #define PMT_COI_COUNT_BLOCKS_DEADLINE          8u
 #define PMT_COI_COUNT_BLOCKS_FORCED            9u
+#define PMT_COI_COUNT_CHAIN_ERRORS             10u
+#define PMT_COI_COUNT_CHAINS_MISSING           11u
 #define PMT_COI_LOG_MAP_READ                   0x01u
 #define PMT_COI_LOG_MAP_MARK                   0x02u
 #define PMT_COI_LOG_RECORD_LOST                0x03u
+#define PMT_COI_LOG_CHAIN_READ                 0x04u
 
 /* Host ring counter ids (per beam) and log codes */
 #define PMT_DMA_COUNT_RECORDS_WRITTEN          0u

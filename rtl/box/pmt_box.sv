@@ -208,8 +208,8 @@ module pmt_box
   beam_t                lost_beam;
   logic          [15:0] lost_block;
   fine_trial_t          lost_trial;
-  logic                 ecc_corrected;
-  logic                 ecc_uncorrectable;
+  scrub_count_t         ecc_corrected;
+  scrub_count_t         ecc_uncorrectable;
 
   pmt_box_history u_history (
       .clk                      (clk),

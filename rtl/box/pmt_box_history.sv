@@ -61,9 +61,9 @@ module pmt_box_history
     output fine_trial_t        lost_trial,
 
     // Scrub pacing and ECC reports
-    input  logic scrub_tick,
-    output logic ecc_corrected,
-    output logic ecc_uncorrectable,
+    input logic scrub_tick,
+    output pmt_pkg::scrub_count_t ecc_corrected,
+    output pmt_pkg::scrub_count_t ecc_uncorrectable,
     output logic cleared
 );
 

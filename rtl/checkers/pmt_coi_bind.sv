@@ -23,9 +23,11 @@ bind pmt_coi pmt_coi_checker #(
     .block_done        (offer.block_done),
     .count_push        (count_push),
     .count_queue_count (count_queue_count),
-    .out_valid         (record_out.valid),
-    .out_continuation  (record_out.record.flags[pmt_pkg::RECORD_FLAG_CONTINUATION]),
-    .out_triggered     (record_out.record.flags[pmt_pkg::RECORD_FLAG_TRIGGERED]),
+    .count_room        (count_room),
+    .chain_push        (chain_count_push),
+    .chain_room        (chain_room),
+    .log_push          (log_push && log_room),
+    .log_room          (log_room),
     .tvalid            (m_axis_trigger_tvalid),
     .tready            (m_axis_trigger_tready),
     .tdata             (m_axis_trigger_tdata),
@@ -66,7 +68,7 @@ bind pmt_coi_judge pmt_coi_judge_checker u_checker (
     .lookup_stage_valid(stage_valid[3]),
     .judge_record(judge_record),
     .held_off(held_off),
-    .held_off_direct   (continuation || (holdoff_valid[judge_beam] &&
+    .held_off_direct   (holdoff_valid[judge_beam] &&
                         judge_item.record.peak_seq - holdoff_peak[judge_beam] <
-                        32'(trigger_holdoff)))
+                        32'(trigger_holdoff))
 );

@@ -26,9 +26,11 @@ module pmt_coi_checker
     input logic                               block_done,
     input logic                               count_push,
     input logic           [COUNT_QUEUE_W-1:0] count_queue_count,
-    input logic                               out_valid,
-    input logic                               out_continuation,
-    input logic                               out_triggered,
+    input logic                               count_room,
+    input logic                               chain_push,
+    input logic                               chain_room,
+    input logic                               log_push,
+    input logic                               log_room,
     input logic                               tvalid,
     input logic                               tready,
     input logic           [             63:0] tdata,
@@ -63,8 +65,17 @@ module pmt_coi_checker
   assert property (@(posedge clk) disable iff (reset)
                    count_push |-> 32'(count_queue_count) < COUNT_QUEUE_DEPTH);
 
-  continuation_never_triggers :
-  assert property (@(posedge clk) disable iff (reset) out_valid && out_continuation |-> !out_triggered);
+  // The counter queues leave in_ready open to the pipeline, which is gated
+  // ahead of them, so a push never meets a full queue
+  count_queue_never_full_on_push :
+  assert property (@(posedge clk) disable iff (reset) count_push |-> count_room);
+
+  chain_queue_never_full_on_push :
+  assert property (@(posedge clk) disable iff (reset) chain_push |-> chain_room);
+
+  log_queue_push_only_with_room :
+  assert property (@(posedge clk) disable iff (reset) log_push |-> log_room);
+
 
   // ---------------------------------------------------------------------------
   // Trigger stream

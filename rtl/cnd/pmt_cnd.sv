@@ -136,6 +136,7 @@ module pmt_cnd
   logic                       order_done;
   logic   [      INDEX_W-1:0] rank           [OPEN_CLUSTERS];
   logic                       emit;
+  logic   [OPEN_CLUSTERS-1:0] emit_select;
   logic                       emit_room;
 
   assign log_room = int'(log_count) < LOG_DEPTH;
@@ -214,6 +215,8 @@ module pmt_cnd
       .close             (close_slots),
       .close_mask        (closing),
       .free_all          (free_all),
+      .release_select    (emit ? emit_select : '0),
+      .release_chain     (record_sequence[table_beam]),
       .slots             (slots)
   );
 
@@ -311,11 +314,12 @@ module pmt_cnd
 
   always_ff @(posedge clk) begin
     if (reset) begin
-      scrub.corrected     <= 1'b0;
-      scrub.uncorrectable <= 1'b0;
+      scrub.corrected     <= '0;
+      scrub.uncorrectable <= '0;
     end else begin
-      scrub.corrected     <= restore_corrected || scrub_corrected;
-      scrub.uncorrectable <= restore_uncorrectable || scrub_uncorrectable;
+      scrub.corrected <= SCRUB_COUNT_W'(restore_corrected) + SCRUB_COUNT_W'(scrub_corrected);
+      scrub.uncorrectable <= SCRUB_COUNT_W'(restore_uncorrectable) +
+          SCRUB_COUNT_W'(scrub_uncorrectable);
     end
   end
 
@@ -466,7 +470,6 @@ module pmt_cnd
   // ---------------------------------------------------------------------------
   // Record and offer of the closing slot with the current rank
   // ---------------------------------------------------------------------------
-  logic           [         OPEN_CLUSTERS-1:0] emit_select;
   cluster_t                                    emit_slot;
   record_t                                     record_entry;
   trigger_offer_t                              offer_entry;
@@ -474,6 +477,7 @@ module pmt_cnd
   logic                                        record_room;
   logic                                        offer_room;
   logic           [$clog2(OUTPUT_DEPTH+1)-1:0] record_count;
+  chain_t                                      record_chain;
   logic           [$clog2(OUTPUT_DEPTH+1)-1:0] offer_count;
 
   always_comb begin
@@ -510,6 +514,8 @@ module pmt_cnd
     record_entry.flags[RECORD_FLAG_TABLE_FULL]   = table_full_mark[table_beam];
   end
 
+  assign record_chain = emit_slot.continuation ? emit_slot.chain : record_sequence[table_beam];
+
   assign offer_entry = '{
           beam: table_beam,
           peak_seq: emit_slot.peak_seq,
@@ -519,17 +525,17 @@ module pmt_cnd
       };
 
   pmt_sync_fifo #(
-      .WIDTH($bits(record_t)),
+      .WIDTH($bits(chain_t) + $bits(record_t)),
       .DEPTH(OUTPUT_DEPTH)
   ) u_record_queue (
       .clk      (clk),
       .reset    (reset),
       .in_valid (emit),
       .in_ready (record_room),
-      .in_data  (record_entry),
+      .in_data  ({record_chain, record_entry}),
       .out_valid(record.valid),
       .out_ready(record.ready),
-      .out_data (record.record),
+      .out_data ({record.chain, record.record}),
       .count    (record_count)
   );
 

@@ -26,6 +26,10 @@ module pmt_cnd_table
     input logic [OPEN_CLUSTERS-1:0] close_mask,
     input logic                     free_all,
 
+    // Chain number of a released head
+    input logic   [OPEN_CLUSTERS-1:0] release_select,
+    input chain_t                     release_chain,
+
     output cluster_t slots[OPEN_CLUSTERS]
 );
 
@@ -75,8 +79,10 @@ module pmt_cnd_table
     return request & (~request + 1'b1);
   endfunction
 
-  logic [OPEN_CLUSTERS-1:0] join_select;
-  logic [OPEN_CLUSTERS-1:0] allocate_select;
+  logic   [OPEN_CLUSTERS-1:0] join_select;
+  logic   [OPEN_CLUSTERS-1:0] allocate_select;
+  logic   [OPEN_CLUSTERS-1:0] parent_select;
+  chain_t                     parent_chain;
 
   always_comb begin
     join_select     = '0;
@@ -89,6 +95,15 @@ module pmt_cnd_table
       end else begin
         allocate_select = lowest(is_closed);
       end
+    end
+  end
+
+  // Parent of a continuation
+  always_comb begin
+    parent_select = lowest(closed_match);
+    parent_chain  = '0;
+    for (int i = 0; i < OPEN_CLUSTERS; i++) begin
+      parent_chain = parent_chain | (slots[i].chain & {$bits(chain_t) {parent_select[i]}});
     end
   end
 
@@ -135,6 +150,7 @@ module pmt_cnd_table
         content[i].snr          <= load_value.snr;
         content[i].member_count <= load_value.member_count;
         content[i].min_fraction <= load_value.min_fraction;
+        content[i].chain        <= load_value.chain;
       end else if (allocate_select[i]) begin
         content[i].continuation <= closed_match != '0;
         content[i].start_seq    <= event_entry.start_seq;
@@ -147,6 +163,9 @@ module pmt_cnd_table
         content[i].snr          <= event_entry.snr;
         content[i].member_count <= 16'd1;
         content[i].min_fraction <= event_entry.fraction;
+        content[i].chain        <= parent_chain;
+      end else if (release_select[i] && !slots[i].continuation) begin
+        content[i].chain <= release_chain;
       end else if (join_select[i]) begin
         if (earlier_start[i]) begin
           content[i].start_seq <= event_entry.start_seq;

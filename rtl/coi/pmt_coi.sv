@@ -23,6 +23,7 @@ module pmt_coi
     output logic                                  m_axis_trigger_tlast,
            pmt_count_if.source                    count,
            pmt_log_if.source                      log,
+    output logic                  [          1:0] log_dropped,
            pmt_scrub_if.responder                 scrub
 );
 
@@ -86,8 +87,8 @@ module pmt_coi
   logic item_lookup;
   map_address_t item_address;
   logic item_pop;
-  logic decide_corrected;
-  logic decide_uncorrectable;
+  logic [2:0] decide_corrected;
+  logic [2:0] decide_uncorrectable;
 
   assign record_take = record_in.valid && accept;
   assign done_take   = offer.block_done && accept;
@@ -104,6 +105,7 @@ module pmt_coi
       .beam_ahead       (beam_ahead),
       .record_take      (record_take),
       .record           (record_in.record),
+      .record_chain     (record_in.chain),
       .done_take        (done_take),
       .done_beam        (offer.done_beam),
       .done_block       (offer.done_block),
@@ -177,39 +179,54 @@ module pmt_coi
   count_event_t                     count_entry;
   logic                             decision_log;
   log_event_t                       decision_entry;
+  logic                             decision_dropped;
+  logic         [CHAIN_QUEUE_W-1:0] chain_queue_count;
+  logic                             chain_count_push;
+  count_event_t                     chain_count_entry;
+  logic                             chain_corrected;
+  logic                             chain_uncorrectable;
   logic                             trigger_sent;
   beam_t                            trigger_sent_beam;
 
   pmt_coi_judge u_judge (
-      .clk              (clk),
-      .reset            (reset),
-      .veto_beams       (cfg_output.veto_beams),
-      .trigger_holdoff  (cfg_output.trigger_holdoff),
-      .item_valid       (item_valid),
-      .item             (item),
-      .item_lookup      (item_lookup),
-      .item_address     (item_address),
-      .item_pop         (item_pop),
-      .lookup_valid     (lookup_valid),
-      .lookup_address   (lookup_address),
-      .lookup_grant     (lookup_grant),
-      .map_result_valid (map_result_valid),
-      .map_uncorrectable(map_uncorrectable),
-      .map_used         (map_used),
-      .map_damaged      (map_damaged),
-      .map_block        (map_block),
-      .map_beams        (map_beams),
-      .out_valid        (record_out.valid),
-      .out_record       (record_out.record),
-      .message_push     (message_push),
-      .message          (message),
-      .message_beam     (message_beam),
-      .message_room     (message_room),
-      .count_queue_count(count_queue_count),
-      .count_push       (count_push),
-      .count_entry      (count_entry),
-      .decision_log     (decision_log),
-      .decision_entry   (decision_entry)
+      .clk                (clk),
+      .reset              (reset),
+      .clear_valid        (clearing && !reset),
+      .clear_address      (clear_address),
+      .veto_beams         (cfg_output.veto_beams),
+      .trigger_holdoff    (cfg_output.trigger_holdoff),
+      .item_valid         (item_valid),
+      .item               (item),
+      .item_lookup        (item_lookup),
+      .item_address       (item_address),
+      .item_pop           (item_pop),
+      .lookup_valid       (lookup_valid),
+      .lookup_address     (lookup_address),
+      .lookup_grant       (lookup_grant),
+      .map_result_valid   (map_result_valid),
+      .map_uncorrectable  (map_uncorrectable),
+      .map_used           (map_used),
+      .map_damaged        (map_damaged),
+      .map_block          (map_block),
+      .map_beams          (map_beams),
+      .out_valid          (record_out.valid),
+      .out_record         (record_out.record),
+      .message_push       (message_push),
+      .message            (message),
+      .message_beam       (message_beam),
+      .message_room       (message_room),
+      .count_queue_count  (count_queue_count),
+      .count_push         (count_push),
+      .count_entry        (count_entry),
+      .chain_queue_count  (chain_queue_count),
+      .chain_count_push   (chain_count_push),
+      .chain_count_entry  (chain_count_entry),
+      .decision_log       (decision_log),
+      .decision_entry     (decision_entry),
+      .decision_dropped   (decision_dropped),
+      .scrub_tick         (scrub.tick),
+      .chain_corrected    (chain_corrected),
+      .chain_uncorrectable(chain_uncorrectable)
   );
 
   pmt_coi_trigger #(
@@ -231,11 +248,16 @@ module pmt_coi
   );
 
   // ---------------------------------------------------------------------------
-  // Counters, trigger sends first
+  // Counters: trigger sends, then decisions, then chain events
   // ---------------------------------------------------------------------------
   count_event_t count_head;
   logic         count_head_valid;
   logic         count_pop;
+  logic         count_room;
+  count_event_t chain_head;
+  logic         chain_head_valid;
+  logic         chain_pop;
+  logic         chain_room;
 
   pmt_sync_fifo #(
       .WIDTH($bits(count_event_t)),
@@ -244,7 +266,7 @@ module pmt_coi
       .clk      (clk),
       .reset    (reset),
       .in_valid (count_push),
-      .in_ready (),
+      .in_ready (count_room),
       .in_data  (count_entry),
       .out_valid(count_head_valid),
       .out_ready(count_pop),
@@ -252,13 +274,29 @@ module pmt_coi
       .count    (count_queue_count)
   );
 
+  pmt_sync_fifo #(
+      .WIDTH($bits(count_event_t)),
+      .DEPTH(CHAIN_QUEUE_DEPTH)
+  ) u_chain_count_queue (
+      .clk      (clk),
+      .reset    (reset),
+      .in_valid (chain_count_push),
+      .in_ready (chain_room),
+      .in_data  (chain_count_entry),
+      .out_valid(chain_head_valid),
+      .out_ready(chain_pop),
+      .out_data (chain_head),
+      .count    (chain_queue_count)
+  );
+
   assign count_pop = count_head_valid && !trigger_sent;
+  assign chain_pop = chain_head_valid && !trigger_sent && !count_head_valid;
 
   always_ff @(posedge clk) begin
     if (reset) begin
       count.valid <= 1'b0;
     end else begin
-      count.valid <= trigger_sent || count_head_valid;
+      count.valid <= trigger_sent || count_head_valid || chain_head_valid;
     end
   end
 
@@ -266,9 +304,12 @@ module pmt_coi
     if (trigger_sent) begin
       count.counter <= COUNT_TRIGGERS_SENT;
       count.beam    <= trigger_sent_beam;
-    end else begin
+    end else if (count_head_valid) begin
       count.counter <= count_head.counter;
       count.beam    <= count_head.beam;
+    end else begin
+      count.counter <= chain_head.counter;
+      count.beam    <= chain_head.beam;
     end
   end
 
@@ -276,11 +317,15 @@ module pmt_coi
   // Error log
   // ---------------------------------------------------------------------------
   // A mark's entry goes first because marks never wait, and a decision's
-  // entry waits in a one-entry register for a free cycle.
-  logic       waiting_log;
-  log_event_t waiting_entry;
-  logic       log_push;
-  log_event_t log_entry;
+  // entry waits in a one-entry register for a free cycle. Entries that find
+  // the queue full or the register taken are dropped and reported.
+  logic             waiting_log;
+  log_event_t       waiting_entry;
+  logic             waiting_take;
+  logic             log_push;
+  log_event_t       log_entry;
+  logic             log_room;
+  logic       [1:0] dropped_now;
 
   always_comb begin
     if (mark_damaged) begin
@@ -297,18 +342,26 @@ module pmt_coi
     end
   end
 
+  assign waiting_take = decision_log && (!waiting_log || !mark_damaged);
+  assign dropped_now = 2'(log_push && !log_room) + 2'(decision_log && !waiting_take) +
+      2'(decision_dropped);
+
   always_ff @(posedge clk) begin
     if (reset) begin
       waiting_log <= 1'b0;
-    end else if (decision_log && (!waiting_log || !mark_damaged)) begin
-      waiting_log <= 1'b1;
-    end else if (!mark_damaged) begin
-      waiting_log <= 1'b0;
+      log_dropped <= '0;
+    end else begin
+      log_dropped <= dropped_now;
+      if (waiting_take) begin
+        waiting_log <= 1'b1;
+      end else if (!mark_damaged) begin
+        waiting_log <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (decision_log && (!waiting_log || !mark_damaged)) begin
+    if (waiting_take) begin
       waiting_entry <= decision_entry;
     end
   end
@@ -319,26 +372,33 @@ module pmt_coi
   ) u_log_queue (
       .clk      (clk),
       .reset    (reset),
-      .in_valid (log_push),
-      .in_ready (),
+      .in_valid (log_push && log_room),
+      .in_ready (log_room),
       .in_data  (log_entry),
       .out_valid(log.valid),
       .out_ready(log.ready),
       .out_data (log.event_entry),
+      // Occupancy is not needed, the in_ready side gives the room
       .count    ()
   );
 
   // ---------------------------------------------------------------------------
-  // ECC reports
+  // Records leave without their chain number
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
-    if (reset) begin
-      scrub.corrected     <= 1'b0;
-      scrub.uncorrectable <= 1'b0;
-    end else begin
-      scrub.corrected     <= map_corrected || decide_corrected;
-      scrub.uncorrectable <= map_uncorrectable_report || decide_uncorrectable;
-    end
-  end
+  assign record_out.chain = '0;
+
+  // ---------------------------------------------------------------------------
+  // ECC reports, every source of a cycle counted
+  // ---------------------------------------------------------------------------
+  pmt_scrub_report #(
+      .SOURCES(5)
+  ) u_scrub_report (
+      .clk             (clk),
+      .reset           (reset),
+      .corrected_in    ({map_corrected, decide_corrected, chain_corrected}),
+      .uncorrectable_in({map_uncorrectable_report, decide_uncorrectable, chain_uncorrectable}),
+      .corrected       (scrub.corrected),
+      .uncorrectable   (scrub.uncorrectable)
+  );
 
 endmodule

@@ -18,6 +18,7 @@ module pmt_coi_decide
     // Records and block ends taken from clustering
     input  logic                         record_take,
     input  record_t                      record,
+    input  chain_t                       record_chain,
     input  logic                         done_take,
     input  beam_t                        done_beam,
     input  block_t                       done_block,
@@ -29,8 +30,8 @@ module pmt_coi_decide
     input  logic                         item_pop,
     // ECC reports
     input  logic                         scrub_tick,
-    output logic                         ecc_corrected,
-    output logic                         ecc_uncorrectable
+    output logic         [          2:0] ecc_corrected,
+    output logic         [          2:0] ecc_uncorrectable
 );
 
   // ---------------------------------------------------------------------------
@@ -64,7 +65,8 @@ module pmt_coi_decide
 
   always_ff @(posedge clk) begin
     hold_write_address <= clearing ? HOLD_ADDRESS_W'(clear_address) : hold_write_pointer;
-    hold_write_record  <= record;
+    hold_write_record <= record;
+    hold_write_record.coincidence_count <= 16'(record_chain);
   end
 
   pmt_ecc_ram #(
@@ -339,21 +341,15 @@ module pmt_coi_decide
       .count    (lookup_count)
   );
 
-  assign item_lookup  = lookup_head.needed;
+  assign item_lookup = lookup_head.needed;
   assign item_address = lookup_head.address;
 
   // ---------------------------------------------------------------------------
-  // ECC reports
+  // ECC reports, one bit per source
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
-    if (reset) begin
-      ecc_corrected     <= 1'b0;
-      ecc_uncorrectable <= 1'b0;
-    end else begin
-      ecc_corrected <= hold_read_corrected || hold_scrub_corrected || group_corrected;
-      ecc_uncorrectable <= hold_read_uncorrectable || hold_scrub_uncorrectable ||
-          group_uncorrectable;
-    end
-  end
+  assign ecc_corrected = {hold_read_corrected, hold_scrub_corrected, group_corrected};
+  assign ecc_uncorrectable = {
+    hold_read_uncorrectable, hold_scrub_uncorrectable, group_uncorrectable
+  };
 
 endmodule

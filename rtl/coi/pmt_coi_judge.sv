@@ -8,6 +8,8 @@ module pmt_coi_judge
 (
     input  logic                             clk,
     input  logic                             reset,
+    input  logic                             clear_valid,
+    input  map_address_t                     clear_address,
     input  logic         [              7:0] veto_beams,
     input  logic         [             15:0] trigger_holdoff,
     // Decided items
@@ -38,18 +40,27 @@ module pmt_coi_judge
     input  logic         [COUNT_QUEUE_W-1:0] count_queue_count,
     output logic                             count_push,
     output count_event_t                     count_entry,
+    input  logic         [CHAIN_QUEUE_W-1:0] chain_queue_count,
+    output logic                             chain_count_push,
+    output count_event_t                     chain_count_entry,
     output logic                             decision_log,
-    output log_event_t                       decision_entry
+    output log_event_t                       decision_entry,
+    output logic                             decision_dropped,
+    // Chain table ECC reports and scrubbing
+    input  logic                             scrub_tick,
+    output logic                             chain_corrected,
+    output logic                             chain_uncorrectable
 );
 
   // ---------------------------------------------------------------------------
   // Lookup issue
   // ---------------------------------------------------------------------------
-  // An item is taken only while the counter queue has room for one event
+  // An item is taken only while each counter queue has room for one event
   // from it and from each of the five items already past this point
   logic count_gate;
 
-  assign count_gate = 32'(count_queue_count) <= COUNT_QUEUE_DEPTH - 7;
+  assign count_gate = 32'(count_queue_count) <= COUNT_QUEUE_DEPTH - 7 &&
+      32'(chain_queue_count) <= CHAIN_QUEUE_DEPTH - 7;
   assign lookup_valid = item_valid && count_gate && item_lookup;
   assign lookup_address = item_address;
   assign item_pop = item_valid && count_gate && (!item_lookup || lookup_grant);
@@ -175,11 +186,83 @@ module pmt_coi_judge
   end
 
   // ---------------------------------------------------------------------------
-  // Veto, holdoff and trigger
+  // Chain table
+  // ---------------------------------------------------------------------------
+  // The record queue keeps a record's chain number in its coincidence_count
+  // field, which clustering leaves at zero
+  function automatic chain_t chain_of(input logic continuation, input logic [15:0] stored_chain,
+                                      input logic [15:0] record_sequence);
+    return continuation ? chain_t'(stored_chain) : chain_t'(record_sequence);
+  endfunction
+
+  logic [CHAIN_INDEX_W-1:0] read_index;
+  chain_t compare_chain;
+  chain_t judge_chain;
+  logic chain_write;
+  logic chain_settled;
+  logic entry_error;
+  logic entry_available;
+  logic entry_suppresses;
+  logic chain_read_corrected;
+  logic chain_read_uncorrectable;
+  logic chain_scrub_corrected;
+  logic chain_scrub_uncorrectable;
+
+  assign read_index = CHAIN_INDEX_W'(chain_of(
+      stage_item[1].record.flags[RECORD_FLAG_CONTINUATION],
+      stage_item[1].record.coincidence_count,
+      stage_item[1].record.record_sequence
+  ));
+  assign compare_chain = chain_of(
+      stage_item[3].record.flags[RECORD_FLAG_CONTINUATION],
+      stage_item[3].record.coincidence_count,
+      stage_item[3].record.record_sequence
+  );
+  assign judge_chain = chain_of(
+      judge_item.record.flags[RECORD_FLAG_CONTINUATION],
+      judge_item.record.coincidence_count,
+      judge_item.record.record_sequence
+  );
+
+  pmt_coi_chain u_chain (
+      .clk(clk),
+      .reset(reset),
+      .clear_valid(clear_valid),
+      .clear_address(clear_address),
+      .read_valid         (stage_valid[1] && !stage_item[1].is_group && !stage_item[1].lost &&
+                           stage_item[1].record.flags[RECORD_FLAG_CONTINUATION]),
+      .read_beam(stage_item[1].beam),
+      .read_index(read_index),
+      .compare_beam(stage_item[3].beam),
+      .compare_chain(compare_chain),
+      .compare_peak(stage_item[3].record.peak_seq),
+      .compare_snr($signed(stage_item[3].record.snr)),
+      .write_valid(chain_write),
+      .write_beam(judge_item.beam),
+      .write_chain(judge_chain),
+      .write_settled(chain_settled),
+      .write_snr($signed(judge_item.record.snr)),
+      .write_end(judge_item.record.end_seq),
+      .entry_error(entry_error),
+      .entry_available(entry_available),
+      .entry_suppresses(entry_suppresses),
+      .scrub_tick(scrub_tick),
+      .read_corrected(chain_read_corrected),
+      .read_uncorrectable(chain_read_uncorrectable),
+      .scrub_corrected(chain_scrub_corrected),
+      .scrub_uncorrectable(chain_scrub_uncorrectable)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Veto, chain, holdoff and trigger
   // ---------------------------------------------------------------------------
   logic           unknown;
   logic           candidate;
   logic           continuation;
+  logic           chain_error;
+  logic           chain_missing;
+  logic           suppressed;
+  logic           on_own;
   logic           held_off;
   logic           want_message;
   logic           message_dropped;
@@ -189,12 +272,21 @@ module pmt_coi_judge
   assign unknown = judge_error || judge_stale;
   assign candidate = judge_item.record.flags[RECORD_FLAG_TRIGGERED];
   assign continuation = judge_item.record.flags[RECORD_FLAG_CONTINUATION];
-  assign held_off = continuation ||
-      ((judge_same_beam && previous_push) ? judge_previous_held : judge_table_held);
-  assign want_message = judge_record && candidate && !judge_vetoed && !unknown && !held_off;
+  assign chain_error = continuation && entry_error;
+  assign chain_missing = continuation && !entry_error && !entry_available;
+  assign suppressed = continuation && !entry_error && entry_available && entry_suppresses;
+  assign on_own = !chain_error && !suppressed;
+  assign held_off = (judge_same_beam && previous_push) ? judge_previous_held : judge_table_held;
+  assign want_message = judge_record && candidate && !judge_vetoed && !unknown && on_own &&
+      !held_off;
   assign message_push = want_message && message_room;
   assign message_dropped = want_message && !message_room;
   assign message_beam = judge_beam;
+
+  // A suppressed continuation leaves its chain's entry as it is
+  assign chain_write = judge_record && !suppressed;
+  assign chain_settled = judge_vetoed || unknown || chain_error ||
+      (candidate && held_off) || message_push;
 
   always_comb begin
     record_final                                  = judge_item.record;
@@ -266,6 +358,10 @@ module pmt_coi_judge
   // ---------------------------------------------------------------------------
   logic         judge_count_push;
   count_event_t judge_count_entry;
+  logic         held_off_counted;
+
+  assign held_off_counted = candidate && !judge_vetoed && !unknown &&
+      (suppressed || (on_own && held_off));
 
   always_comb begin
     judge_count_push          = 1'b0;
@@ -282,14 +378,14 @@ module pmt_coi_judge
       judge_count_push          = 1'b1;
       judge_count_entry.counter = COUNT_RECORDS_LOST;
     end else if (judge_record) begin
-      judge_count_push = unknown || judge_vetoed || (candidate && held_off) || message_dropped;
+      judge_count_push = unknown || judge_vetoed || held_off_counted || message_dropped;
       if (judge_error) begin
         judge_count_entry.counter = COUNT_MAP_ERRORS;
       end else if (judge_stale) begin
         judge_count_entry.counter = COUNT_MAP_STALE;
       end else if (judge_vetoed) begin
         judge_count_entry.counter = COUNT_RECORDS_VETOED;
-      end else if (candidate && held_off) begin
+      end else if (held_off_counted) begin
         judge_count_entry.counter = COUNT_TRIGGERS_HELD_OFF;
       end else begin
         judge_count_entry.counter = COUNT_TRIGGERS_DROPPED;
@@ -299,21 +395,30 @@ module pmt_coi_judge
 
   always_ff @(posedge clk) begin
     if (reset) begin
-      count_push <= 1'b0;
+      count_push       <= 1'b0;
+      chain_count_push <= 1'b0;
     end else begin
-      count_push <= judge_count_push;
+      count_push       <= judge_count_push;
+      chain_count_push <= judge_record && (chain_error || chain_missing);
     end
   end
 
   always_ff @(posedge clk) begin
     count_entry <= judge_count_entry;
+    chain_count_entry <= '{
+        counter: chain_error ? COUNT_CHAIN_ERRORS : COUNT_CHAINS_MISSING,
+        beam: judge_beam
+    };
   end
 
   // ---------------------------------------------------------------------------
   // Log entry of the decision
   // ---------------------------------------------------------------------------
+  // A record with a map error and a chain error offers only its map_read
+  // entry, and the chain_read entry is reported as dropped
   always_comb begin
     decision_log = 1'b0;
+    decision_dropped = 1'b0;
     decision_entry = '{
         unit: UNIT_COI,
         code: LOG_MAP_READ,
@@ -325,8 +430,19 @@ module pmt_coi_judge
       decision_entry.code = LOG_RECORD_LOST;
       decision_entry.info = {16'd0, judge_item.block[15:0]};
     end else if (judge_record && judge_error) begin
+      decision_log     = 1'b1;
+      decision_dropped = chain_error;
+    end else if (judge_record && chain_error) begin
       decision_log = 1'b1;
+      decision_entry.code = LOG_CHAIN_READ;
+      decision_entry.info = {judge_chain, judge_item.record.peak_seq[SAMPLE_INDEX_W+:16]};
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // ECC reports of the chain table
+  // ---------------------------------------------------------------------------
+  assign chain_corrected     = chain_read_corrected || chain_scrub_corrected;
+  assign chain_uncorrectable = chain_read_uncorrectable || chain_scrub_uncorrectable;
 
 endmodule

@@ -23,7 +23,13 @@ package pmt_coi_pkg;
   localparam int PREFETCH_COUNT_W = $clog2(PREFETCH_DEPTH + 1);
   localparam int COUNT_QUEUE_DEPTH = 16;
   localparam int COUNT_QUEUE_W = $clog2(COUNT_QUEUE_DEPTH + 1);
+  localparam int CHAIN_QUEUE_DEPTH = 8;
+  localparam int CHAIN_QUEUE_W = $clog2(CHAIN_QUEUE_DEPTH + 1);
   localparam int LOG_DEPTH = 4;
+  localparam int CHAIN_ENTRIES = 64;
+  localparam int CHAIN_INDEX_W = $clog2(CHAIN_ENTRIES);
+  localparam int CHAIN_DEPTH = NUM_BEAMS * CHAIN_ENTRIES;
+  localparam int CHAIN_ADDRESS_W = $clog2(CHAIN_DEPTH);
 
   localparam int MESSAGE_BEATS = 4;
   localparam int MESSAGE_W = MESSAGE_BEATS * TRIGGER_DATA_W;
@@ -39,6 +45,7 @@ package pmt_coi_pkg;
   localparam logic [7:0] LOG_MAP_READ = PMT_COI_LOG_MAP_READ[7:0];
   localparam logic [7:0] LOG_MAP_MARK = PMT_COI_LOG_MAP_MARK[7:0];
   localparam logic [7:0] LOG_RECORD_LOST = PMT_COI_LOG_RECORD_LOST[7:0];
+  localparam logic [7:0] LOG_CHAIN_READ = PMT_COI_LOG_CHAIN_READ[7:0];
 
   localparam logic [COUNTER_ID_W-1:0] COUNT_RECORDS_VETOED =
       PMT_COI_COUNT_RECORDS_VETOED[COUNTER_ID_W-1:0];
@@ -58,11 +65,16 @@ package pmt_coi_pkg;
       PMT_COI_COUNT_BLOCKS_DEADLINE[COUNTER_ID_W-1:0];
   localparam logic [COUNTER_ID_W-1:0] COUNT_BLOCKS_FORCED =
       PMT_COI_COUNT_BLOCKS_FORCED[COUNTER_ID_W-1:0];
+  localparam logic [COUNTER_ID_W-1:0] COUNT_CHAIN_ERRORS =
+      PMT_COI_COUNT_CHAIN_ERRORS[COUNTER_ID_W-1:0];
+  localparam logic [COUNTER_ID_W-1:0] COUNT_CHAINS_MISSING =
+      PMT_COI_COUNT_CHAINS_MISSING[COUNTER_ID_W-1:0];
 
   // ---------------------------------------------------------------------------
   // Types
   // ---------------------------------------------------------------------------
   typedef logic [MAP_ADDRESS_W-1:0] map_address_t;
+  typedef logic [CHAIN_ADDRESS_W-1:0] chain_address_t;
 
   typedef enum logic [1:0] {
     REASON_COMPLETE = 2'd0,

@@ -79,6 +79,8 @@ module pmt_csr
            pmt_scrub_if.requester                  scrub_box,
            pmt_scrub_if.requester                  scrub_cnd,
            pmt_scrub_if.requester                  scrub_coi,
+    // Log entries that pmt_coi could not queue
+    input  logic                  [           1:0] coi_log_dropped,
     // Status and host ring
     input  logic                                   rams_cleared,
     input  logic                                   fatal_error,
@@ -98,15 +100,15 @@ module pmt_csr
   // ---------------------------------------------------------------------------
   // Unit ports gathered in unit-number order
   // ---------------------------------------------------------------------------
-  logic                          count_valid        [ UNIT_PORTS];
-  logic       [COUNTER_ID_W-1:0] count_counter      [ UNIT_PORTS];
-  beam_t                         count_beam         [ UNIT_PORTS];
-  logic                          log_valid          [ UNIT_PORTS];
-  log_event_t                    log_entry          [ UNIT_PORTS];
-  logic                          log_ready          [ UNIT_PORTS];
-  logic                          scrub_corrected    [SCRUB_UNITS];
-  logic                          scrub_uncorrectable[SCRUB_UNITS];
-  logic                          scrub_tick;
+  logic                            count_valid        [ UNIT_PORTS];
+  logic         [COUNTER_ID_W-1:0] count_counter      [ UNIT_PORTS];
+  beam_t                           count_beam         [ UNIT_PORTS];
+  logic                            log_valid          [ UNIT_PORTS];
+  log_event_t                      log_entry          [ UNIT_PORTS];
+  logic                            log_ready          [ UNIT_PORTS];
+  scrub_count_t                    scrub_corrected    [SCRUB_UNITS];
+  scrub_count_t                    scrub_uncorrectable[SCRUB_UNITS];
+  logic                            scrub_tick;
 
   assign count_valid = '{
           count_ing.valid,
@@ -250,30 +252,30 @@ module pmt_csr
   // ---------------------------------------------------------------------------
   // Register file
   // ---------------------------------------------------------------------------
-  logic                             counter_read_request;
-  logic       [                3:0] counter_read_unit;
-  logic       [LOCAL_COUNTER_W-1:0] counter_read_local;
-  beam_t                            counter_read_beam;
-  logic                             counter_read_done;
-  logic       [               31:0] counter_read_value;
-  logic                             counter_read_error;
-  logic                             counters_ready;
-  logic       [               31:0] counter_lost;
-  logic       [                3:0] own_scrub_corrected;
-  logic       [                3:0] own_scrub_uncorrectable;
-  logic       [                3:0] counter_restarted;
-  logic       [               31:0] counter_restarted_index;
-  logic       [                3:0] csr_event               [CSR_EVENTS];
-  logic                             own_event               [ OWN_KINDS];
-  logic       [               31:0] own_info                [ OWN_KINDS];
-  logic                             log_pop;
-  logic                             log_head_valid;
-  log_event_t                       log_head;
-  logic       [    LOG_COUNT_W-1:0] log_count;
-  logic                             log_pushed;
-  logic                             log_dropped;
-  logic                             log_overflow_clear;
-  logic       [               31:0] log_overflow_count;
+  logic                               counter_read_request;
+  logic         [                3:0] counter_read_unit;
+  logic         [LOCAL_COUNTER_W-1:0] counter_read_local;
+  beam_t                              counter_read_beam;
+  logic                               counter_read_done;
+  logic         [               31:0] counter_read_value;
+  logic                               counter_read_error;
+  logic                               counters_ready;
+  logic         [               31:0] counter_lost;
+  logic         [                3:0] own_scrub_corrected;
+  logic         [                3:0] own_scrub_uncorrectable;
+  logic         [                3:0] counter_restarted;
+  logic         [               31:0] counter_restarted_index;
+  scrub_count_t                       csr_event               [CSR_EVENTS];
+  logic                               own_event               [ OWN_KINDS];
+  logic         [               31:0] own_info                [ OWN_KINDS];
+  logic                               log_pop;
+  logic                               log_head_valid;
+  log_event_t                         log_head;
+  logic         [    LOG_COUNT_W-1:0] log_count;
+  logic                               log_pushed;
+  logic                               log_dropped;
+  logic                               log_overflow_clear;
+  logic         [               31:0] log_overflow_count;
 
   assign plan_table.write_bank   = !current_bank;
   assign plan_table.active_bank  = current_bank;
@@ -458,6 +460,7 @@ module pmt_csr
       .count         (log_count),
       .pushed        (log_pushed),
       .dropped       (log_dropped),
+      .unit_dropped  (coi_log_dropped),
       .overflow_clear(log_overflow_clear),
       .overflow_count(log_overflow_count)
   );

@@ -11,46 +11,46 @@ module pmt_csr_events
     localparam int OWN_KINDS = 6,
     localparam int IRQ_BITS = 8
 ) (
-    input  logic                    clk,
-    input  logic                    reset,
+    input  logic                          clk,
+    input  logic                          reset,
     // Register writes
-    input  logic   [  IRQ_BITS-1:0] irq_clear,
-    input  logic   [  IRQ_BITS-1:0] irq_force,
-    input  logic   [  IRQ_BITS-1:0] irq_enable,
-    output logic   [  IRQ_BITS-1:0] irq_status,
-    output logic                    irq,
-    input  logic                    measure_run,
-    input  logic                    measure_clear,
-    output logic   [          31:0] measure_cycles,
-    output logic   [          31:0] measure_busy,
-    input  logic   [          31:0] scrub_interval,
-    input  logic                    rams_ready,
-    output logic                    scrub_tick,
+    input  logic         [  IRQ_BITS-1:0] irq_clear,
+    input  logic         [  IRQ_BITS-1:0] irq_force,
+    input  logic         [  IRQ_BITS-1:0] irq_enable,
+    output logic         [  IRQ_BITS-1:0] irq_status,
+    output logic                          irq,
+    input  logic                          measure_run,
+    input  logic                          measure_clear,
+    output logic         [          31:0] measure_cycles,
+    output logic         [          31:0] measure_busy,
+    input  logic         [          31:0] scrub_interval,
+    input  logic                          rams_ready,
+    output logic                          scrub_tick,
     // Event sources
-    input  logic                    write_rejected,
-    input  logic   [CSR_ADDR_W-1:0] rejected_address,
-    input  logic                    commit_rejected,
-    input  block_t                  commit_block,
-    input  logic                    commit_applied,
-    input  logic                    plan_load_error,
-    input  logic                    delay_load_error,
-    input  logic                    fatal_error,
-    input  logic                    stage2_busy,
-    input  logic                    dma_interrupt,
-    input  logic                    log_pushed,
-    input  logic                    log_dropped,
-    input  logic                    scrub_corrected        [SCRUB_UNITS],
-    input  logic                    scrub_uncorrectable    [SCRUB_UNITS],
-    input  logic                    coi_corrected,
-    input  logic                    coi_uncorrectable,
-    input  logic   [           3:0] own_scrub_corrected,
-    input  logic   [           3:0] own_scrub_uncorrectable,
-    input  logic   [           3:0] counter_restarted,
-    input  logic   [          31:0] counter_restarted_index,
+    input  logic                          write_rejected,
+    input  logic         [CSR_ADDR_W-1:0] rejected_address,
+    input  logic                          commit_rejected,
+    input  block_t                        commit_block,
+    input  logic                          commit_applied,
+    input  logic                          plan_load_error,
+    input  logic                          delay_load_error,
+    input  logic                          fatal_error,
+    input  logic                          stage2_busy,
+    input  logic                          dma_interrupt,
+    input  logic                          log_pushed,
+    input  logic                          log_dropped,
+    input  scrub_count_t                  scrub_corrected        [SCRUB_UNITS],
+    input  scrub_count_t                  scrub_uncorrectable    [SCRUB_UNITS],
+    input  scrub_count_t                  coi_corrected,
+    input  scrub_count_t                  coi_uncorrectable,
+    input  logic         [           3:0] own_scrub_corrected,
+    input  logic         [           3:0] own_scrub_uncorrectable,
+    input  logic         [           3:0] counter_restarted,
+    input  logic         [          31:0] counter_restarted_index,
     // Towards the counters and the log
-    output logic   [           3:0] csr_event              [ CSR_EVENTS],
-    output logic                    own_event              [  OWN_KINDS],
-    output logic   [          31:0] own_info               [  OWN_KINDS]
+    output scrub_count_t                  csr_event              [ CSR_EVENTS],
+    output logic                          own_event              [  OWN_KINDS],
+    output logic         [          31:0] own_info               [  OWN_KINDS]
 );
 
   // Own counter ids as plain integers
@@ -127,30 +127,30 @@ module pmt_csr_events
 
   always_comb begin
     for (int port = 0; port < SCRUB_UNITS; port++) begin
-      uncorrectable_mask[port] = scrub_uncorrectable[port];
+      uncorrectable_mask[port] = scrub_uncorrectable[port] != '0;
     end
     uncorrectable_mask[SCRUB_UNITS]   = own_scrub_uncorrectable != '0;
-    uncorrectable_mask[SCRUB_UNITS+1] = coi_uncorrectable;
+    uncorrectable_mask[SCRUB_UNITS+1] = coi_uncorrectable != '0;
   end
 
   always_comb begin
     for (int id = 0; id < CSR_EVENTS; id++) begin
       csr_event[id] = '0;
     end
-    csr_event[ID_WRITE_REJECTED]   = 4'(write_rejected);
-    csr_event[ID_COMMIT_REJECTED]  = 4'(commit_rejected);
-    csr_event[ID_PLAN_LOAD_ERROR]  = 4'(plan_error_rise);
-    csr_event[ID_DELAY_LOAD_ERROR] = 4'(delay_error_rise);
+    csr_event[ID_WRITE_REJECTED]   = SCRUB_COUNT_W'(write_rejected);
+    csr_event[ID_COMMIT_REJECTED]  = SCRUB_COUNT_W'(commit_rejected);
+    csr_event[ID_PLAN_LOAD_ERROR]  = SCRUB_COUNT_W'(plan_error_rise);
+    csr_event[ID_DELAY_LOAD_ERROR] = SCRUB_COUNT_W'(delay_error_rise);
     for (int port = 0; port < SCRUB_UNITS; port++) begin
-      csr_event[ID_ECC_CORRECTED+port]     = 4'(scrub_corrected[port]);
-      csr_event[ID_ECC_UNCORRECTABLE+port] = 4'(scrub_uncorrectable[port]);
+      csr_event[ID_ECC_CORRECTED+port]     = scrub_corrected[port];
+      csr_event[ID_ECC_UNCORRECTABLE+port] = scrub_uncorrectable[port];
     end
-    csr_event[ID_ECC_CORRECTED+SCRUB_UNITS]     = own_scrub_corrected;
-    csr_event[ID_ECC_UNCORRECTABLE+SCRUB_UNITS] = own_scrub_uncorrectable;
-    csr_event[ID_COUNTER_RESTARTED]             = counter_restarted;
-    csr_event[ID_COMMIT_DONE]                   = 4'(commit_applied);
-    csr_event[ID_ECC_CORRECTED_COI]             = 4'(coi_corrected);
-    csr_event[ID_ECC_UNCORRECTABLE_COI]         = 4'(coi_uncorrectable);
+    csr_event[ID_ECC_CORRECTED+SCRUB_UNITS]     = SCRUB_COUNT_W'(own_scrub_corrected);
+    csr_event[ID_ECC_UNCORRECTABLE+SCRUB_UNITS] = SCRUB_COUNT_W'(own_scrub_uncorrectable);
+    csr_event[ID_COUNTER_RESTARTED]             = SCRUB_COUNT_W'(counter_restarted);
+    csr_event[ID_COMMIT_DONE]                   = SCRUB_COUNT_W'(commit_applied);
+    csr_event[ID_ECC_CORRECTED_COI]             = coi_corrected;
+    csr_event[ID_ECC_UNCORRECTABLE_COI]         = coi_uncorrectable;
   end
 
   always_comb begin

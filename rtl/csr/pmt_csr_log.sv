@@ -24,6 +24,7 @@ module pmt_csr_log
     output logic       [LOG_COUNT_W-1:0] count,
     output logic                         pushed,
     output logic                         dropped,
+    input  logic       [            1:0] unit_dropped,
     input  logic                         overflow_clear,
     output logic       [           31:0] overflow_count
 );
@@ -123,9 +124,13 @@ module pmt_csr_log
     end
   end
 
-  assign own_served = grant[UNIT_PORTS];
-  assign pushed     = (grant != '0) && fifo_ready;
-  assign dropped    = (grant != '0) && !fifo_ready;
+  // Entries that a unit dropped before its log port count as overflow too
+  logic [2:0] dropped_count;
+
+  assign own_served    = grant[UNIT_PORTS];
+  assign pushed        = (grant != '0) && fifo_ready;
+  assign dropped       = ((grant != '0) && !fifo_ready) || unit_dropped != '0;
+  assign dropped_count = 3'((grant != '0) && !fifo_ready) + 3'(unit_dropped);
 
   // ---------------------------------------------------------------------------
   // Log FIFO
@@ -149,9 +154,11 @@ module pmt_csr_log
     if (reset) begin
       overflow_count <= '0;
     end else if (overflow_clear) begin
-      overflow_count <= 32'(dropped);
-    end else if (dropped && overflow_count != 32'hFFFF_FFFF) begin
-      overflow_count <= overflow_count + 1'b1;
+      overflow_count <= 32'(dropped_count);
+    end else begin
+      logic [32:0] sum;
+      sum = 33'(overflow_count) + 33'(dropped_count);
+      overflow_count <= sum[32] ? 32'hFFFF_FFFF : sum[31:0];
     end
   end
 

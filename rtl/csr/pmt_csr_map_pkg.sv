@@ -294,9 +294,12 @@ package pmt_csr_map_pkg;
   localparam logic [31:0] PMT_COI_COUNT_BLOCKS_LATE = 32'd7;
   localparam logic [31:0] PMT_COI_COUNT_BLOCKS_DEADLINE = 32'd8;
   localparam logic [31:0] PMT_COI_COUNT_BLOCKS_FORCED = 32'd9;
+  localparam logic [31:0] PMT_COI_COUNT_CHAIN_ERRORS = 32'd10;
+  localparam logic [31:0] PMT_COI_COUNT_CHAINS_MISSING = 32'd11;
   localparam logic [31:0] PMT_COI_LOG_MAP_READ = 32'h01;
   localparam logic [31:0] PMT_COI_LOG_MAP_MARK = 32'h02;
   localparam logic [31:0] PMT_COI_LOG_RECORD_LOST = 32'h03;
+  localparam logic [31:0] PMT_COI_LOG_CHAIN_READ = 32'h04;
 
   // Scrub ports in the order of the ECC counter ids
   localparam int SCRUB_PORTS = 7;

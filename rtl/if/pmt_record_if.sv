@@ -8,7 +8,8 @@ interface pmt_record_if;
   logic    valid;
   logic    ready;
   record_t record;
+  chain_t  chain;
 
-  modport source(output valid, record, input ready);
-  modport sink(input valid, record, output ready);
+  modport source(output valid, record, chain, input ready);
+  modport sink(input valid, record, chain, output ready);
 endinterface

@@ -165,6 +165,9 @@ package pmt_pkg;
   localparam int RECORD_FLAG_DROPS         = 5;
   localparam int RECORD_FLAG_COUNT_UNKNOWN = 6;
 
+  // Chain number beside a record: the record_sequence of the chain's head
+  typedef logic [15:0] chain_t;
+
   // ---------------------------------------------------------------------------
   // Trigger offer from clustering
   // ---------------------------------------------------------------------------
@@ -211,6 +214,7 @@ package pmt_pkg;
     snr_t                  snr;
     logic [15:0]           member_count;
     logic [FRACTION_W-1:0] min_fraction;
+    chain_t                chain;
   } cluster_t;
 
   // Above-threshold event prepared for the cluster match
@@ -259,6 +263,10 @@ package pmt_pkg;
   } log_event_t;
 
   localparam int COUNTER_ID_W = 8;
+
+  // ECC reports of one cycle, summed over the RAMs of a unit
+  localparam int SCRUB_COUNT_W = 7;
+  typedef logic [SCRUB_COUNT_W-1:0] scrub_count_t;
 
   // Ingest counter ids, also its log codes and frame outcomes
   typedef enum logic [3:0] {

@@ -283,8 +283,8 @@ module pmt_sb1 (
   logic double_error;
   logic tile_no_plan;
 
-  assign scrub.corrected = |scrub_fixed;
-  assign scrub.uncorrectable = |scrub_double;
+  assign scrub.corrected = SCRUB_COUNT_W'(|scrub_fixed);
+  assign scrub.uncorrectable = SCRUB_COUNT_W'(|scrub_double);
   assign double_error = table_error_pulse || directory_error_pulse || tile_error_pulse || work_error_pulse;
   assign tile_no_plan = slot_no_plan[release_slot];
 
@@ -316,8 +316,8 @@ module pmt_sb1 (
     count_pulse[COUNT_TABLE_REJECTS] = reject_pulse;
     count_pulse[COUNT_LOAD_ERRORS] = load_error_pulse;
     count_pulse[COUNT_ECC_CORRECTED]     = entry_corrected || directory_corrected || lanes_corrected
-                                           || scrub.corrected;
-    count_pulse[COUNT_ECC_UNCORRECTABLE] = double_error || scrub.uncorrectable;
+                                           || scrub.corrected != '0;
+    count_pulse[COUNT_ECC_UNCORRECTABLE] = double_error || scrub.uncorrectable != '0;
     count_pulse[COUNT_NO_TABLE] = block_last_row && tile_no_plan;
     count_beam[COUNT_NO_TABLE] = tile_token.beam;
     count_pulse[COUNT_INVALID_READS] = invalid_read_pulse;

@@ -146,6 +146,7 @@ module pmt_top
   pmt_log_if log_box ();
   pmt_log_if log_cnd ();
   pmt_log_if log_coi ();
+  logic [1:0] coi_log_dropped;
   pmt_log_if log_dma ();
 
   pmt_scrub_if scrub_nrm ();
@@ -375,6 +376,7 @@ module pmt_top
         .m_axis_trigger_tlast (m_axis_trigger_tlast),
         .count                (count_coi),
         .log                  (log_coi),
+        .log_dropped          (coi_log_dropped),
         .scrub                (scrub_coi)
     );
   end else begin : g_no_coincidence
@@ -394,8 +396,10 @@ module pmt_top
     assign count_coi.beam          = '0;
     assign log_coi.valid           = 1'b0;
     assign log_coi.event_entry     = '0;
-    assign scrub_coi.corrected     = 1'b0;
-    assign scrub_coi.uncorrectable = 1'b0;
+    assign scrub_coi.corrected     = '0;
+    assign scrub_coi.uncorrectable = '0;
+    assign output_records.chain    = records.chain;
+    assign coi_log_dropped         = '0;
   end
 
   // ---------------------------------------------------------------------------
@@ -494,6 +498,7 @@ module pmt_top
       .scrub_box       (scrub_box),
       .scrub_cnd       (scrub_cnd),
       .scrub_coi       (scrub_coi),
+      .coi_log_dropped (coi_log_dropped),
       .rams_cleared    (rams_cleared),
       .fatal_error     (fatal_error),
       .stage2_busy     (stage2_busy),

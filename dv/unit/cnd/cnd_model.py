@@ -59,6 +59,7 @@ class Slot:
         self.start = self.end = self.peak = 0
         self.trial_first = self.trial_last = self.peak_trial = 0
         self.width = self.snr = self.members = self.fraction = 0
+        self.chain = 0
 
 
 class CndModel:
@@ -96,9 +97,11 @@ class CndModel:
                     (FLAG_SATURATED if c.snr == 32767 else 0) | \
                     (FLAG_TABLE_FULL if self.full_mark[beam] else 0)
             self.full_mark[beam] = 0
+            if not c.continuation:
+                c.chain = self.sequence[beam]
             self.records.append((c.peak, c.start, c.end, c.peak_trial, c.trial_first,
                                  c.trial_last, c.snr & 0xFFFF, beam, c.width, c.fraction, flags,
-                                 c.members, self.sequence[beam]))
+                                 c.members, self.sequence[beam], c.chain))
             self.sequence[beam] = (self.sequence[beam] + 1) & 0xFFFF
             self.count(COUNT_RECORDS, beam)
             if triggered:
@@ -160,7 +163,10 @@ class CndModel:
                 continue
             slot = Slot()
             slot.state = OPEN
-            slot.continuation = int(any(table[i].state == CLOSED for i in matches))
+            parents = [i for i in matches if table[i].state == CLOSED]
+            slot.continuation = int(bool(parents))
+            if parents:
+                slot.chain = table[parents[0]].chain
             slot.start, slot.end, slot.peak = start, peak, peak
             slot.trial_first = slot.trial_last = slot.peak_trial = trial
             slot.width, slot.snr, slot.members, slot.fraction = width, snr, 1, fraction

@@ -135,9 +135,9 @@ always @(posedge clk) begin
             r.width_index == 8'(e[8]) && r.min_valid_fraction == 8'(e[9]) &&
             r.flags == 8'(e[10]) && r.member_count == 16'(e[11]) &&
             r.record_sequence == 16'(e[12]) && r.drop_count == '0 &&
-            r.coincidence_count == '0,
+            r.coincidence_count == '0 && record.chain == 16'(e[13]),
         $sformatf(
-        "record got peak %0d start %0d end %0d trial %0d/%0d..%0d snr %0d beam %0d width %0d fraction %0d flags %h members %0d sequence %0d, expected %p",
+        "record got peak %0d start %0d end %0d trial %0d/%0d..%0d snr %0d beam %0d width %0d fraction %0d flags %h members %0d sequence %0d chain %0d, expected %p",
         r.peak_seq,
         r.start_seq,
         r.end_seq,
@@ -151,6 +151,7 @@ always @(posedge clk) begin
         r.flags,
         r.member_count,
         r.record_sequence,
+        record.chain,
         e
         ));
   end

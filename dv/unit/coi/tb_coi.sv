@@ -9,8 +9,11 @@ module tb_coi;
   // Counter ids and message layout from the coincidence specification
   localparam int VETOED = 0, SENT = 1, HELD_OFF = 2, DROPPED = 3, MAP_ERRORS = 4;
   localparam int RECORDS_LOST = 6, LATE = 7, DEADLINE = 8, FORCED = 9;
-  localparam logic [7:0] LOG_MAP_READ = 8'h01, LOG_RECORD_LOST = 8'h03;
-  localparam int COUNTERS = 10;
+  localparam int CHAIN_ERRORS = 10, CHAINS_MISSING = 11;
+  localparam logic [7:0] LOG_MAP_READ = 8'h01, LOG_RECORD_LOST = 8'h03, LOG_CHAIN_READ = 8'h04;
+  localparam int COUNTERS = 12;
+  localparam int CHAIN_ENTRIES = 64;
+  localparam int WIDEST_BOX = 64;
   localparam int CLEAR_CYCLES = 2048;
   localparam int QUEUE_MESSAGES = 4;
 
@@ -23,6 +26,7 @@ module tb_coi;
   logic                        tready;
   logic        [         63:0] tdata;
   logic                        tlast;
+  logic        [          1:0] log_dropped;
 
   pmt_record_if record_in ();
   pmt_record_if record_out ();
@@ -48,6 +52,7 @@ module tb_coi;
       .m_axis_trigger_tlast (tlast),
       .count                (count_port.source),
       .log                  (log_port.source),
+      .log_dropped          (log_dropped),
       .scrub                (scrub_port.responder)
   );
 
@@ -76,6 +81,17 @@ module tb_coi;
   int                       model_sequence;
   int                       model_queue;
 
+  // Chain table, one entry per beam and chain number modulo 64
+  typedef struct {
+    bit   valid;
+    int   tag;
+    bit   settled;
+    int   snr;
+    seq_t end_seq;
+  } chain_entry_t;
+
+  chain_entry_t model_chains[NUM_BEAMS * CHAIN_ENTRIES];
+
   function automatic longint cell_key(input seq_t seq, input int trial);
     int time_bin;
     int trial_bin;
@@ -90,6 +106,7 @@ module tb_coi;
   function automatic void model_reset();
     model_cells.delete();
     for (int b = 0; b < NUM_BEAMS; b++) model_holdoff[b] = 0;
+    foreach (model_chains[i]) model_chains[i].valid = 0;
     model_sequence = 0;
     model_queue    = 0;
   endfunction
@@ -106,33 +123,59 @@ module tb_coi;
     return n;
   endfunction
 
-  // Decision of one record, with the queue room the test arranges
-  function automatic void model_decide(input record_t record, input bit unknown = 0);
+  // Decision of one record, with the queue room the test arranges. The
+  // record carries its chain number in coincidence_count, as the testbench
+  // sends it.
+  function automatic void model_decide(input record_t record, input bit unknown = 0,
+                                       input bit chain_error = 0);
     record_t  result = record;
     longint   key = cell_key(record.peak_seq, int'(record.peak_trial));
     int       beam = int'(record.beam);
     int       count = unknown ? 0 : model_cells.exists(key) ? beams_in(model_cells[key]) : 0;
     bit       vetoed = !unknown && count > int'(cfg_output.veto_beams);
     bit       candidate = !unknown && record.flags[RECORD_FLAG_TRIGGERED];
+    bit       continuation = record.flags[RECORD_FLAG_CONTINUATION];
+    int       chain = continuation ? int'(record.coincidence_count) : int'(record.record_sequence);
+    int       index = beam * CHAIN_ENTRIES + chain % CHAIN_ENTRIES;
+    int       snr = int'($signed(record.snr));
+    bit       suppressed = 0;
+    bit       on_own = 1;
     bit       held;
+    bit       queued = 0;
     message_t message;
     seq_t     distance = record.peak_seq - model_last_peak[beam];
 
-    held = record.flags[RECORD_FLAG_CONTINUATION] ||
-        (model_holdoff[beam] && distance < 32'(cfg_output.trigger_holdoff));
+    // Chain
+    if (continuation && chain_error) begin
+      on_own = 0;
+      expected_counts[CHAIN_ERRORS][beam]++;
+    end else if (continuation && !(model_chains[index].valid &&
+                                   model_chains[index].tag == chain / CHAIN_ENTRIES)) begin
+      expected_counts[CHAINS_MISSING][beam]++;
+    end else if (continuation && model_chains[index].settled && $signed(
+            record.peak_seq - model_chains[index].end_seq
+        ) <= WIDEST_BOX && snr <= model_chains[index].snr) begin
+      suppressed = 1;
+      on_own = 0;
+    end
+
+    held = model_holdoff[beam] && distance < 32'(cfg_output.trigger_holdoff);
     result.coincidence_count = 16'(count);
     result.flags[RECORD_FLAG_VETOED] = vetoed;
     result.flags[RECORD_FLAG_TRIGGERED] = 1'b0;
     result.flags[RECORD_FLAG_COUNT_UNKNOWN] = unknown;
     if (unknown) expected_counts[MAP_ERRORS][beam]++;
     if (vetoed) expected_counts[VETOED][beam]++;
-    if (candidate && !vetoed) begin
+    if (candidate && !vetoed && suppressed) begin
+      expected_counts[HELD_OFF][beam]++;
+    end else if (candidate && !vetoed && on_own) begin
       if (held) begin
         expected_counts[HELD_OFF][beam]++;
       end else if (model_queue >= QUEUE_MESSAGES) begin
         expected_counts[DROPPED][beam]++;
         model_sequence++;
       end else begin
+        queued = 1;
         result.flags[RECORD_FLAG_TRIGGERED] = 1'b1;
         model_holdoff[beam] = 1;
         model_last_peak[beam] = record.peak_seq;
@@ -151,6 +194,14 @@ module tb_coi;
         expected_counts[SENT][beam]++;
         model_sequence++;
       end
+    end
+    if (!suppressed) begin
+      model_chains[index].valid = 1;
+      model_chains[index].tag = chain / CHAIN_ENTRIES;
+      model_chains[index].settled = vetoed || unknown || chain_error ||
+          (candidate && on_own && held) || queued;
+      model_chains[index].snr = snr;
+      model_chains[index].end_seq = record.end_seq;
     end
     expected_records.push_back(result);
   endfunction
@@ -174,6 +225,7 @@ module tb_coi;
   task automatic idle_inputs();
     record_in.valid   = 1'b0;
     record_in.record  = '0;
+    record_in.chain   = '0;
     offer.offer_valid = 1'b0;
     offer.offer       = '0;
     offer.mark_valid  = 1'b0;
@@ -219,6 +271,8 @@ module tb_coi;
     @(negedge clk);
     record_in.valid = 1'b1;
     record_in.record = record;
+    record_in.record.coincidence_count = '0;
+    record_in.chain = record.coincidence_count;
     offer.offer_valid = record.flags[RECORD_FLAG_TRIGGERED];
     offer.offer = '{
         beam: beam_t'(record.beam),
@@ -408,28 +462,128 @@ module tb_coi;
     compare_outputs("backpressure");
   endtask
 
-  // Continuations never trigger and start no holdoff
-  task automatic continuation_held_off();
-    record_t records[$];
-    record_t none   [$];
+  // Chains of continuations. A record carries its chain number in
+  // coincidence_count on its way to send_record and model_decide.
+  record_t pending[NUM_BEAMS][$];
 
-    // Beam 0 alone, a pulse within the holdoff of that continuation,
-    // interference in every beam, and a continuation without an offer
-    send_mark(0, at(25, 2), 30);
-    send_mark(0, at(25, 10), 70);
-    for (int b = 0; b < NUM_BEAMS; b++) send_mark(b, at(25, 14), 50);
-    for (int b = 0; b < NUM_BEAMS; b++) beam_block(b, 25, none);
-    records.push_back(make_record(0, at(25, 2), 30, 1));
-    records.push_back(make_record(0, at(25, 10), 70, 1));
-    records.push_back(make_record(0, at(25, 14), 50, 1));
-    records.push_back(make_record(0, at(25, 16), 90, 0));
-    foreach (records[i]) records[i].flags[RECORD_FLAG_CONTINUATION] = i != 1;
-    beam_block(0, 26, records);
-    foreach (records[i]) model_decide(records[i]);
-    for (int b = 1; b < NUM_BEAMS; b++) beam_block(b, 26, none);
+  function automatic record_t chain_record(input int beam, input seq_t peak, input int trial,
+                                           input bit triggered, input int snr, input seq_t end_seq,
+                                           input bit continuation = 0, input int chain = 0);
+    record_t record = make_record(beam, peak, trial, triggered);
+    record.snr = 16'(snr);
+    record.end_seq = end_seq;
+    record.flags[RECORD_FLAG_CONTINUATION] = continuation;
+    record.coincidence_count = 16'(chain);
+    return record;
+  endfunction
+
+  // Every beam ends the block with its pending records, in beam order
+  task automatic close_block(input block_t block);
+    for (int b = 0; b < NUM_BEAMS; b++) begin
+      beam_block(b, block, pending[b]);
+      foreach (pending[b][i]) model_decide(pending[b][i]);
+      pending[b].delete();
+    end
+  endtask
+
+  task automatic chain_rule();
+    record_t head;
+    record_t tail;
+    int      address;
+
+    // Split tail after a vetoed head: C1 is not offered, C2 continues C1 and
+    // only beam 0 marks its cell
+    for (int b = 0; b < NUM_BEAMS; b++) send_mark(b, at(80, 10), 20);
+    close_block(80);
+    head = chain_record(0, at(80, 10), 20, 1, 30 * 128, at(80, 12));
+    pending[0].push_back(head);
+    for (int b = 1; b < NUM_BEAMS; b++) pending[b].push_back(make_record(b, at(80, 10), 20, 0));
+    send_mark(0, at(81, 20), 22);
+    close_block(81);
+    pending[0].push_back(chain_record(
+                         0, at(81, 20), 22, 0, 9 * 128, at(81, 21), 1, int'(head.record_sequence)));
+    send_mark(0, at(82, 5), 22);
+    close_block(82);
+    pending[0].push_back(chain_record(
+                         0, at(82, 5), 22, 1, 1088, at(82, 6), 1, int'(head.record_sequence)));
+    close_block(83);
     settle();
-    compare_outputs("continuation");
-    if (seen_counts[HELD_OFF][0] != 1) fail("continuation: held_off of beam 0 is not 1");
+    compare_outputs("split tail after a veto");
+
+    // A head held off by the pulse before it, then its continuation
+    send_mark(1, at(90, 2), 60);
+    send_mark(1, at(90, 10), 100);
+    close_block(90);
+    pending[1].push_back(make_record(1, at(90, 2), 60, 1));
+    head = chain_record(1, at(90, 10), 100, 1, 16'h0640, at(90, 12));
+    pending[1].push_back(head);
+    send_mark(1, at(91, 4), 100);
+    close_block(91);
+    pending[1].push_back(chain_record(
+                         1, at(91, 4), 100, 1, 16'h0600, at(91, 5), 1, int'(head.record_sequence)));
+    close_block(92);
+    settle();
+    compare_outputs("held-off head");
+
+    // A weaker pulse beyond the span of a vetoed head
+    for (int b = 0; b < NUM_BEAMS; b++) send_mark(b, at(100, 10), 40);
+    close_block(100);
+    head = chain_record(3, at(100, 10), 40, 1, 40 * 128, at(100, 12));
+    for (int b = 0; b < NUM_BEAMS - 1; b++)
+      pending[b].push_back(make_record(b, at(100, 10), 40, 1));
+    pending[3].push_back(head);
+    send_mark(3, at(102, 20), 42);
+    close_block(101);
+    close_block(102);
+    pending[3].push_back(
+        chain_record(3, at(102, 20), 42, 1, 12 * 128, at(102, 22), 1, int'(head.record_sequence)));
+    close_block(103);
+    settle();
+    compare_outputs("pulse beyond the span");
+
+    // A weak head, then a continuation that crosses the threshold once
+    send_mark(2, at(110, 5), 70);
+    close_block(110);
+    head = chain_record(2, at(110, 5), 70, 0, 7 * 128, at(110, 7));
+    pending[2].push_back(head);
+    send_mark(2, at(111, 3), 72);
+    close_block(111);
+    pending[2].push_back(
+        chain_record(2, at(111, 3), 72, 1, 12 * 128, at(111, 6), 1, int'(head.record_sequence)));
+    send_mark(2, at(112, 1), 72);
+    close_block(112);
+    pending[2].push_back(
+        chain_record(2, at(112, 1), 72, 1, 11 * 128, at(112, 2), 1, int'(head.record_sequence)));
+    close_block(113);
+    settle();
+    compare_outputs("threshold crossed by a continuation");
+
+    // Double-bit error in the chain entry of a head: its continuation gets
+    // no message and is logged
+    send_mark(0, at(120, 3), 30);
+    close_block(120);
+    head = make_record(0, at(120, 3), 30, 1);
+    pending[0].push_back(head);
+    send_mark(0, at(121, 20), 31);
+    close_block(121);
+    settle();
+    address = int'(head.record_sequence) % CHAIN_ENTRIES;
+    dut.u_judge.u_chain.u_ram.u_ram.storage[address] ^= 'b110;
+    tail =
+        chain_record(0, at(121, 20), 31, 1, 14 * 128, at(121, 21), 1, int'(head.record_sequence));
+    pending[0].push_back(tail);
+    seen_logs.delete();
+    beam_block(0, 122, pending[0]);
+    model_decide(tail, 0, 1);
+    pending[0].delete();
+    for (int b = 1; b < NUM_BEAMS; b++) beam_block(b, 122, pending[b]);
+    settle();
+    compare_outputs("chain entry error");
+    if (seen_logs.size() != 1 || seen_logs[0].code != LOG_CHAIN_READ || seen_logs[0].beam != 8'd0 ||
+        seen_logs[0].info != {head.record_sequence, 16'd121}) begin
+      fail($sformatf("chain entry error: %0d log entries, first %p", seen_logs.size(), seen_logs[0]
+           ));
+    end
   endtask
 
   task automatic deadline_and_lost();
@@ -625,10 +779,10 @@ module tb_coi;
 
     pulse_and_veto();
     holdoff_and_queue();
-    continuation_held_off();
     deadline_and_lost();
     double_bit_errors();
     damaged_descriptor();
+    chain_rule();
     reset_mid_message();
 
     if (errors == 0) $display("TEST PASSED");

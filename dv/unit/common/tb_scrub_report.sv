@@ -1,21 +1,22 @@
 // =============================================================================
-// tb_scrub_report.sv : every simultaneous ECC report counts once
+// tb_scrub_report.sv : simultaneous ECC reports summed in their cycle
 // =============================================================================
 
 module tb_scrub_report;
 
   localparam int SOURCES = 8;
 
-  logic               clk = 1'b0;
-  logic               reset;
-  logic [SOURCES-1:0] corrected_in;
-  logic [SOURCES-1:0] uncorrectable_in;
-  logic               corrected;
-  logic               uncorrectable;
-  int                 corrected_sent = 0;
-  int                 uncorrectable_sent = 0;
-  int                 corrected_seen = 0;
-  int                 uncorrectable_seen = 0;
+  logic                                clk = 1'b0;
+  logic                                reset;
+  logic                  [SOURCES-1:0] corrected_in;
+  logic                  [SOURCES-1:0] uncorrectable_in;
+  pmt_pkg::scrub_count_t               corrected;
+  pmt_pkg::scrub_count_t               uncorrectable;
+  int                                  errors = 0;
+  int                                  corrected_sent = 0;
+  int                                  uncorrectable_sent = 0;
+  int                                  corrected_seen = 0;
+  int                                  uncorrectable_seen = 0;
 
   always #5 clk = ~clk;
 
@@ -30,10 +31,19 @@ module tb_scrub_report;
       .uncorrectable   (uncorrectable)
   );
 
+  // Each cycle's reports appear as one sum in the next cycle
   always @(posedge clk) begin
     if (!reset) begin
       corrected_seen += int'(corrected);
       uncorrectable_seen += int'(uncorrectable);
+      if (int'(corrected) != $countones(
+              $past(corrected_in)
+          ) || int'(uncorrectable) != $countones(
+              $past(uncorrectable_in)
+          )) begin
+        $display("ERROR at %0t: sums %0d and %0d", $time, corrected, uncorrectable);
+        errors++;
+      end
     end
   end
 
@@ -72,7 +82,7 @@ module tb_scrub_report;
     corrected_in = '0;
     repeat (SOURCES * 24) @(negedge clk);
 
-    if (corrected_seen != corrected_sent || uncorrectable_seen != uncorrectable_sent) begin
+    if (corrected_seen != corrected_sent || uncorrectable_seen != uncorrectable_sent || errors != 0) begin
       $display("TEST FAILED: corrections %0d of %0d, detections %0d of %0d", corrected_seen,
                corrected_sent, uncorrectable_seen, uncorrectable_sent);
       $fatal(1);
