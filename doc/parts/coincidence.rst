@@ -204,10 +204,11 @@ Field      Width  Content
 =========  =====  ===========================================================================
 valid      1      the entry was written since reset
 tag        10     n >> 6
-settled    1      the record that wrote the entry was vetoed, had COUNT_UNKNOWN, had its
-                  message queued, or was held off in step 2 of section 3.4
-snr        16 s   peak S/N of the record that wrote the entry
-end_seq    32     end_seq of the record that wrote the entry
+settled    1      the record judged on its own that wrote the entry was vetoed, had
+                  COUNT_UNKNOWN, had its message queued, or was held off in step 2 of
+                  section 3.4
+snr        16 s   peak S/N of the record judged on its own that wrote the entry
+end_seq    32     end_seq of the last record of the chain
 =========  =====  ===========================================================================
 
 The chain number n of a record is its own record_sequence for a head (CONTINUATION clear) and the
@@ -222,25 +223,27 @@ Record                                  Trigger            Entry of (b, n)     C
 head                                    judged on its own  written             --
 continuation, double-bit error in E     no message         written, settled 1  chain_errors
 continuation, E not available           judged on its own  written             chains_missing
-continuation, E suppresses it           suppressed         unchanged           --
+continuation, E suppresses it           suppressed         end_seq moved       --
 continuation, any other                 judged on its own  written             --
 ======================================  =================  ==================  ==============
 
 An entry is written with valid 1, tag n >> 6, snr and end_seq of the record, and settled as defined
-above. A continuation judged on its own thus becomes the reference of its chain, so a tail that
-crosses the threshold after a weak head triggers once, and a later tail of that pulse is suppressed
-against it. Comparisons of snr are signed, and 64 is the widest box (MAX_BOX_WIDTH). Every record
+above. A suppressed continuation writes only its own end_seq into the entry and keeps settled and
+snr, so the span follows the tail of the event. A continuation judged on its own becomes the
+reference of its chain, so a tail that crosses the threshold after a weak head triggers once, and
+a later tail of that pulse is suppressed against it. A continuation whose entry had a double-bit
+error counts in chain_errors only, also when it is a candidate. Comparisons of snr are signed, and 64 is the widest box (MAX_BOX_WIDTH). Every record
 sees the entries written by all records judged before it, and a record lost to a double-bit error
 (section 7) writes nothing.
 
 Decisions of one beam come in block order, and records of a beam-block in release order, so a head
 is judged before its continuations. A continuation that pmt_cnd did not offer is handled like any
 other, so the chain state passes through it. A head's entry is replaced only by the record of chain
-n + 64 of its beam. A continuation that can be suppressed has its peak at most 64 samples past the
-head's end and therefore closes at most three beam-blocks after the head, and at most 64 records of
-the beam are released in those four closes, so such a continuation finds its entry in normal
-operation. An entry is missing after a record-queue error, after a jump of the stream, or when the
-head was released before a reset, and the continuation is then judged on its own.
+n + 64 of its beam, that is after 64 more records of the beam. An entry is missing when that
+happened while the chain still lives, after a record-queue error, or when the head was released
+before a reset, and the continuation is then judged on its own and counted in chains_missing. A
+chain that lasts for more than 64 records of its beam (a long smear beside other events) therefore
+loses its entry and its tail is judged on its own.
 
 A record with COUNT_UNKNOWN, and a continuation whose entry had a double-bit error, never trigger,
 and they leave a settled entry, so the weaker part of their tail is suppressed as after a veto.

@@ -31,6 +31,7 @@ module pmt_coi_chain
     output logic                             entry_error,
     output logic                             entry_available,
     output logic                             entry_suppresses,
+    output snr_t                             entry_snr,
     // ECC reports and scrubbing
     input  logic                             scrub_tick,
     output logic                             read_corrected,
@@ -176,6 +177,7 @@ module pmt_coi_chain
   logic stored_error_q;
   logic stored_available_q;
   logic stored_suppresses_q;
+  snr_t stored_snr_q;
 
   always_ff @(posedge clk) begin
     stored_error_q <= merged_bad;
@@ -183,6 +185,7 @@ module pmt_coi_chain
         merged_entry.tag == compare_chain[$bits(
         chain_t
     )-1:CHAIN_INDEX_W];
+    stored_snr_q <= merged_entry.snr;
     stored_suppresses_q <= merged_entry.settled && within_span(
         compare_peak, compare_snr, merged_entry.end_seq, merged_entry.snr
     );
@@ -194,6 +197,7 @@ module pmt_coi_chain
   logic bypass_q;
   logic bypass_available_q;
   logic bypass_suppresses_q;
+  snr_t bypass_snr_q;
 
   always_ff @(posedge clk) begin
     if (reset) begin
@@ -209,6 +213,7 @@ module pmt_coi_chain
     )-1:CHAIN_INDEX_W] == compare_chain[$bits(
         chain_t
     )-1:CHAIN_INDEX_W];
+    bypass_snr_q <= write_snr;
     bypass_suppresses_q <= write_settled && within_span(
         compare_peak, compare_snr, write_end, write_snr
     );
@@ -217,5 +222,6 @@ module pmt_coi_chain
   assign entry_error      = !bypass_q && stored_error_q;
   assign entry_available  = bypass_q ? bypass_available_q : stored_available_q;
   assign entry_suppresses = bypass_q ? bypass_suppresses_q : stored_suppresses_q;
+  assign entry_snr        = bypass_q ? bypass_snr_q : stored_snr_q;
 
 endmodule

@@ -190,9 +190,9 @@ module pmt_coi_judge
   // ---------------------------------------------------------------------------
   // The record queue keeps a record's chain number in its coincidence_count
   // field, which clustering leaves at zero
-  function automatic chain_t chain_of(input logic continuation, input logic [15:0] stored_chain,
+  function automatic chain_t chain_of(input logic is_continuation, input logic [15:0] stored_chain,
                                       input logic [15:0] record_sequence);
-    return continuation ? chain_t'(stored_chain) : chain_t'(record_sequence);
+    return is_continuation ? chain_t'(stored_chain) : chain_t'(record_sequence);
   endfunction
 
   logic [CHAIN_INDEX_W-1:0] read_index;
@@ -203,6 +203,8 @@ module pmt_coi_judge
   logic entry_error;
   logic entry_available;
   logic entry_suppresses;
+  snr_t entry_snr;
+  snr_t chain_snr;
   logic chain_read_corrected;
   logic chain_read_uncorrectable;
   logic chain_scrub_corrected;
@@ -241,11 +243,12 @@ module pmt_coi_judge
       .write_beam(judge_item.beam),
       .write_chain(judge_chain),
       .write_settled(chain_settled),
-      .write_snr($signed(judge_item.record.snr)),
+      .write_snr(chain_snr),
       .write_end(judge_item.record.end_seq),
       .entry_error(entry_error),
       .entry_available(entry_available),
       .entry_suppresses(entry_suppresses),
+      .entry_snr(entry_snr),
       .scrub_tick(scrub_tick),
       .read_corrected(chain_read_corrected),
       .read_uncorrectable(chain_read_uncorrectable),
@@ -283,10 +286,12 @@ module pmt_coi_judge
   assign message_dropped = want_message && !message_room;
   assign message_beam = judge_beam;
 
-  // A suppressed continuation leaves its chain's entry as it is
-  assign chain_write = judge_record && !suppressed;
-  assign chain_settled = judge_vetoed || unknown || chain_error ||
+  // A suppressed continuation keeps the outcome and peak of its chain's
+  // entry and moves its end, so the span follows the tail
+  assign chain_write = judge_record;
+  assign chain_settled = suppressed || judge_vetoed || unknown || chain_error ||
       (candidate && held_off) || message_push;
+  assign chain_snr = suppressed ? entry_snr : $signed(judge_item.record.snr);
 
   always_comb begin
     record_final                                  = judge_item.record;

@@ -195,7 +195,9 @@ module tb_coi;
         model_sequence++;
       end
     end
-    if (!suppressed) begin
+    if (suppressed) begin
+      model_chains[index].end_seq = record.end_seq;
+    end else begin
       model_chains[index].valid = 1;
       model_chains[index].tag = chain / CHAIN_ENTRIES;
       model_chains[index].settled = vetoed || unknown || chain_error ||
@@ -509,6 +511,29 @@ module tb_coi;
     close_block(83);
     settle();
     compare_outputs("split tail after a veto");
+
+    // A tail that outlasts the head's span: C2 lies beyond the head's end
+    // plus 64 but within that of C1, which moved the chain's end
+    for (int b = 0; b < NUM_BEAMS; b++) send_mark(b, at(130, 28), 20);
+    close_block(130);
+    head = chain_record(1, at(130, 28), 20, 1, 30 * 128, at(131, 31));
+    for (int b = 0; b < NUM_BEAMS; b++) begin
+      if (b == 1) pending[b].push_back(head);
+      else pending[b].push_back(make_record(b, at(130, 28), 20, 0));
+    end
+    send_mark(1, at(132, 5), 21);
+    close_block(131);
+    close_block(132);
+    pending[1].push_back(
+        chain_record(1, at(132, 5), 21, 0, 9 * 128, at(133, 20), 1, int'(head.record_sequence)));
+    send_mark(1, at(134, 18), 22);
+    close_block(133);
+    close_block(134);
+    pending[1].push_back(chain_record(
+                         1, at(134, 18), 22, 1, 1344, at(134, 19), 1, int'(head.record_sequence)));
+    close_block(135);
+    settle();
+    compare_outputs("tail beyond the head's span");
 
     // A head held off by the pulse before it, then its continuation
     send_mark(1, at(90, 2), 60);

@@ -237,6 +237,7 @@ module tb_csr;
       .scrub_box       (scrub_port[4].requester),
       .scrub_cnd       (scrub_port[5].requester),
       .scrub_coi       (scrub_port[6].requester),
+      .coi_log_dropped (2'b00),
       .rams_cleared    (rams_cleared),
       .fatal_error     (fatal_error),
       .stage2_busy     (stage2_busy),
@@ -268,8 +269,8 @@ module tb_csr;
   end
   for (genvar port = 0; port < 7; port++) begin : g_scrub
     assign scrub_tick[port]               = scrub_port[port].tick;
-    assign scrub_port[port].corrected     = scrub_corrected[port];
-    assign scrub_port[port].uncorrectable = scrub_uncorrectable[port];
+    assign scrub_port[port].corrected     = pmt_pkg::scrub_count_t'(scrub_corrected[port]);
+    assign scrub_port[port].uncorrectable = pmt_pkg::scrub_count_t'(scrub_uncorrectable[port]);
   end
 
   logic plan_busy;
