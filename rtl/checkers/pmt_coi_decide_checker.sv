@@ -80,4 +80,8 @@ module pmt_coi_decide_checker
   lookup_queue_in_step :
   assert property (@(posedge clk) disable iff (reset) lookup_count == prefetch_count);
 
+  lookup_queue_never_full_on_push :
+  assert property (@(posedge clk) disable iff (reset)
+                   issue_valid |-> 32'(lookup_count) < pmt_coi_pkg::PREFETCH_DEPTH);
+
 endmodule

@@ -378,8 +378,10 @@ module pmt_coi
       .out_valid(log.valid),
       .out_ready(log.ready),
       .out_data (log.event_entry),
-      // Occupancy is not needed, the in_ready side gives the room
+      // Room comes from in_ready
+      /* verilator lint_off PINCONNECTEMPTY */
       .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // ---------------------------------------------------------------------------

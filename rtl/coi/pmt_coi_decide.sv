@@ -333,9 +333,13 @@ module pmt_coi_decide
       .clk      (clk),
       .reset    (reset),
       .in_valid (issue_valid),
+      // Pushed and popped with the item queue, so it has room whenever that
+      // queue has, and its out_valid equals item_valid
+      /* verilator lint_off PINCONNECTEMPTY */
       .in_ready (),
       .in_data  (lookup_in),
       .out_valid(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .out_ready(item_pop),
       .out_data (lookup_head),
       .count    (lookup_count)

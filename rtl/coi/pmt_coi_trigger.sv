@@ -54,7 +54,10 @@ module pmt_coi_trigger
       .out_valid(head_valid),
       .out_ready(head_pop),
       .out_data (head),
+      // Room for a message comes from in_ready
+      /* verilator lint_off PINCONNECTEMPTY */
       .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // ---------------------------------------------------------------------------
