@@ -74,6 +74,11 @@ pool_timing       true to report packets whose overrun depends on how fast
                   pmt_nrm returns buffers; such a case fails to build
 descriptor_errors list of {block}: a double-bit error in the beam-block
                   queue descriptor of beam 2 for that block (reduced size)
+coincidence_errors
+                  list of {ram, beam, block}: a double-bit error in the
+                  coincidence map (ram map_mark or map_read) or the record
+                  queue (record_queue) that hits the record of the beam
+                  with its peak in the block (coincidence_event)
 ring_drops        true when the host ring is expected to overflow: pmt_dma's
                   counters are left to the testbench
 ecc_words         list of {block, faults}: double-bit errors in single words,
@@ -668,12 +673,51 @@ def descriptor_event(event: dict, model: Model, first_seq: int, packets, scrub_c
     last_seq = (first_seq + 32 * block + 31) & 0xFFFFFFFF
     hold = next(index for index, packet in enumerate(packets) if packet.beam == 3 and packet.seq == last_seq)
     model.coincidence.damaged.add((2, ((first_seq >> 5) + block) & BLOCK_MASK))
-    scrub_counts.setdefault((UNIT_CSR, ECC_CORRECTED_COI, 0), 0)
-    detections = (UNIT_CSR, ECC_UNCORRECTABLE_COI, 0)
-    scrub_counts[detections] = scrub_counts.get(detections, 0) + 1
-    model.unit_log.append(LogEntry(UNIT_CSR, ECC_UNCORRECTABLE_CODE, 0, COI_SCRUB_PORT))
     return [f"hold {hold}", f"write {pmt_registers.SCRUB_INTERVAL:04x} 00000000", "inject coi_block_queue 2",
             "resume"]
+
+
+def coincidence_event(event: dict, model: Model, first_seq: int, packets, clean: List[List[dict]]) -> List[str]:
+    """Testbench actions of a double-bit error in the map or the record queue of pmt_coi.
+
+    The target is the strongest record of ``beam`` in the fault-free run
+    whose peak lies in ``block``. map_mark corrupts its peak cell while the
+    stream is held and drained before that block, so the first mark of the
+    block finds the error. map_read and record_queue hold the stream before
+    beam 3's last packet of the next block, as for a descriptor error, and
+    place the error once beams 0 to 2 have finished that block: map_read in
+    the peak cell, after every mark of the block and before the record is
+    decided, and record_queue in the last record written, which must be the
+    target, so the beam is 2 and the target is the last record of its
+    beam-block. Scrubbing is turned off for the rest of the run.
+    """
+    ram, beam, block = event["ram"], event["beam"], event["block"]
+    peak_block = ((first_seq >> 5) + block) & BLOCK_MASK
+    candidates = [record for record in clean[beam] if (record["peak_seq"] >> 5) & BLOCK_MASK == peak_block]
+    if not candidates:
+        raise SystemExit(f"beam {beam} has no record with its peak in block {block}")
+    target = max(candidates, key=lambda record: record["snr"])
+    address = model.coincidence.address(target["peak_seq"], target["peak_trial"])
+    scrub_off = f"write {pmt_registers.SCRUB_INTERVAL:04x} 00000000"
+    if ram == "map_mark":
+        hold = hold_frame(packets, first_seq, block)
+        model.frame_hooks.setdefault(hold, []).append(lambda: model.coincidence.corrupt.add(address))
+        return [f"hold {hold}", f"drain {block}", scrub_off, f"inject coi_map 2 {address}", "resume"]
+    if model.config.beams != 4:
+        raise SystemExit("map_read and record_queue errors need the four beams of the reduced size")
+    last_seq = (first_seq + 32 * (block + 1) + 31) & 0xFFFFFFFF
+    hold = next(index for index, packet in enumerate(packets) if packet.beam == 3 and packet.seq == last_seq)
+    if ram == "map_read":
+        if beam == 3:
+            raise SystemExit("a map_read error needs a record of beams 0 to 2, which wait for beam 3")
+        model.frame_hooks.setdefault(hold, []).append(lambda: model.coincidence.corrupt.add(address))
+        return [f"hold {hold}", scrub_off, f"inject coi_map_waiting 2 {address}", "resume"]
+    if ram == "record_queue":
+        if beam != 2 or candidates[-1] is not target:
+            raise SystemExit("a record_queue error needs the target to be the last record of beam 2's beam-block")
+        model.coincidence.lost_records.add((2, (peak_block + 1) & BLOCK_MASK))
+        return [f"hold {hold}", scrub_off, "inject coi_record_queue 2", "resume"]
+    raise ValueError(f"unknown coincidence RAM {ram}")
 
 
 FAULT_COUNTERS = ((UNIT_MEM, (3, 4, 6, 7, 10, 11, 12, 13)), (UNIT_SB1, (1,)), (UNIT_SB2, (1,)))
@@ -802,13 +846,26 @@ def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
     model.reorder.pool_timing = bool(case.get("pool_timing"))
     for event in case.get("descriptor_errors", []):
         actions += descriptor_event(event, model, first_seq, packets, scrub_counts)
-    if case.get("trace"):
-        model.trace = []
     frame_gap = case.get("frame_gap", 3)
     times = pmt_frames.frame_times(frames, frame_gap, CORE_PER_MAC_CYCLE)
+    coincidence_clean = None
+    if case.get("coincidence_errors"):
+        coincidence_clean = Model(config, net, tables["plan_words"], tables["delay_words"],
+                                  first_seq).run(frames, times)
+        for event in case["coincidence_errors"]:
+            actions += coincidence_event(event, model, first_seq, packets, coincidence_clean)
+    if case.get("trace"):
+        model.trace = []
     records = model.run(frames, times)
     if config.coincidence_built:
         model.unit_log += [LogEntry(UNIT_COI, code, beam, info) for code, beam, info in model.coincidence.log]
+
+        # Every double-bit error that a read finds is reported on the scrub port
+        if model.coincidence.reports or case.get("coincidence_errors") or case.get("descriptor_errors"):
+            scrub_counts[(UNIT_CSR, ECC_CORRECTED_COI, 0)] = 0
+            scrub_counts[(UNIT_CSR, ECC_UNCORRECTABLE_COI, 0)] = model.coincidence.reports
+            model.unit_log += [LogEntry(UNIT_CSR, ECC_UNCORRECTABLE_CODE, 0, COI_SCRUB_PORT)] \
+                * model.coincidence.reports
         # Records lost in pmt_coi never reach pmt_dma
         for beam in range(config.beams):
             lost = model.coincidence.counts.get((RECORDS_LOST, beam), 0)
@@ -831,6 +888,22 @@ def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
         if touched and all(own_fields(clean[beam]) == own_fields(records[beam]) for beam in touched):
             raise SystemExit("the faults change no record, so the case cannot show containment")
         print(f"beams touched by the faults {sorted(touched)}, the others match the fault-free run")
+
+    # Beams other than those named by the pmt_coi faults must match the
+    # fault-free run in every field, and every named beam must differ
+    if coincidence_clean is not None:
+        touched = {event["beam"] for event in case["coincidence_errors"]}
+        for beam in range(config.beams):
+            differs = coincidence_clean[beam] != records[beam]
+            if differs != (beam in touched):
+                raise SystemExit(f"beam {beam} {'differs from' if differs else 'matches'} the fault-free run")
+        for event in case["coincidence_errors"]:
+            block = ((first_seq >> 5) + event["block"]) & BLOCK_MASK
+            kept = [record for record in coincidence_clean[event["beam"]] if record["peak_seq"] >> 5 != block]
+            if kept != [record for record in records[event["beam"]] if record["peak_seq"] >> 5 != block]:
+                raise SystemExit(f"the {event['ram']} error changes records of beam {event['beam']} outside "
+                                 f"block {event['block']}")
+        print(f"beams {sorted(set(range(config.beams)) - touched)} match the fault-free run in every field")
 
     # Beams that no SRAM fault reaches must match the fault-free run, except
     # for the fields that depend on other beams

@@ -21,11 +21,14 @@ FLAG_COUNT_UNKNOWN = 1 << 6
 # Counter ids of unit 9
 RECORDS_VETOED, TRIGGERS_SENT, TRIGGERS_HELD_OFF, TRIGGERS_DROPPED = 0, 1, 2, 3
 MAP_ERRORS, MAP_STALE, RECORDS_LOST = 4, 5, 6
-BLOCKS_FORCED = 9
-FOLLOWED_COUNTERS = range(7)
+BLOCKS_FORCED, CHAIN_ERRORS, CHAINS_MISSING = 9, 10, 11
+FOLLOWED_COUNTERS = (0, 1, 2, 3, 4, 5, 6, 10, 11)
 
-# Log code of unit 9
-RECORD_LOST = 0x03
+# Log codes of unit 9
+MAP_READ, MAP_MARK, RECORD_LOST, CHAIN_READ = 0x01, 0x02, 0x03, 0x04
+
+CHAIN_ENTRIES = 64
+MAX_BOX_WIDTH = 64
 
 
 def block_serial(a: int, b: int) -> int:
@@ -47,6 +50,15 @@ class CoincidenceSettings:
 class MapWord:
     block: int
     mask: int
+    damaged: bool = False
+
+
+@dataclasses.dataclass
+class ChainEntry:
+    tag: int
+    settled: bool
+    snr: int
+    end_seq: int
 
 
 @dataclasses.dataclass
@@ -69,7 +81,17 @@ class Coincidence:
     damaged names the beam-blocks, as (beam, block), whose descriptor is
     read from the beam-block queue RAM with a double-bit error. Rule 4 for
     a full queue is not modelled, so blocks_forced is followed only where a
-    case damages a descriptor.
+    case damages a descriptor. corrupt holds the map addresses whose word
+    has a double-bit error until a mark rewrites it, and lost_records the
+    (beam, block) of beam-blocks whose last record is read from the record
+    queue with a double-bit error. reports counts the double-bit errors
+    that reads find, each reported once on the scrub port.
+
+    chains holds the chain table by (beam, entry), and chain_faults the
+    entries whose word has a double-bit error until it is rewritten.
+    log_dropped counts the log entries that are never offered (a chain_read
+    entry beside a map_read entry). Entries dropped on a full log queue
+    depend on timing and are not modelled.
     """
 
     def __init__(self, num_beams: int, num_trials: int, settings: CoincidenceSettings, stalled: bool = False):
@@ -88,6 +110,12 @@ class Coincidence:
         self.messages: List[dict] = []
         self.counts: Dict[Tuple[int, int], int] = {}
         self.damaged: set = set()
+        self.corrupt: set = set()
+        self.lost_records: set = set()
+        self.reports = 0
+        self.chains: Dict[Tuple[int, int], ChainEntry] = {}
+        self.chain_faults: set = set()
+        self.log_dropped = 0
         self.log: List[Tuple[int, int, int]] = []
 
     def count(self, counter: int, beam: int):
@@ -105,7 +133,12 @@ class Coincidence:
         block = (seq >> 5) & BLOCK_MASK
         address = self.address(seq, trial)
         word = self.map.get(address)
-        if word is None or block_serial(block, word.block) > 0:
+        if address in self.corrupt:
+            self.corrupt.discard(address)
+            self.map[address] = MapWord(block, 1 << beam, damaged=True)
+            self.reports += 1
+            self.log.append((MAP_MARK, beam, address << 16 | block & 0xFFFF))
+        elif word is None or block_serial(block, word.block) > 0:
             self.map[address] = MapWord(block, 1 << beam)
         elif word.block == block:
             word.mask |= 1 << beam
@@ -150,12 +183,23 @@ class Coincidence:
     def _decide(self, beam_block: BeamBlock, counts_as_decided: bool):
         if counts_as_decided:
             self.decided_block = beam_block.block
-        for record in beam_block.records:
+        lost = (beam_block.beam, beam_block.block) in self.lost_records
+        for index, record in enumerate(beam_block.records):
+            if lost and index == len(beam_block.records) - 1:
+                self._lose(beam_block.beam, beam_block.block)
+                continue
             self.records[beam_block.beam].append(self._record(dict(record), beam_block.block))
+
+    # Record read from the record queue with a double-bit error
+    def _lose(self, beam: int, block: int):
+        self.reports += 1
+        self.count(RECORDS_LOST, beam)
+        self.log.append((RECORD_LOST, beam, block & 0xFFFF))
 
     # Descriptor with a double-bit error
     def _force(self, beam_block: BeamBlock):
         """Rule 4 at once: the decided block stays, and every record is lost with block 0 in its log entry."""
+        self.reports += 1
         self.count(BLOCKS_FORCED, beam_block.beam)
         for _ in beam_block.records:
             self.count(RECORDS_LOST, beam_block.beam)
@@ -164,10 +208,20 @@ class Coincidence:
     def _record(self, record: dict, decided_block: int) -> dict:
         beam = record["beam"]
         peak_block = (record["peak_seq"] >> 5) & BLOCK_MASK
-        word = self.map.get(self.address(record["peak_seq"], record["peak_trial"]))
+        address = self.address(record["peak_seq"], record["peak_trial"])
+        word = self.map.get(address)
         unknown = False
         count = 0
-        if word is not None and block_serial(word.block, peak_block) > 0:
+        map_error = address in self.corrupt
+        if map_error:
+            unknown = True
+            self.reports += 1
+            self.count(MAP_ERRORS, beam)
+            self.log.append((MAP_READ, beam, address << 16 | peak_block & 0xFFFF))
+        elif word is not None and word.block == peak_block and word.damaged:
+            unknown = True
+            self.count(MAP_ERRORS, beam)
+        elif word is not None and block_serial(word.block, peak_block) > 0:
             unknown = True
             self.count(MAP_STALE, beam)
         elif word is not None and word.block == peak_block:
@@ -183,27 +237,63 @@ class Coincidence:
         record["coincidence_count"] = count
         record["flags"] = flags
 
-        # Trigger steps
-        if candidate and not vetoed and not unknown:
-            peak = record["peak_seq"]
-            last = self.last_peak[beam]
-            held = bool(record["flags"] & FLAG_CONTINUATION) \
-                or (last is not None and 0 <= _serial32(peak, last) < self.settings.trigger_holdoff)
-            if held:
-                self.count(TRIGGERS_HELD_OFF, beam)
+        # Chain entry of the record
+        n = record.get("chain", 0) if record["flags"] & FLAG_CONTINUATION else record["record_sequence"]
+        n &= 0xFFFF
+        key = (beam, n % CHAIN_ENTRIES)
+        error = key in self.chain_faults
+        entry = self.chains.get(key)
+        if error:
+            self.reports += 1
+        if not record["flags"] & FLAG_CONTINUATION:
+            judged = True
+        elif error:
+            judged = False
+            self.count(CHAIN_ERRORS, beam)
+            if map_error:
+                self.log_dropped += 1
             else:
-                sequence = self.message_sequence & 0xFFFF
-                self.message_sequence += 1
-                if self.stalled and self.queued >= MESSAGE_QUEUE:
-                    self.count(TRIGGERS_DROPPED, beam)
+                self.log.append((CHAIN_READ, beam, n << 16 | peak_block & 0xFFFF))
+            self._write_chain(key, n, True, record)
+        elif entry is None or entry.tag != n >> 6:
+            judged = True
+            self.count(CHAINS_MISSING, beam)
+        elif entry.settled and _serial32(record["peak_seq"], entry.end_seq) <= MAX_BOX_WIDTH \
+                and _signed16(record["snr"]) <= entry.snr:
+            judged = False
+            if candidate:
+                self.count(TRIGGERS_HELD_OFF, beam)
+        else:
+            judged = True
+
+        # Trigger steps of a record judged on its own
+        if judged:
+            settled = vetoed or unknown
+            if candidate and not vetoed and not unknown:
+                peak = record["peak_seq"]
+                last = self.last_peak[beam]
+                if last is not None and 0 <= _serial32(peak, last) < self.settings.trigger_holdoff:
+                    settled = True
+                    self.count(TRIGGERS_HELD_OFF, beam)
                 else:
-                    self.queued += 1
-                    self.last_peak[beam] = peak
-                    record["flags"] |= FLAG_TRIGGERED
-                    self.count(TRIGGERS_SENT, beam)
-                    self.messages.append(dict(beam=beam, block=decided_block, sequence=sequence,
-                                              beats=message_beats(record, sequence)))
+                    sequence = self.message_sequence & 0xFFFF
+                    self.message_sequence += 1
+                    if self.stalled and self.queued >= MESSAGE_QUEUE:
+                        self.count(TRIGGERS_DROPPED, beam)
+                    else:
+                        settled = True
+                        self.queued += 1
+                        self.last_peak[beam] = peak
+                        record["flags"] |= FLAG_TRIGGERED
+                        self.count(TRIGGERS_SENT, beam)
+                        self.messages.append(dict(beam=beam, block=decided_block, sequence=sequence,
+                                                  beats=message_beats(record, sequence)))
+            self._write_chain(key, n, settled, record)
         return record
+
+    def _write_chain(self, key: Tuple[int, int], n: int, settled: bool, record: dict):
+        self.chain_faults.discard(key)
+        self.chains[key] = ChainEntry(n >> 6, settled, _signed16(record["snr"]), record["end_seq"] & 0xFFFFFFFF)
 
     def message_lines(self) -> List[str]:
         """triggers.txt: beam, exact, sequence and the four beats per message.
@@ -227,6 +317,11 @@ class Coincidence:
         counters = list(FOLLOWED_COUNTERS) + ([BLOCKS_FORCED] if self.damaged else [])
         return {(counter, beam): self.counts.get((counter, beam), 0)
                 for counter in counters for beam in range(self.num_beams)}
+
+
+def _signed16(value: int) -> int:
+    value &= 0xFFFF
+    return value - 0x10000 if value & 0x8000 else value
 
 
 def _serial32(a: int, b: int) -> int:

@@ -219,6 +219,7 @@ class Cluster:
     peak_fraction: int = 0
     member_count: int = 0
     min_fraction: int = 0
+    chain: int = 0
 
 
 class Clustering:
@@ -249,12 +250,17 @@ class Clustering:
             if self.table_full[beam]:
                 flags |= 1 << 4
                 self.table_full[beam] = False
+
+            # A head starts its chain with its own record_sequence
+            if not cluster.continuation:
+                cluster.chain = self.record_sequence[beam] & 0xFFFF
             self.records[beam].append(dict(
                 peak_seq=cluster.peak_seq, start_seq=cluster.start, end_seq=cluster.end,
                 peak_trial=cluster.peak_trial, trial_first=cluster.trial_first, trial_last=cluster.trial_last,
                 snr=cluster.peak_snr, beam=beam, width_index=cluster.peak_width,
                 min_valid_fraction=cluster.min_fraction, flags=flags, coincidence_count=0, drop_count=0,
-                member_count=cluster.member_count, record_sequence=self.record_sequence[beam] & 0xFFFF))
+                member_count=cluster.member_count, record_sequence=self.record_sequence[beam] & 0xFFFF,
+                chain=cluster.chain))
             self.record_sequence[beam] += 1
             cluster.state = CLOSED
 
@@ -287,7 +293,7 @@ class Clustering:
             start = (peak - (1 << width_index) + 1) & 0xFFFFFFFF
             self.marks[beam].append((peak, trial))
             matched_open = None
-            matched_closed = False
+            parent = None
             for n, cluster in enumerate(table):
                 if cluster.state == FREE:
                     continue
@@ -299,8 +305,8 @@ class Clustering:
                     continue
                 if cluster.state == OPEN and matched_open is None:
                     matched_open = n
-                elif cluster.state == CLOSED:
-                    matched_closed = True
+                elif cluster.state == CLOSED and parent is None:
+                    parent = n
             if matched_open is not None:
                 cluster = table[matched_open]
                 if serial(start, cluster.start) < 0:
@@ -323,8 +329,9 @@ class Clustering:
                 continue
             n = free[0] if free else closed[0]
             self.clusters_opened[beam] += 1
-            table[n] = Cluster(OPEN, matched_closed, start, peak, trial, trial, peak, trial, width_index, snr,
-                               fraction, 1, fraction)
+            chain = 0 if parent is None else table[parent].chain
+            table[n] = Cluster(OPEN, parent is not None, start, peak, trial, trial, peak, trial, width_index, snr,
+                               fraction, 1, fraction, chain)
 
         # End of the beam-block
         for cluster in table:

@@ -538,18 +538,107 @@ def test_holdoff_and_full_queue():
     assert coincidence.counts == {(1, 0): 4, (2, 0): 1, (3, 0): 2}
 
 
-def test_continuation_never_triggers():
+def _continuation(beam, peak, trial, chain, snr, offered=True, sequence=0):
+    record = _record(beam, peak, trial, flags=(1 << 2 if offered else 0) | 1, sequence=sequence)
+    return dict(record, snr=snr, chain=chain, end_seq=peak + 2)
+
+
+def test_chain_suppresses_a_weaker_tail_within_the_span():
     settings = pmt_model_coi.CoincidenceSettings(veto_beams=2, trigger_holdoff=0)
     coincidence = pmt_model_coi.Coincidence(1, 128, settings)
-    coincidence.beam_block(0, 11, [_record(0, 330, 40, flags=(1 << 2) | 1)], [(330, 40)])
-    coincidence.beam_block(0, 12, [_record(0, 390, 40, sequence=1)], [(390, 40)])
-    flags = [record["flags"] for record in coincidence.records[0]]
-    # The continuation keeps its own count and CONTINUATION, loses TRIGGERED,
-    # and starts no holdoff
-    assert flags == [1, 1 << 2]
-    assert coincidence.records[0][0]["coincidence_count"] == 1
-    assert [message["sequence"] for message in coincidence.messages] == [0]
-    assert coincidence.counts == {(2, 0): 1, (1, 0): 1}
+    # Head ends at 332; 390 lies within 332 + 64, 400 beyond it
+    coincidence.beam_block(0, 11, [_record(0, 330, 40)], [(330, 40)])
+    coincidence.beam_block(0, 12, [_continuation(0, 390, 40, 0, 0x0A00, sequence=1)], [(390, 40)])
+    coincidence.beam_block(0, 13, [_continuation(0, 400, 40, 0, 0x0900, sequence=2)], [(400, 40)])
+    assert [record["flags"] for record in coincidence.records[0]] == [1 << 2, 1, 1 | 1 << 2]
+    assert [message["sequence"] for message in coincidence.messages] == [0, 1]
+    assert coincidence.counts == {(1, 0): 2, (2, 0): 1}
+
+
+def test_chain_passes_through_a_continuation_not_offered():
+    settings = pmt_model_coi.CoincidenceSettings(veto_beams=2, trigger_holdoff=0)
+    coincidence = pmt_model_coi.Coincidence(4, 128, settings)
+    # Head vetoed at S/N 30 in every beam; C1 (S/N 9) is not offered, and
+    # C2 (S/N 8.5) of C1's chain is marked by beam 0 alone
+    for beam in range(4):
+        coincidence.beam_block(beam, 10, [], [(330, 40)])
+    head = dict(_record(0, 330, 40), snr=30 * 128, end_seq=340)
+    coincidence.beam_block(0, 11, [head], [(380, 60)])
+    for beam in range(1, 4):
+        coincidence.beam_block(beam, 11, [], [])
+    coincidence.beam_block(0, 12, [_continuation(0, 380, 60, 0, 9 * 128, offered=False, sequence=1)],
+                           [(400, 62)])
+    for beam in range(1, 4):
+        coincidence.beam_block(beam, 12, [], [])
+    coincidence.beam_block(0, 13, [_continuation(0, 400, 62, 0, 8 * 128 + 64, sequence=2)], [])
+    for beam in range(1, 4):
+        coincidence.beam_block(beam, 13, [], [])
+    records = coincidence.records[0]
+    assert [record["flags"] for record in records] == [1 << 1, 1, 1]
+    assert [record["coincidence_count"] for record in records] == [4, 1, 1]
+    assert coincidence.messages == []
+    assert coincidence.counts == {(0, 0): 1, (2, 0): 1}
+
+
+def test_stronger_tail_of_a_weak_head_triggers_once():
+    settings = pmt_model_coi.CoincidenceSettings(veto_beams=2, trigger_holdoff=0)
+    coincidence = pmt_model_coi.Coincidence(1, 128, settings)
+    weak = dict(_record(0, 330, 40, flags=0), snr=9 * 128)
+    coincidence.beam_block(0, 11, [weak], [(330, 40)])
+    coincidence.beam_block(0, 12, [_continuation(0, 360, 40, 0, 12 * 128, sequence=1)], [(360, 40)])
+    coincidence.beam_block(0, 13, [_continuation(0, 400, 40, 0, 11 * 128, sequence=2)], [(400, 40)])
+    assert [record["flags"] for record in coincidence.records[0]] == [0, 1 | 1 << 2, 1]
+    assert len(coincidence.messages) == 1 and coincidence.messages[0]["beats"][0] >> 32 == 360
+    assert coincidence.counts == {(1, 0): 1, (2, 0): 1}
+
+
+def test_held_off_head_settles_its_chain():
+    settings = pmt_model_coi.CoincidenceSettings(veto_beams=2, trigger_holdoff=100)
+    coincidence = pmt_model_coi.Coincidence(1, 128, settings)
+    coincidence.beam_block(0, 11, [_record(0, 300, 40), _record(0, 330, 60, sequence=1)], [])
+    coincidence.beam_block(0, 12, [_continuation(0, 380, 60, 1, 0x0A00, sequence=2)], [])
+    assert [record["flags"] for record in coincidence.records[0]] == [1 << 2, 0, 1]
+    assert len(coincidence.messages) == 1
+    assert coincidence.counts == {(1, 0): 1, (2, 0): 2}
+
+
+def test_missing_and_damaged_chain_entries():
+    settings = pmt_model_coi.CoincidenceSettings(veto_beams=2, trigger_holdoff=0)
+    coincidence = pmt_model_coi.Coincidence(1, 128, settings)
+    # No entry for chain 5: judged on its own
+    coincidence.beam_block(0, 11, [_continuation(0, 330, 40, 5, 0x0A00, sequence=6)], [(330, 40)])
+    # Chain 70 shares entry 6 with chain 6 (the record above), so its tag differs
+    coincidence.beam_block(0, 12, [_continuation(0, 370, 40, 70, 0x0A00, sequence=71)], [(370, 40)])
+    assert [record["flags"] for record in coincidence.records[0]] == [1 | 1 << 2] * 2
+    # A double-bit error in the entry: no message, settled, logged
+    coincidence.chain_faults.add((0, 5))
+    coincidence.beam_block(0, 13, [_continuation(0, 420, 40, 5, 0x0B00, sequence=72)], [(420, 40)])
+    # The rewritten entry suppresses a weaker tail
+    coincidence.beam_block(0, 14, [_continuation(0, 450, 40, 5, 0x0A00, sequence=73)], [(450, 40)])
+    # Map and chain errors on one record: the chain_read entry is dropped
+    coincidence.chain_faults.add((0, 5))
+    coincidence.corrupt.add(coincidence.address(520, 40))
+    coincidence.beam_block(0, 16, [_continuation(0, 520, 40, 5, 0x0A00, sequence=74)], [])
+    assert [record["flags"] for record in coincidence.records[0][2:]] == [1, 1, 1 | 1 << 6]
+    assert coincidence.counts == {(1, 0): 2, (11, 0): 2, (10, 0): 2, (2, 0): 1, (4, 0): 1}
+    assert coincidence.log == [(0x04, 0, 5 << 16 | 13), (0x01, 0, coincidence.address(520, 40) << 16 | 16)]
+    assert coincidence.log_dropped == 1 and coincidence.reports == 3
+
+
+def test_chain_numbers_from_clustering():
+    clustering = pmt_model_detect.Clustering(1)
+    settings = pmt_model_detect.DetectSettings(trigger_threshold=0x7FFF, cluster_time_gap=2, cluster_trial_gap=2)
+    # Record 0 at trial 10 and record 1 at trial 50 close at the end of block 6,
+    # and a 64-sample event of block 6 carries record 1 to its end
+    clustering.block(0, 5, True, _result([(10, 31, 1000, 0), (50, 31, 1000, 0)]), settings)
+    clustering.block(0, 6, False, _result([(50, 31, 900, 6)]), settings)
+    # Trial 51 continues record 1, and trial 52 continues that continuation
+    clustering.block(0, 7, False, _result([(51, 0, 1000, 0)]), settings)
+    clustering.block(0, 8, False, _result([(51, 31, 900, 6)]), settings)
+    clustering.block(0, 9, False, _result([(52, 0, 1000, 0)]), settings)
+    clustering.block(0, 10, False, _result([]), settings)
+    records = clustering.records[0]
+    assert [(record["flags"] & 1, record["chain"]) for record in records] == [(0, 0), (0, 1), (1, 1), (1, 1)]
 
 
 def test_damaged_descriptor_forced():
