@@ -288,19 +288,24 @@ module tb_pmt_top #(
   );
 
   // ---------------------------------------------------------------------------
-  // Beam-block queue of pmt_coi
+  // Beam-block queue, record queue and map of pmt_coi
   // ---------------------------------------------------------------------------
-  // The hook waits until exactly one descriptor sits in the RAM and that
-  // descriptor is of block +descriptor_block, then corrupts that word only.
-  // The block is read back from the SECDED codeword (59 data bits, 7 check
-  // bits and the overall parity), because descriptors of the block before
-  // can still be waiting when the stream is held.
+  // coi_map corrupts map word WORD at once. The other requests wait until
+  // exactly one descriptor sits in the beam-block queue RAM and that
+  // descriptor is of block +descriptor_block, then corrupt that descriptor
+  // (coi_block_queue), map word WORD (coi_map_waiting) or the record queue
+  // word written last (coi_record_queue). The block is read back from the
+  // SECDED codeword (59 data bits, 7 check bits and the overall parity),
+  // because descriptors of the block before can still be waiting when the
+  // stream is held.
   localparam int BLOCK_QUEUE_WAIT = 60000;
   localparam int QUEUE_DATA_BITS = 59;
   localparam int QUEUE_CODE_BITS = 67;
 
   bit          block_queue_request = 1'b0;
   int unsigned block_queue_bits;
+  string       coi_fault_ram;
+  int          coi_fault_word;
 
   function automatic logic [QUEUE_DATA_BITS-1:0] queue_data(logic [QUEUE_CODE_BITS-1:0] codeword);
     logic [QUEUE_DATA_BITS-1:0] data = '0;
@@ -315,8 +320,21 @@ module tb_pmt_top #(
   endfunction
 
   if (ENABLE_COINCIDENCE) begin : g_block_queue_errors
+    task automatic flip_map_word(int word);
+      dut.g_coincidence.u_coi.u_map.u_ram.u_ram.storage[word][0] =
+          ~dut.g_coincidence.u_coi.u_map.u_ram.u_ram.storage[word][0];
+      if (block_queue_bits > 1) begin
+        dut.g_coincidence.u_coi.u_map.u_ram.u_ram.storage[word][1] =
+            ~dut.g_coincidence.u_coi.u_map.u_ram.u_ram.storage[word][1];
+      end
+      pmt_tb_log::note("inject", $sformatf("coincidence map word %0d corrupted", word));
+    endtask
+
     always @(posedge clk) begin
-      if (block_queue_request) begin
+      if (block_queue_request && coi_fault_ram == "coi_map") begin
+        flip_map_word(coi_fault_word);
+        block_queue_request = 1'b0;
+      end else if (block_queue_request) begin
         automatic int unsigned                       waited = 0;
         automatic int                                word;
         automatic int unsigned                       target;
@@ -337,6 +355,22 @@ module tb_pmt_top #(
             pmt_tb_log::error("inject", $sformatf(
                               "no lone descriptor of block %0d in the beam-block queue RAM", target
                               ));
+          end else if (coi_fault_ram == "coi_map_waiting") begin
+            flip_map_word(coi_fault_word);
+          end else if (coi_fault_ram == "coi_record_queue") begin
+            word = (int'(dut.g_coincidence.u_coi.u_decide.hold_write_pointer) +
+                    $size(dut.g_coincidence.u_coi.u_decide.u_hold_ram.u_ram.storage) - 1) %
+                $size(dut.g_coincidence.u_coi.u_decide.u_hold_ram.u_ram.storage);
+            dut.g_coincidence.u_coi.u_decide.u_hold_ram.u_ram.storage[word][0] =
+                ~dut.g_coincidence.u_coi.u_decide.u_hold_ram.u_ram.storage[word][0];
+            if (block_queue_bits > 1) begin
+              dut.g_coincidence.u_coi.u_decide.u_hold_ram.u_ram.storage[word][1] =
+                  ~dut.g_coincidence.u_coi.u_decide.u_hold_ram.u_ram.storage[word][1];
+            end
+            pmt_tb_log::note(
+                "inject", $sformatf(
+                "record queue word %0d (block %0d) corrupted after %0d cycles", word, target, waited
+                ));
           end else begin
             dut.g_coincidence.u_coi.u_decide.u_group_queue.u_ram.u_ram.storage[word][0] =
                 ~dut.g_coincidence.u_coi.u_decide.u_group_queue.u_ram.u_ram.storage[word][0];
@@ -419,11 +453,13 @@ module tb_pmt_top #(
         end
       end
 
-      "coi_block_queue": begin
+      "coi_block_queue", "coi_map", "coi_map_waiting", "coi_record_queue": begin
         if (!ENABLE_COINCIDENCE) begin
-          pmt_tb_log::error("inject", "no beam-block queue without the coincidence unit");
+          pmt_tb_log::error("inject", $sformatf("no %s without the coincidence unit", ram));
         end else begin
           block_queue_bits    = bits;
+          coi_fault_ram       = ram;
+          coi_fault_word      = env.inject_word;
           block_queue_request = 1'b1;
           wait (!block_queue_request);
         end

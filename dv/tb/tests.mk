@@ -243,6 +243,32 @@ top_coi_descriptor_PRE   := $(TB_CASES) dv/tests/cases/top_coi_descriptor/case.j
 top_coi_descriptor_ARGS  := +test=stream +case=$(call TB_DIR,top_coi_descriptor) +truncated_count=0 \
                             +descriptor_block=6 +seed=48 +lpddr5_seed=48 +lpddr5_stall=20
 
+# Double-bit errors in the coincidence map: beam 1's peak cell of block 6,
+# placed before the block's marks (rewritten as DAMAGED), and beam 2's peak
+# cell of block 7, placed once its record waits for beam 3 to finish block 8
+# (+descriptor_block). Both records get COUNT_UNKNOWN and no trigger, and the
+# later pulses of beams 1 and 2 trigger as usual.
+TOP_TESTS += top_coi_map top_coi_record_lost
+
+top_coi_map_TOP   := $(TB_TOP)
+top_coi_map_FILES := $(TB_FILES)
+top_coi_map_RTL   := $(TB_RTL)
+top_coi_map_PRE   := $(TB_CASES) dv/tests/cases/top_coi_map/case.json $(call TB_DIR,top_coi_map)
+top_coi_map_ARGS  := +test=stream +case=$(call TB_DIR,top_coi_map) +truncated_count=0 \
+                     +descriptor_block=8 +seed=49 +lpddr5_seed=49 +lpddr5_stall=20
+
+# Double-bit error in the record queue word of beam 2's pulse record (peak in
+# block 6), placed while it waits for beam 3 to finish block 7: the record and
+# its trigger are lost, counted and logged, and beam 1's record of the same
+# block leaves untouched
+top_coi_record_lost_TOP   := $(TB_TOP)
+top_coi_record_lost_FILES := $(TB_FILES)
+top_coi_record_lost_RTL   := $(TB_RTL)
+top_coi_record_lost_PRE   := $(TB_CASES) dv/tests/cases/top_coi_record_lost/case.json \
+                             $(call TB_DIR,top_coi_record_lost)
+top_coi_record_lost_ARGS  := +test=stream +case=$(call TB_DIR,top_coi_record_lost) +truncated_count=0 \
+                             +descriptor_block=7 +seed=50 +lpddr5_seed=50 +lpddr5_stall=20
+
 # -----------------------------------------------------------------------------
 # Trigger latency at the full-load pace (make latency, outside CI)
 # -----------------------------------------------------------------------------
