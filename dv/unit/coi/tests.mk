@@ -16,3 +16,14 @@ coi_block_queue_SIZE  := full
 coi_block_queue_FILES := dv/unit/coi/tb_coi_block_queue.sv
 coi_block_queue_RTL   := rtl/pmt_common.f rtl/pmt_common_checkers.f rtl/csr/pmt_csr.f \
                          rtl/coi/pmt_coi.f rtl/coi/pmt_coi_checkers.f
+
+# Trigger rule across clustering and coincidence: chains of continuations after
+# a vetoed head, a held-off head, and a head below trigger_threshold
+UNIT_TESTS += coi_chain
+
+coi_chain_TOP   := tb_coi_chain
+coi_chain_FILES := dv/unit/coi/tb_coi_chain.sv
+coi_chain_RTL   := rtl/pmt_common.f rtl/pmt_common_checkers.f rtl/csr/pmt_csr.f rtl/cnd/pmt_cnd.f \
+                   rtl/cnd/pmt_cnd_checkers.f rtl/coi/pmt_coi.f rtl/coi/pmt_coi_checkers.f
+coi_chain_PRE   := python3 dv/unit/coi/chain_vectors.py $(BUILD)/test/coi_chain
+coi_chain_ARGS  := +dir=build/test/coi_chain

@@ -1,0 +1,301 @@
+// =============================================================================
+// tb_coi_chain.sv : clustering and coincidence against the chain vectors
+// =============================================================================
+`timescale 1ns / 1ps
+
+module tb_coi_chain;
+  import pmt_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 2_000_000;
+  localparam int SETTLE_CYCLES = 3000;
+  localparam int COUNTERS = 12;
+  localparam int SAMPLES = 32;
+
+  logic                        clk = 1'b0;
+  logic                        reset;
+  cfg_search_t                 cfg_search    [2];
+  cfg_output_t                 cfg_output;
+  logic        [NUM_BEAMS-1:0] no_beams = '0;
+  logic                        tvalid;
+  logic        [         63:0] tdata;
+  logic                        tlast;
+  logic        [          1:0] log_dropped;
+
+  always #5 clk = ~clk;
+
+  pmt_box_if box ();
+  pmt_record_if record ();
+  pmt_offer_if offer ();
+  pmt_record_if record_out ();
+  pmt_count_if cnd_count ();
+  pmt_count_if coi_count ();
+  pmt_log_if cnd_log ();
+  pmt_log_if coi_log ();
+  pmt_scrub_if cnd_scrub ();
+  pmt_scrub_if coi_scrub ();
+
+  pmt_cnd u_cnd (
+      .clk       (clk),
+      .reset     (reset),
+      .cfg_search(cfg_search),
+      .box       (box),
+      .record    (record),
+      .offer     (offer),
+      .count     (cnd_count),
+      .log       (cnd_log),
+      .scrub     (cnd_scrub)
+  );
+
+  pmt_coi u_coi (
+      .clk                  (clk),
+      .reset                (reset),
+      .cfg_output           (cfg_output),
+      .beam_lost            (no_beams),
+      .beam_ahead           (no_beams),
+      .record_in            (record),
+      .offer                (offer),
+      .record_out           (record_out),
+      .m_axis_trigger_tvalid(tvalid),
+      .m_axis_trigger_tready(1'b1),
+      .m_axis_trigger_tdata (tdata),
+      .m_axis_trigger_tlast (tlast),
+      .count                (coi_count),
+      .log                  (coi_log),
+      .scrub                (coi_scrub),
+      .log_dropped          (log_dropped)
+  );
+
+  assign record_out.ready = 1'b1;
+  assign cnd_log.ready    = 1'b1;
+  assign coi_log.ready    = 1'b1;
+  assign cnd_scrub.tick   = 1'b0;
+  assign coi_scrub.tick   = 1'b0;
+
+  int errors = 0;
+
+  task automatic check(input bit ok, input string what);
+    if (!ok) begin
+      errors++;
+      if (errors < 20) $display("mismatch: %s", what);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Expected outputs
+  // ---------------------------------------------------------------------------
+  typedef logic [255:0] message_t;
+
+  string    directory;
+  record_t  expected_records [NUM_BEAMS] [        $];
+  message_t expected_messages[        $];
+  int       expected_counts  [ COUNTERS] [NUM_BEAMS];
+  bit       counted          [ COUNTERS];
+
+  task automatic load_expected();
+    int              handle;
+    string           line;
+    int              beam;
+    int              id;
+    int              value;
+    record_t         record;
+    message_t        message;
+    logic     [63:0] beats   [4];
+
+    handle = $fopen({directory, "/expect.txt"}, "r");
+    if (handle == 0) $fatal(1, "no expect.txt");
+    while ($fgets(
+        line, handle
+    )) begin
+      case (line.substr(
+          0, 0
+      ))
+        "R": begin
+          void'($sscanf(line, "R %d %h", beam, record));
+          expected_records[beam].push_back(record);
+        end
+        "M": begin
+          void'($sscanf(line, "M %h %h %h %h", beats[0], beats[1], beats[2], beats[3]));
+          message = {beats[3], beats[2], beats[1], beats[0]};
+          expected_messages.push_back(message);
+        end
+        "C": begin
+          void'($sscanf(line, "C %d %d %d", id, beam, value));
+          expected_counts[id][beam] = value;
+          counted[id] = 1'b1;
+        end
+        default: ;
+      endcase
+    end
+    $fclose(handle);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Monitors
+  // ---------------------------------------------------------------------------
+  message_t assembling;
+  int       beat_index = 0;
+  int       messages_seen = 0;
+  int       records_seen = 0;
+  int       seen_counts       [COUNTERS][NUM_BEAMS];
+
+  always @(posedge clk) begin
+    if (!reset) begin
+      if (record_out.valid) begin
+        int beam = int'(record_out.record.beam);
+        records_seen++;
+        if (expected_records[beam].size() == 0) begin
+          check(0, $sformatf("unexpected record of beam %0d: %h", beam, record_out.record));
+        end else begin
+          record_t want = expected_records[beam].pop_front();
+          check(record_out.record === want, $sformatf(
+                "beam %0d record %h, expected %h", beam, record_out.record, want));
+        end
+      end
+      if (tvalid) begin
+        assembling[beat_index*64+:64] = tdata;
+        check(tlast === (beat_index == 3), "TLAST on the wrong beat");
+        if (tlast) begin
+          if (expected_messages.size() == 0) begin
+            check(0, $sformatf("unexpected message %h", assembling));
+          end else begin
+            message_t want = expected_messages.pop_front();
+            check(assembling === want, $sformatf("message %h, expected %h", assembling, want));
+          end
+          messages_seen++;
+          beat_index <= 0;
+        end else begin
+          beat_index <= beat_index + 1;
+        end
+      end
+      if (coi_count.valid && int'(coi_count.counter) < COUNTERS) begin
+        seen_counts[coi_count.counter][coi_count.beam]++;
+      end
+      if (coi_log.valid) begin
+        check(0, $sformatf("unexpected coincidence log entry %p", coi_log.event_entry));
+      end
+      check(log_dropped == '0, "log entry dropped");
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Box results
+  // ---------------------------------------------------------------------------
+  // One beam-block: every trial and sample, with the listed events valid
+  task automatic send_block(input int beam, input int block, input bit epoch_start,
+                            input logic [31:0] events[int]);
+    for (int trial = 0; trial < NUM_FINE_TRIALS; trial++) begin
+      for (int sample = 0; sample < SAMPLES; sample ++) begin
+        int key = trial * SAMPLES + sample;
+        @(negedge clk);
+        box.valid          = 1'b1;
+        box.beam           = beam_t'(beam);
+        box.block          = block_t'(block);
+        box.bank           = 1'b0;
+        box.epoch_start    = epoch_start;
+        box.trial          = fine_trial_t'(trial);
+        box.sample         = sample_index_t'(sample);
+        box.snr_valid      = events.exists(key);
+        box.width_index    = events.exists(key) ? width_index_t'(events[key][31:24]) : '0;
+        box.snr            = events.exists(key) ? snr_t'(events[key][15:0]) : '0;
+        box.valid_fraction = events.exists(key) ? 8'(events[key][23:16]) : '0;
+        box.first          = trial == 0 && sample == 0;
+        box.last           = trial == NUM_FINE_TRIALS - 1 && sample == SAMPLES - 1;
+        while (!box.ready) @(negedge clk);
+      end
+    end
+    @(negedge clk);
+    box.valid = 1'b0;
+  endtask
+
+  task automatic run_stimulus();
+    int           handle;
+    string        line;
+    int           beam;
+    int           block;
+    int           epoch_start;
+    int           trial;
+    int           sample;
+    int           width;
+    int           level;
+    int           fraction;
+    bit           open = 1'b0;
+    logic  [31:0] events      [int];
+
+    handle = $fopen({directory, "/stim.txt"}, "r");
+    if (handle == 0) $fatal(1, "no stim.txt");
+    while ($fgets(
+        line, handle
+    )) begin
+      if (line.substr(0, 0) == "B" || line.substr(0, 0) == "X") begin
+        if (open) send_block(beam, block, 1'(epoch_start), events);
+        events.delete();
+        open = line.substr(0, 0) == "B";
+        if (open) void'($sscanf(line, "B %d %d %d", beam, block, epoch_start));
+      end else if (line.substr(0, 0) == "E") begin
+        void'($sscanf(line, "E %d %d %d %d %d", trial, sample, width, level, fraction));
+        events[trial*SAMPLES+sample] = {8'(width), 8'(fraction), 16'(level)};
+      end
+    end
+    $fclose(handle);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+  initial begin
+    if (!$value$plusargs("dir=%s", directory)) directory = ".";
+    for (int bank = 0; bank < 2; bank++) begin
+      cfg_search[bank]                            = '0;
+      cfg_search[bank].detect.candidate_threshold = snr_t'(7 * 128);
+      cfg_search[bank].detect.trigger_threshold   = snr_t'(10 * 128);
+      cfg_search[bank].detect.cluster_trial_gap   = 16'd8;
+      cfg_search[bank].detect.cluster_time_gap    = 8'd8;
+      cfg_search[bank].detect.min_valid_fraction  = 8'd128;
+      cfg_search[bank].detect.variance_reset      = 16'd1025;
+    end
+    cfg_output                 = '0;
+    cfg_output.veto_beams      = 8'd2;
+    cfg_output.decide_deadline = 32'h0100_0000;
+    cfg_output.trigger_holdoff = 16'd16;
+    cfg_output.time_shift      = 2'd0;
+    cfg_output.trial_shift     = 4'd4;
+    box.valid                  = 1'b0;
+    load_expected();
+
+    reset = 1'b1;
+    repeat (5) @(negedge clk);
+    reset = 1'b0;
+    run_stimulus();
+    repeat (SETTLE_CYCLES) @(negedge clk);
+
+    for (int beam = 0; beam < NUM_BEAMS; beam++) begin
+      check(expected_records[beam].size() == 0, $sformatf(
+            "%0d records of beam %0d missing", expected_records[beam].size(), beam));
+    end
+    check(expected_messages.size() == 0, $sformatf("%0d messages missing", expected_messages.size()
+          ));
+    for (int id = 0; id < COUNTERS; id++) begin
+      if (!counted[id]) continue;
+      for (int beam = 0; beam < NUM_BEAMS; beam++) begin
+        check(seen_counts[id][beam] == expected_counts[id][beam], $sformatf(
+              "counter %0d beam %0d is %0d, expected %0d",
+              id,
+              beam,
+              seen_counts[id][beam],
+              expected_counts[id][beam]
+              ));
+      end
+    end
+    $display("%0d records, %0d messages", records_seen, messages_seen);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("TEST FAILED: watchdog");
+    $finish;
+  end
+
+endmodule
