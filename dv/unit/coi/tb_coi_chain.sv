@@ -10,6 +10,7 @@ module tb_coi_chain;
   localparam int SETTLE_CYCLES = 3000;
   localparam int COUNTERS = 12;
   localparam int SAMPLES = 32;
+  localparam int CLEAR_CYCLES = 2048;
 
   logic                        clk = 1'b0;
   logic                        reset;
@@ -92,14 +93,15 @@ module tb_coi_chain;
   bit       counted          [ COUNTERS];
 
   task automatic load_expected();
-    int              handle;
-    string           line;
-    int              beam;
-    int              id;
-    int              value;
-    record_t         record;
-    message_t        message;
-    logic     [63:0] beats   [4];
+    int               handle;
+    string            line;
+    int               beam;
+    int               id;
+    int               value;
+    record_t          record;
+    message_t         message;
+    logic     [ 63:0] beats       [4];
+    logic     [255:0] record_bits;
 
     handle = $fopen({directory, "/expect.txt"}, "r");
     if (handle == 0) $fatal(1, "no expect.txt");
@@ -110,7 +112,8 @@ module tb_coi_chain;
           0, 0
       ))
         "R": begin
-          void'($sscanf(line, "R %d %h", beam, record));
+          void'($sscanf(line, "R %d %h", beam, record_bits));
+          record = record_t'(record_bits);
           expected_records[beam].push_back(record);
         end
         "M": begin
@@ -141,12 +144,14 @@ module tb_coi_chain;
   always @(posedge clk) begin
     if (!reset) begin
       if (record_out.valid) begin
-        int beam = int'(record_out.record.beam);
+        record_t want;
+        beam_t   beam;
+        beam = beam_t'(record_out.record.beam);
         records_seen++;
         if (expected_records[beam].size() == 0) begin
           check(0, $sformatf("unexpected record of beam %0d: %h", beam, record_out.record));
         end else begin
-          record_t want = expected_records[beam].pop_front();
+          want = expected_records[beam].pop_front();
           check(record_out.record === want, $sformatf(
                 "beam %0d record %h, expected %h", beam, record_out.record, want));
         end
@@ -158,8 +163,9 @@ module tb_coi_chain;
           if (expected_messages.size() == 0) begin
             check(0, $sformatf("unexpected message %h", assembling));
           end else begin
-            message_t want = expected_messages.pop_front();
-            check(assembling === want, $sformatf("message %h, expected %h", assembling, want));
+            check(assembling === expected_messages[0], $sformatf(
+                  "message %h, expected %h", assembling, expected_messages[0]));
+            void'(expected_messages.pop_front());
           end
           messages_seen++;
           beat_index <= 0;
@@ -265,6 +271,10 @@ module tb_coi_chain;
     reset = 1'b1;
     repeat (5) @(negedge clk);
     reset = 1'b0;
+
+    // pmt_coi takes no mark during its map clear, and in pmt_top no result
+    // reaches clustering that early
+    repeat (CLEAR_CYCLES + 10) @(negedge clk);
     run_stimulus();
     repeat (SETTLE_CYCLES) @(negedge clk);
 
