@@ -76,9 +76,10 @@ descriptor_errors list of {block}: a double-bit error in the beam-block
                   queue descriptor of beam 2 for that block (reduced size)
 coincidence_errors
                   list of {ram, beam, block}: a double-bit error in the
-                  coincidence map (ram map_mark or map_read) or the record
-                  queue (record_queue) that hits the record of the beam
-                  with its peak in the block (coincidence_event)
+                  coincidence map (ram map_mark or map_read), in the map
+                  and the chain table (map_chain) or in the record queue
+                  (record_queue) that hits the record of the beam with its
+                  peak in the block (coincidence_event)
 ring_drops        true when the host ring is expected to overflow: pmt_dma's
                   counters are left to the testbench
 ecc_words         list of {block, faults}: double-bit errors in single words,
@@ -130,6 +131,9 @@ Output folder
 ``window_fault.txt``, ``tile_fault.txt``
     Only for cases with a live fault: the request to follow and the word to
     corrupt, read by the testbench (+window_fault, +tile_fault).
+``log_overflow.txt``
+    Only for cases with coincidence_errors: the value LOG_OVERFLOW must read
+    at the end, the pmt_coi log entries that are never offered to the log.
 ``trace.txt``
     With --trace only: one line per beam-block in processing order with
     checksums of the coarse and fine sums, the box results and the boxcar
@@ -160,7 +164,8 @@ import pmt_pulses  # noqa: E402
 import pmt_registers  # noqa: E402
 import pmt_tables  # noqa: E402
 from pmt_model_dd import Stage1, Stage2, load_delays, load_plan  # noqa: E402
-from pmt_model_coi import BLOCK_MASK, RECORDS_LOST, Coincidence, CoincidenceSettings  # noqa: E402
+from pmt_model_coi import (BLOCK_MASK, CHAIN_ENTRIES, FLAG_CONTINUATION, RECORDS_LOST, Coincidence,  # noqa: E402
+                           CoincidenceSettings)
 from pmt_model_detect import OPEN_CLUSTERS, Boxcar, Clustering, DetectSettings  # noqa: E402
 from pmt_model_ecc import WordFaults  # noqa: E402
 from pmt_model_ing import Binding, Ingest  # noqa: E402
@@ -681,21 +686,25 @@ def coincidence_event(event: dict, model: Model, first_seq: int, packets, clean:
     """Testbench actions of a double-bit error in the map or the record queue of pmt_coi.
 
     The target is the strongest record of ``beam`` in the fault-free run
-    whose peak lies in ``block``. map_mark corrupts its peak cell while the
+    whose peak lies in ``block``, and for map_chain the strongest
+    continuation. map_mark corrupts its peak cell while the
     stream is held and drained before that block, so the first mark of the
-    block finds the error. map_read and record_queue hold the stream before
-    beam 3's last packet of the next block, as for a descriptor error, and
-    place the error once beams 0 to 2 have finished that block: map_read in
-    the peak cell, after every mark of the block and before the record is
-    decided, and record_queue in the last record written, which must be the
+    block finds the error. map_read, map_chain and record_queue hold the
+    stream before beam 3's last packet of the next block, as for a descriptor
+    error, and place the error once beams 0 to 2 have finished that block:
+    map_read in the peak cell, after every mark of the block and before the
+    record is decided, map_chain there and in the chain table entry of the
+    record, which must be a continuation, and record_queue in the last
+    record written, which must be the
     target, so the beam is 2 and the target is the last record of its
     beam-block. Scrubbing is turned off for the rest of the run.
     """
     ram, beam, block = event["ram"], event["beam"], event["block"]
     peak_block = ((first_seq >> 5) + block) & BLOCK_MASK
-    candidates = [record for record in clean[beam] if (record["peak_seq"] >> 5) & BLOCK_MASK == peak_block]
+    candidates = [record for record in clean[beam] if (record["peak_seq"] >> 5) & BLOCK_MASK == peak_block
+                  and (ram != "map_chain" or record["flags"] & FLAG_CONTINUATION)]
     if not candidates:
-        raise SystemExit(f"beam {beam} has no record with its peak in block {block}")
+        raise SystemExit(f"beam {beam} has no record for a {ram} error with its peak in block {block}")
     target = max(candidates, key=lambda record: record["snr"])
     address = model.coincidence.address(target["peak_seq"], target["peak_trial"])
     scrub_off = f"write {pmt_registers.SCRUB_INTERVAL:04x} 00000000"
@@ -707,11 +716,16 @@ def coincidence_event(event: dict, model: Model, first_seq: int, packets, clean:
         raise SystemExit("map_read and record_queue errors need the four beams of the reduced size")
     last_seq = (first_seq + 32 * (block + 1) + 31) & 0xFFFFFFFF
     hold = next(index for index, packet in enumerate(packets) if packet.beam == 3 and packet.seq == last_seq)
-    if ram == "map_read":
+    if ram in ("map_read", "map_chain"):
         if beam == 3:
-            raise SystemExit("a map_read error needs a record of beams 0 to 2, which wait for beam 3")
+            raise SystemExit(f"a {ram} error needs a record of beams 0 to 2, which wait for beam 3")
         model.frame_hooks.setdefault(hold, []).append(lambda: model.coincidence.corrupt.add(address))
-        return [f"hold {hold}", scrub_off, f"inject coi_map_waiting 2 {address}", "resume"]
+        actions = [f"hold {hold}", scrub_off, f"inject coi_map_waiting 2 {address}"]
+        if ram == "map_chain":
+            entry = (beam, target["chain"] % CHAIN_ENTRIES)
+            model.frame_hooks[hold].append(lambda: model.coincidence.chain_faults.add(entry))
+            actions.append(f"inject coi_chain_waiting 2 {beam * CHAIN_ENTRIES + entry[1]}")
+        return actions + ["resume"]
     if ram == "record_queue":
         if beam != 2 or candidates[-1] is not target:
             raise SystemExit("a record_queue error needs the target to be the last record of beam 2's beam-block")
@@ -864,7 +878,9 @@ def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
         if model.coincidence.reports or case.get("coincidence_errors") or case.get("descriptor_errors"):
             scrub_counts[(UNIT_CSR, ECC_CORRECTED_COI, 0)] = 0
             scrub_counts[(UNIT_CSR, ECC_UNCORRECTABLE_COI, 0)] = model.coincidence.reports
-            model.unit_log += [LogEntry(UNIT_CSR, ECC_UNCORRECTABLE_CODE, 0, COI_SCRUB_PORT)] \
+            # Reports of two RAMs for one record can share one register block entry
+            merged = any(event["ram"] == "map_chain" for event in case.get("coincidence_errors", []))
+            model.unit_log += [LogEntry(UNIT_CSR, ECC_UNCORRECTABLE_CODE, 0, COI_SCRUB_PORT, subset=merged)] \
                 * model.coincidence.reports
         # Records lost in pmt_coi never reach pmt_dma
         for beam in range(config.beams):
@@ -979,6 +995,9 @@ def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
         write_fault_files(folder, model, counter_values)
     elif model.unit_entries():
         write_log(folder, model.unit_entries())
+    if case.get("coincidence_errors"):
+        with open(os.path.join(folder, "log_overflow.txt"), "w") as handle:
+            handle.write(f"{model.coincidence.log_dropped}\n")
     with open(os.path.join(folder, "counters.txt"), "w") as handle:
         for (unit, counter, beam), value in sorted(counter_values.items()):
             handle.write(f"{unit} {counter} {beam} {value}\n")

@@ -24,6 +24,7 @@ class pmt_tb_env;
   bit                       check_log;
   int                       truncated_count       = -1;
   int                       truncated_info        = -1;
+  int                       log_overflow          = -1;
 
   // A counter whose value depends on timing, so the model cannot give it,
   // which must count at least once in some beam (unit 0 = none)
@@ -220,6 +221,7 @@ class pmt_tb_env;
     check_expectations({folder, "/expectations.txt"});
     load_log({folder, "/log.txt"});
     load_required({folder, "/required.txt"});
+    load_log_overflow({folder, "/log_overflow.txt"});
     pmt_tb_log::note("env", $sformatf(
                      "case %s: %0d beats, %0d expected records, %0d expected trigger messages, %0d expected counters",
                      folder,
@@ -593,6 +595,10 @@ class pmt_tb_env;
     dump_log();
     registers.read_okay(REG_LOG_OVERFLOW, value);
     $display("%s: LOG_OVERFLOW reads %0d", phase, value);
+    if (log_overflow >= 0 && value !== 32'(log_overflow)) begin
+      pmt_tb_log::error("env", $sformatf(
+                        "%s: LOG_OVERFLOW reads %0d, expected %0d", phase, value, log_overflow));
+    end
     if (truncated_info >= 0 && truncated_logged != 1) begin
       pmt_tb_log::error("env", $sformatf(
                         "%s: %0d TRUNCATED log entries with info %0d, expected one",
@@ -714,6 +720,18 @@ class pmt_tb_env;
       end
       entry.subset = mode == "subset";
       expected_log.push_back(entry);
+    end
+    $fclose(fd);
+  endfunction
+
+  // Log entries that the model knows are never offered to the log
+  function void load_log_overflow(string path);
+    int fd;
+    log_overflow = -1;
+    fd = $fopen(path, "r");
+    if (fd == 0) return;
+    if ($fscanf(fd, "%d", log_overflow) != 1) begin
+      pmt_tb_log::error("env", $sformatf("bad content in %s", path));
     end
     $fclose(fd);
   endfunction

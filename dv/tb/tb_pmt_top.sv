@@ -288,16 +288,16 @@ module tb_pmt_top #(
   );
 
   // ---------------------------------------------------------------------------
-  // Beam-block queue, record queue and map of pmt_coi
+  // RAMs of pmt_coi
   // ---------------------------------------------------------------------------
   // coi_map corrupts map word WORD at once. The other requests wait until
   // exactly one descriptor sits in the beam-block queue RAM and that
   // descriptor is of block +descriptor_block, then corrupt that descriptor
-  // (coi_block_queue), map word WORD (coi_map_waiting) or the record queue
-  // word written last (coi_record_queue). The block is read back from the
-  // SECDED codeword (59 data bits, 7 check bits and the overall parity),
-  // because descriptors of the block before can still be waiting when the
-  // stream is held.
+  // (coi_block_queue), map word WORD (coi_map_waiting), chain table word
+  // WORD (coi_chain_waiting) or the record queue word written last
+  // (coi_record_queue). The block is read back from the SECDED codeword (59
+  // data bits, 7 check bits and the overall parity), because descriptors of
+  // the block before can still be waiting when the stream is held.
   localparam int BLOCK_QUEUE_WAIT = 60000;
   localparam int QUEUE_DATA_BITS = 59;
   localparam int QUEUE_CODE_BITS = 67;
@@ -357,6 +357,14 @@ module tb_pmt_top #(
                               ));
           end else if (coi_fault_ram == "coi_map_waiting") begin
             flip_map_word(coi_fault_word);
+          end else if (coi_fault_ram == "coi_chain_waiting") begin
+            dut.g_coincidence.u_coi.u_judge.u_chain.u_ram.u_ram.storage[coi_fault_word][0] =
+                ~dut.g_coincidence.u_coi.u_judge.u_chain.u_ram.u_ram.storage[coi_fault_word][0];
+            if (block_queue_bits > 1) begin
+              dut.g_coincidence.u_coi.u_judge.u_chain.u_ram.u_ram.storage[coi_fault_word][1] =
+                  ~dut.g_coincidence.u_coi.u_judge.u_chain.u_ram.u_ram.storage[coi_fault_word][1];
+            end
+            pmt_tb_log::note("inject", $sformatf("chain table word %0d corrupted", coi_fault_word));
           end else if (coi_fault_ram == "coi_record_queue") begin
             word = (int'(dut.g_coincidence.u_coi.u_decide.hold_write_pointer) +
                     $size(dut.g_coincidence.u_coi.u_decide.u_hold_ram.u_ram.storage) - 1) %
@@ -453,7 +461,7 @@ module tb_pmt_top #(
         end
       end
 
-      "coi_block_queue", "coi_map", "coi_map_waiting", "coi_record_queue": begin
+      "coi_block_queue", "coi_map", "coi_map_waiting", "coi_chain_waiting", "coi_record_queue": begin
         if (!ENABLE_COINCIDENCE) begin
           pmt_tb_log::error("inject", $sformatf("no %s without the coincidence unit", ram));
         end else begin

@@ -248,7 +248,7 @@ top_coi_descriptor_ARGS  := +test=stream +case=$(call TB_DIR,top_coi_descriptor)
 # cell of block 7, placed once its record waits for beam 3 to finish block 8
 # (+descriptor_block). Both records get COUNT_UNKNOWN and no trigger, and the
 # later pulses of beams 1 and 2 trigger as usual.
-TOP_TESTS += top_coi_map top_coi_record_lost
+TOP_TESTS += top_coi_map top_coi_record_lost top_coi_chain_error
 
 top_coi_map_TOP   := $(TB_TOP)
 top_coi_map_FILES := $(TB_FILES)
@@ -268,6 +268,18 @@ top_coi_record_lost_PRE   := $(TB_CASES) dv/tests/cases/top_coi_record_lost/case
                              $(call TB_DIR,top_coi_record_lost)
 top_coi_record_lost_ARGS  := +test=stream +case=$(call TB_DIR,top_coi_record_lost) +truncated_count=0 \
                              +descriptor_block=7 +seed=50 +lpddr5_seed=50 +lpddr5_stall=20
+
+# Double-bit errors in the map cell and the chain table entry of beam 2's
+# continuation (peak in block 8), placed while it waits for beam 3 to finish
+# block 9: the map_read entry is logged, the chain_read entry of the same
+# record is not and counts in LOG_OVERFLOW, and both errors are counted
+top_coi_chain_error_TOP   := $(TB_TOP)
+top_coi_chain_error_FILES := $(TB_FILES)
+top_coi_chain_error_RTL   := $(TB_RTL)
+top_coi_chain_error_PRE   := $(TB_CASES) dv/tests/cases/top_coi_chain_error/case.json \
+                             $(call TB_DIR,top_coi_chain_error)
+top_coi_chain_error_ARGS  := +test=stream +case=$(call TB_DIR,top_coi_chain_error) +truncated_count=0 \
+                             +descriptor_block=9 +seed=51 +lpddr5_seed=51 +lpddr5_stall=20
 
 # -----------------------------------------------------------------------------
 # Trigger latency at the full-load pace (make latency, outside CI)
