@@ -261,6 +261,7 @@ class Coincidence:
         elif entry.settled and _serial32(record["peak_seq"], entry.end_seq) <= MAX_BOX_WIDTH \
                 and _signed16(record["snr"]) <= entry.snr:
             judged = False
+            entry.end_seq = record["end_seq"] & 0xFFFFFFFF
             if candidate:
                 self.count(TRIGGERS_HELD_OFF, beam)
         else:

@@ -546,13 +546,16 @@ def _continuation(beam, peak, trial, chain, snr, offered=True, sequence=0):
 def test_chain_suppresses_a_weaker_tail_within_the_span():
     settings = pmt_model_coi.CoincidenceSettings(veto_beams=2, trigger_holdoff=0)
     coincidence = pmt_model_coi.Coincidence(1, 128, settings)
-    # Head ends at 332; 390 lies within 332 + 64, 400 beyond it
+    # Head ends at 332, so 390 lies within its span and moves the chain's end
+    # to 392; 450 lies beyond the head's span but within the moved one, and
+    # 520 lies 68 samples past 452
     coincidence.beam_block(0, 11, [_record(0, 330, 40)], [(330, 40)])
     coincidence.beam_block(0, 12, [_continuation(0, 390, 40, 0, 0x0A00, sequence=1)], [(390, 40)])
-    coincidence.beam_block(0, 13, [_continuation(0, 400, 40, 0, 0x0900, sequence=2)], [(400, 40)])
-    assert [record["flags"] for record in coincidence.records[0]] == [1 << 2, 1, 1 | 1 << 2]
+    coincidence.beam_block(0, 14, [_continuation(0, 450, 40, 0, 0x0900, sequence=2)], [(450, 40)])
+    coincidence.beam_block(0, 16, [_continuation(0, 520, 40, 0, 0x0900, sequence=3)], [(520, 40)])
+    assert [record["flags"] for record in coincidence.records[0]] == [1 << 2, 1, 1, 1 | 1 << 2]
     assert [message["sequence"] for message in coincidence.messages] == [0, 1]
-    assert coincidence.counts == {(1, 0): 2, (2, 0): 1}
+    assert coincidence.counts == {(1, 0): 2, (2, 0): 2}
 
 
 def test_chain_passes_through_a_continuation_not_offered():

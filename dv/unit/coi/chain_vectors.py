@@ -56,7 +56,8 @@ def scenario():
     # Interference vetoed at its head (S/N 30 in beam 0, 15 elsewhere). Beam 0's
     # wide boxes carry the head to the end of block 11, open C1 in block 12
     # (S/N 9, not offered) and C2 of C1 in block 14 (S/N 10.5), whose cell
-    # only beam 0 marks. C2's peak lies 67 samples past the head's end.
+    # only beam 0 marks. C2 lies 67 samples past the head's end but 3 past
+    # C1's, which moved the chain's end.
     for beam in range(NUM_BEAMS):
         add(events, beam, 10, 40, [28], 2, 30 if beam == 0 else 15)
     add(events, 0, 11, 40, range(32), WIDE, 12)
@@ -72,14 +73,12 @@ def scenario():
     add(events, 1, 21, 100, range(32), WIDE, 9)
     add(events, 1, 22, 101, [3], WIDE, 12)
 
-    # Interference vetoed at S/N 40 in beam 3 with a weaker tail (C1), then a
-    # pulse at S/N 12 in overlapping trials 75 samples past the head's end
+    # Interference vetoed at S/N 40 in beam 3, then a 64-sample pulse at S/N 12
+    # in overlapping trials whose peak lies 68 samples past the head's end. Its
+    # box reaches back to the head, so it opens as the head's continuation.
     for beam in range(NUM_BEAMS):
         add(events, beam, 30, 50, [20], 2, 40 if beam == 3 else 15)
-    add(events, 3, 31, 50, range(32), WIDE, 9)
-    add(events, 3, 32, 50, range(21), WIDE, 8)
-    add(events, 3, 33, 50, range(32), WIDE, 7.5)
-    add(events, 3, 34, 52, [10], 3, 12)
+    add(events, 3, 32, 52, [24], WIDE, 12)
 
     # Beam 2: a head below trigger_threshold, a tail that crosses it and
     # triggers, and a weaker tail of that tail, suppressed
