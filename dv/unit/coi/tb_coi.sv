@@ -57,8 +57,11 @@ module tb_coi;
   );
 
   assign record_out.ready = 1'b1;
-  assign log_port.ready   = 1'b1;
-  assign scrub_port.tick  = 1'b0;
+  logic log_ready = 1'b1;
+  int   dropped_seen = 0;
+
+  assign log_port.ready  = log_ready;
+  assign scrub_port.tick = 1'b0;
 
   int errors = 0;
 
@@ -332,7 +335,8 @@ module tb_coi;
       if (count_port.valid && int'(count_port.counter) < COUNTERS) begin
         seen_counts[count_port.counter][count_port.beam]++;
       end
-      if (log_port.valid) seen_logs.push_back(log_port.event_entry);
+      if (log_port.valid && log_port.ready) seen_logs.push_back(log_port.event_entry);
+      dropped_seen += int'(log_dropped);
     end
   end
 
@@ -694,6 +698,38 @@ module tb_coi;
     end
   endtask
 
+  // Six records lost in one beam-block while the log port is held: four
+  // entries fit the log queue and the other two are reported as dropped
+  task automatic log_drops();
+    record_t records[$];
+    record_t none   [$];
+    int      first;
+
+    log_ready = 1'b0;
+    seen_logs.delete();
+    dropped_seen = 0;
+    for (int b = 0; b < NUM_BEAMS; b++) beam_block(b, 140, none);
+    first = int'(dut.u_decide.hold_write_pointer);
+    for (int i = 0; i < 6; i++) records.push_back(make_record(1, at(140, 2 + 4 * i), 10 * i, 0));
+    beam_block(1, 141, records);
+    for (int i = 0; i < 6; i++) begin
+      dut.u_decide.u_hold_ram.u_ram.storage[(first+i)%pmt_coi_pkg::HOLD_DEPTH] ^= 'b11000;
+      expected_counts[RECORDS_LOST][1]++;
+    end
+    for (int b = 0; b < NUM_BEAMS; b++) if (b != 1) beam_block(b, 141, none);
+    repeat (50) @(negedge clk);
+    log_ready = 1'b1;
+    settle();
+    compare_outputs("log drops");
+    if (seen_logs.size() != 4 || dropped_seen != 2) begin
+      fail($sformatf(
+           "log drops: %0d entries logged and %0d dropped, expected 4 and 2",
+           seen_logs.size(),
+           dropped_seen
+           ));
+    end
+  endtask
+
   // Double-bit error in a beam-block descriptor held in the queue RAM
   task automatic damaged_descriptor();
     record_t records [NUM_BEAMS] [$];
@@ -808,6 +844,7 @@ module tb_coi;
     double_bit_errors();
     damaged_descriptor();
     chain_rule();
+    log_drops();
     reset_mid_message();
 
     if (errors == 0) $display("TEST PASSED");

@@ -237,7 +237,7 @@ module tb_csr;
       .scrub_box       (scrub_port[4].requester),
       .scrub_cnd       (scrub_port[5].requester),
       .scrub_coi       (scrub_port[6].requester),
-      .coi_log_dropped (2'b00),
+      .coi_log_dropped (coi_log_dropped),
       .rams_cleared    (rams_cleared),
       .fatal_error     (fatal_error),
       .stage2_busy     (stage2_busy),
@@ -286,6 +286,8 @@ module tb_csr;
   assign delay_table.plan_cost  = 32'h0006_789A;
 
   int errors = 0;
+
+  logic [1:0] coi_log_dropped = 2'b00;
 
   task automatic fail(input string message);
     $display("ERROR at %0t: %s", $time, message);
@@ -1317,6 +1319,19 @@ module tb_csr;
 
     write_expect(LOG_OVERFLOW, 32'h0, OKAY);
     read_expect(LOG_OVERFLOW, 32'h0);
+
+    // Entries that pmt_coi dropped before its port count as overflow
+    write_expect(IRQ_STATUS, 32'hFF, OKAY);
+    @(negedge clk);
+    coi_log_dropped = 2'd3;
+    @(negedge clk);
+    coi_log_dropped = 2'd1;
+    @(negedge clk);
+    coi_log_dropped = 2'd0;
+    read_expect(LOG_OVERFLOW, 32'd4);
+    read_value(IRQ_STATUS, value);
+    if (value[2] !== 1'b1) fail("LOG_OVERFLOW interrupt not set by a coi drop");
+    write_expect(LOG_OVERFLOW, 32'h0, OKAY);
 
     // Own entries: a rejected write logs its address
     write_expect(BANK0, 32'h0, SLVERR);
