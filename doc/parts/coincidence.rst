@@ -204,10 +204,10 @@ Field      Width  Content
 =========  =====  ===========================================================================
 valid      1      the entry was written since reset
 tag        10     n >> 6
-settled    1      the record judged on its own that wrote the entry was vetoed, had
-                  COUNT_UNKNOWN, had its message queued, or was held off in step 2 of
-                  section 3.4
-snr        16 s   peak S/N of the record judged on its own that wrote the entry
+settled    1      the last record of the chain that was not suppressed was vetoed, had
+                  COUNT_UNKNOWN or an entry error, had its message queued, or was held
+                  off in step 2 of section 3.4
+snr        16 s   peak S/N of the last record of the chain that was not suppressed
 end_seq    32     end_seq of the last record of the chain
 =========  =====  ===========================================================================
 
@@ -232,14 +232,14 @@ above. A suppressed continuation writes only its own end_seq into the entry and 
 snr, so the span follows the tail of the event. A continuation judged on its own becomes the
 reference of its chain, so a tail that crosses the threshold after a weak head triggers once, and
 a later tail of that pulse is suppressed against it. A continuation whose entry had a double-bit
-error counts in chain_errors only, also when it is a candidate. Comparisons of snr are signed, and 64 is the widest box (MAX_BOX_WIDTH). Every record
-sees the entries written by all records judged before it, and a record lost to a double-bit error
-(section 7) writes nothing.
+error counts in chain_errors only, also when it is a candidate. Comparisons of snr are signed, and
+64 is the widest box (MAX_BOX_WIDTH). Every record sees the entries written by all records judged
+before it, and a record lost to a double-bit error (section 7) writes nothing.
 
 Decisions of one beam come in block order, and records of a beam-block in release order, so a head
 is judged before its continuations. A continuation that pmt_cnd did not offer is handled like any
-other, so the chain state passes through it. A head's entry is replaced only by the record of chain
-n + 64 of its beam, that is after 64 more records of the beam. An entry is missing when that
+other, so the chain state passes through it. The entry of chain n is replaced only by a record of
+chain n + 64 of its beam, whose head is released 64 records of the beam after the head of chain n. An entry is missing when that
 happened while the chain still lives, after a record-queue error, or when the head was released
 before a reset, and the continuation is then judged on its own and counted in chains_missing. A
 chain that lasts for more than 64 records of its beam (a long smear beside other events) therefore

@@ -467,7 +467,7 @@ An entry is always taken from the served port. If the log is full in that cycle,
 written in the same cycle, the entry is dropped, LOG_OVERFLOW counts it (saturating at 0xFFFFFFFF)
 and IRQ_STATUS.LOG_OVERFLOW is set. Any write to LOG_OVERFLOW clears it, and an entry dropped in
 the cycle of that write counts after the clear (LOG_OVERFLOW then reads 1). LOG_OVERFLOW also adds
-the entries that pmt_coi reports on its log_dropped output (up to two per cycle), which never
+the entries that pmt_coi reports on its log_dropped output (up to three per cycle), which never
 reached its log port, and they set IRQ_STATUS.LOG_OVERFLOW in the same way.
 
 7.3 Log codes of the register block
