@@ -72,3 +72,22 @@ bind pmt_coi_judge pmt_coi_judge_checker u_checker (
                         judge_item.record.peak_seq - holdoff_peak[judge_beam] <
                         32'(trigger_holdoff))
 );
+
+bind pmt_coi_chain pmt_coi_chain_checker #(
+    .ENTRY_W($bits(entry_t))
+) u_checker (
+    .clk             (clk),
+    .reset           (reset),
+    .read_valid      (read_valid),
+    .write_valid     (write_port.valid),
+    .write_address   (write_port.address),
+    .write_entry     (write_port.entry),
+    .compare_address (compare_address),
+    .compare_tag     (compare_chain[$bits(pmt_pkg::chain_t)-1:pmt_coi_pkg::CHAIN_INDEX_W]),
+    .compare_peak    (compare_peak),
+    .compare_snr     (compare_snr),
+    .entry_error     (entry_error),
+    .entry_available (entry_available),
+    .entry_suppresses(entry_suppresses),
+    .entry_snr       (entry_snr)
+);
