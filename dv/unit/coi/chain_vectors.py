@@ -5,15 +5,21 @@
 """Writes box results for pmt_cnd and the pmt_coi outputs that the reference
 model expects for them.
 
-Usage: chain_vectors.py OUTDIR
+Usage: chain_vectors.py OUTDIR [--errors]
+
+With --errors the run goes on to the double-bit errors of blocks 50 to 61.
 
 Every beam gets every block from FIRST_BLOCK to LAST_BLOCK. The events of a
 beam-block are listed after its B line, and the testbench sends every other
 result of the block with snr_valid clear.
 
-stim.txt       B beam block epoch_start, then E trial sample width snr fraction
+stim.txt       B beam block epoch_start, then E trial sample width snr fraction;
+               I ram word: a double-bit error placed in a word of pmt_coi (map,
+               chain or record, the record queue word written last) once the
+               beam-blocks before it are done
 expect.txt     R beam record (64 hex digits), M beat0 beat1 beat2 beat3 (16 hex
-               digits each), C id beam value
+               digits each), C id beam value, L code beam info (hex), D log
+               entries dropped, U double-bit errors reported on the scrub port
 """
 
 import os
@@ -25,13 +31,14 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
 
 import pmt_model  # noqa: E402
-from pmt_model_coi import FOLLOWED_COUNTERS, Coincidence, CoincidenceSettings  # noqa: E402
+from pmt_model_coi import CHAIN_ENTRIES, FOLLOWED_COUNTERS, Coincidence, CoincidenceSettings  # noqa: E402
 from pmt_model_detect import BoxResult, Clustering, DetectSettings  # noqa: E402
 
 NUM_BEAMS = 4
 NUM_TRIALS = 128
 FIRST_BLOCK = 10
-LAST_BLOCK = 47
+FAULT_BLOCK = 50
+LAST_BLOCK = 61
 FRACTION = 200
 WIDE = 6
 
@@ -50,7 +57,7 @@ def add(events, beam, block, trial, samples, width, level):
         events.setdefault((beam, block), []).append((trial, sample, width, snr(level)))
 
 
-def scenario():
+def scenario(errors: bool):
     events = {}
 
     # Interference vetoed at its head (S/N 30 in beam 0, 15 elsewhere). Beam 0's
@@ -87,21 +94,67 @@ def scenario():
     add(events, 2, 42, 91, [4], 3, 12)
     add(events, 2, 43, 91, range(32), WIDE, 7.5)
     add(events, 2, 44, 91, [2], 3, 11)
+    if not errors:
+        return events
+
+    # Double-bit errors: beam 1's cell before its marks (block 50), beam 2's
+    # cell while its record waits (block 52), beam 2's record in the record
+    # queue behind 26 records of beams 0 and 1 (block 55), and the cell and
+    # chain entry of beam 0's continuation (block 59)
+    add(events, 1, 50, 20, [10], 1, 15)
+    add(events, 2, 52, 30, [5], 1, 15)
+    add(events, 2, 55, 40, [8], 1, 15)
+    for beam in (0, 1):
+        for trial in range(0, NUM_TRIALS, 10):
+            add(events, beam, 55, trial, [20], 1, 8)
+    add(events, 0, 57, 60, [20], 1, 15)
+    add(events, 0, 58, 60, range(32), WIDE, 9)
+    add(events, 0, 59, 61, [2], WIDE, 12)
     return events
 
 
-def main(outdir: str) -> int:
+def faults(coincidence: Coincidence, heads: dict):
+    """Errors placed before the beam-block (beam, block), as stimulus lines and in the model."""
+    return {
+        (0, 50): [("map", coincidence.address(50 * 32 + 10, 20))],
+        (3, 53): [("map", coincidence.address(52 * 32 + 5, 30))],
+        (3, 56): [("record", 0)],
+        (3, 60): [("map", coincidence.address(59 * 32 + 2, 61)), ("chain", heads[(0, 57)] % CHAIN_ENTRIES)],
+    }
+
+
+def place(coincidence: Coincidence, ram: str, word: int, beam_block: tuple):
+    if ram == "map":
+        coincidence.corrupt.add(word)
+    elif ram == "chain":
+        coincidence.chain_faults.add((0, word))
+    else:
+        coincidence.lost_records.add((2, beam_block[1]))
+
+
+def main(outdir: str, errors: bool) -> int:
     os.makedirs(outdir, exist_ok=True)
-    events = scenario()
+    events = scenario(errors)
+    last_block = LAST_BLOCK if errors else FAULT_BLOCK - 1
     clustering = Clustering(NUM_BEAMS)
     coincidence = Coincidence(NUM_BEAMS, NUM_TRIALS, OUTPUT)
     stim = []
-    for block in range(FIRST_BLOCK, LAST_BLOCK + 1):
+    placed = {}
+    if errors:
+        placed = {key: value for key, value in faults(coincidence, {(0, 57): 0}).items() if key != (3, 60)}
+    for block in range(FIRST_BLOCK, last_block + 1):
         for beam in range(NUM_BEAMS):
             shape = (NUM_TRIALS, 32)
             result = BoxResult(np.zeros(shape, dtype=bool), np.zeros(shape, dtype=np.int64),
                                np.zeros(shape, dtype=np.int64), np.zeros(shape, dtype=np.int64))
             epoch = int(block == FIRST_BLOCK)
+            if errors and (beam, block) == (3, 60):
+                heads = {(0, 57): next(record["record_sequence"] for record in clustering.records[0]
+                                       if record["peak_seq"] >> 5 == 57)}
+                placed[(3, 60)] = faults(coincidence, heads)[(3, 60)]
+            for ram, word in placed.get((beam, block), []):
+                place(coincidence, ram, word, (beam, block))
+                stim.append(f"I {ram} {word}")
             stim.append(f"B {beam} {block} {epoch}")
             for trial, sample, width, level in sorted(events.get((beam, block), [])):
                 result.snr_valid[trial, sample] = True
@@ -127,7 +180,9 @@ def main(outdir: str) -> int:
         for counter in FOLLOWED_COUNTERS:
             for beam in range(NUM_BEAMS):
                 handle.write(f"C {counter} {beam} {values[(counter, beam)]}\n")
-        handle.write("X\n")
+        for code, beam, info in coincidence.log:
+            handle.write(f"L {code} {beam} {info:08x}\n")
+        handle.write(f"D {coincidence.log_dropped}\nU {coincidence.reports}\nX\n")
 
     for beam, records in enumerate(coincidence.records):
         for record in records:
@@ -139,4 +194,4 @@ def main(outdir: str) -> int:
 
 
 if __name__ == "__main__":
-    sys.exit(main(sys.argv[1]))
+    sys.exit(main(sys.argv[1], "--errors" in sys.argv[2:]))

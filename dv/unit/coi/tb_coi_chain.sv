@@ -86,22 +86,28 @@ module tb_coi_chain;
   // ---------------------------------------------------------------------------
   typedef logic [255:0] message_t;
 
-  string    directory;
-  record_t  expected_records [NUM_BEAMS] [        $];
-  message_t expected_messages[        $];
-  int       expected_counts  [ COUNTERS] [NUM_BEAMS];
-  bit       counted          [ COUNTERS];
+  string      directory;
+  record_t    expected_records     [NUM_BEAMS] [        $];
+  message_t   expected_messages    [        $];
+  int         expected_counts      [ COUNTERS] [NUM_BEAMS];
+  bit         counted              [ COUNTERS];
+  log_event_t expected_logs        [        $];
+  int         expected_dropped = 0;
+  int         expected_reports = 0;
 
   task automatic load_expected();
-    int               handle;
-    string            line;
-    int               beam;
-    int               id;
-    int               value;
-    record_t          record;
-    message_t         message;
-    logic     [ 63:0] beats       [4];
-    logic     [255:0] record_bits;
+    int                 handle;
+    string              line;
+    int                 beam;
+    int                 id;
+    int                 value;
+    record_t            record;
+    message_t           message;
+    logic       [ 63:0] beats       [4];
+    logic       [255:0] record_bits;
+    log_event_t         entry;
+    int                 code;
+    logic       [ 31:0] info;
 
     handle = $fopen({directory, "/expect.txt"}, "r");
     if (handle == 0) $fatal(1, "no expect.txt");
@@ -126,6 +132,13 @@ module tb_coi_chain;
           expected_counts[id][beam] = value;
           counted[id] = 1'b1;
         end
+        "L": begin
+          void'($sscanf(line, "L %d %d %h", code, beam, info));
+          entry = '{unit: UNIT_COI, code: 8'(code), beam: 8'(beam), info: info};
+          expected_logs.push_back(entry);
+        end
+        "D": void'($sscanf(line, "D %d", expected_dropped));
+        "U": void'($sscanf(line, "U %d", expected_reports));
         default: ;
       endcase
     end
@@ -140,6 +153,8 @@ module tb_coi_chain;
   int       messages_seen = 0;
   int       records_seen = 0;
   int       seen_counts       [COUNTERS][NUM_BEAMS];
+  int       dropped_seen = 0;
+  int       reports_seen = 0;
 
   always @(posedge clk) begin
     if (!reset) begin
@@ -177,9 +192,16 @@ module tb_coi_chain;
         seen_counts[coi_count.counter][coi_count.beam]++;
       end
       if (coi_log.valid) begin
-        check(0, $sformatf("unexpected coincidence log entry %p", coi_log.event_entry));
+        if (expected_logs.size() == 0) begin
+          check(0, $sformatf("unexpected log entry %p", coi_log.event_entry));
+        end else begin
+          check(coi_log.event_entry === expected_logs[0], $sformatf(
+                "log entry %p, expected %p", coi_log.event_entry, expected_logs[0]));
+          void'(expected_logs.pop_front());
+        end
       end
-      check(log_dropped == '0, "log entry dropped");
+      dropped_seen += int'(log_dropped);
+      reports_seen += int'(coi_scrub.uncorrectable);
     end
   end
 
@@ -213,6 +235,27 @@ module tb_coi_chain;
     box.valid = 1'b0;
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Double-bit errors in pmt_coi
+  // ---------------------------------------------------------------------------
+  // Placed once the beam-blocks before have left clustering and been judged
+  localparam int IDLE_CYCLES = 300;
+
+  task automatic place_error(input string ram, input int word);
+    repeat (IDLE_CYCLES) @(negedge clk);
+    case (ram)
+      "map":   u_coi.u_map.u_ram.u_ram.storage[word] ^= 'b11;
+      "chain": u_coi.u_judge.u_chain.u_ram.u_ram.storage[word] ^= 'b11;
+      "record": begin
+        word = (int'(u_coi.u_decide.hold_write_pointer) +
+                $size(u_coi.u_decide.u_hold_ram.u_ram.storage) - 1) %
+            $size(u_coi.u_decide.u_hold_ram.u_ram.storage);
+        u_coi.u_decide.u_hold_ram.u_ram.storage[word] ^= 'b11;
+      end
+      default: $fatal(1, $sformatf("unknown RAM %s", ram));
+    endcase
+  endtask
+
   task automatic run_stimulus();
     int           handle;
     string        line;
@@ -225,6 +268,8 @@ module tb_coi_chain;
     int           level;
     int           fraction;
     bit           open = 1'b0;
+    string        ram;
+    int           word;
     logic  [31:0] events      [int];
 
     handle = $fopen({directory, "/stim.txt"}, "r");
@@ -237,6 +282,12 @@ module tb_coi_chain;
         events.delete();
         open = line.substr(0, 0) == "B";
         if (open) void'($sscanf(line, "B %d %d %d", beam, block, epoch_start));
+      end else if (line.substr(0, 0) == "I") begin
+        if (open) send_block(beam, block, 1'(epoch_start), events);
+        events.delete();
+        open = 1'b0;
+        void'($sscanf(line, "I %s %d", ram, word));
+        place_error(ram, word);
       end else if (line.substr(0, 0) == "E") begin
         void'($sscanf(line, "E %d %d %d %d %d", trial, sample, width, level, fraction));
         events[trial*SAMPLES+sample] = {8'(width), 8'(fraction), 16'(level)};
@@ -284,6 +335,11 @@ module tb_coi_chain;
     end
     check(expected_messages.size() == 0, $sformatf("%0d messages missing", expected_messages.size()
           ));
+    check(expected_logs.size() == 0, $sformatf("%0d log entries missing", expected_logs.size()));
+    check(dropped_seen == expected_dropped, $sformatf(
+          "%0d log entries dropped, expected %0d", dropped_seen, expected_dropped));
+    check(reports_seen == expected_reports, $sformatf(
+          "%0d double-bit errors reported, expected %0d", reports_seen, expected_reports));
     for (int id = 0; id < COUNTERS; id++) begin
       if (!counted[id]) continue;
       for (int beam = 0; beam < NUM_BEAMS; beam++) begin

@@ -27,3 +27,19 @@ coi_chain_RTL   := rtl/pmt_common.f rtl/pmt_common_checkers.f rtl/csr/pmt_csr.f 
                    rtl/cnd/pmt_cnd_checkers.f rtl/coi/pmt_coi.f rtl/coi/pmt_coi_checkers.f
 coi_chain_PRE   := python3 dv/unit/coi/chain_vectors.py $(BUILD)/test/coi_chain
 coi_chain_ARGS  := +dir=build/test/coi_chain
+
+# Double-bit errors in the map, the record queue and the chain table on the
+# same two units
+UNIT_TESTS += coi_chain_errors
+
+coi_chain_errors_TOP   := tb_coi_chain
+coi_chain_errors_FILES := $(coi_chain_FILES)
+coi_chain_errors_RTL   := $(coi_chain_RTL)
+coi_chain_errors_PRE   := python3 dv/unit/coi/chain_vectors.py $(BUILD)/test/coi_chain_errors --errors
+coi_chain_errors_ARGS  := +dir=build/test/coi_chain_errors
+
+# Known issue: a record whose map word was rewritten as DAMAGED by a mark
+# with a double-bit error also logs a map_read entry, which Coincidence
+# section 7 gives only for a double-bit error found by the record's own read.
+# Which side changes is not settled.
+KNOWN_ISSUES += coi_chain_errors
