@@ -587,6 +587,46 @@ module tb_coi;
     settle();
     compare_outputs("threshold crossed by a continuation");
 
+    // Two continuations of one chain in one beam-block: the second sees the
+    // entry that the first wrote in the cycle before
+    send_mark(2, at(150, 5), 90);
+    close_block(150);
+    head = chain_record(2, at(150, 5), 90, 0, 7 * 128, at(150, 7));
+    pending[2].push_back(head);
+    send_mark(2, at(151, 2), 91);
+    send_mark(2, at(151, 25), 93);
+    close_block(151);
+    pending[2].push_back(
+        chain_record(2, at(151, 2), 91, 1, 12 * 128, at(151, 4), 1, int'(head.record_sequence)));
+    pending[2].push_back(
+        chain_record(2, at(151, 25), 93, 1, 11 * 128, at(151, 27), 1, int'(head.record_sequence)));
+    close_block(152);
+    settle();
+    compare_outputs("two continuations in one beam-block");
+
+    // The same with one, two and three other records between them, which
+    // reach the second through the write forwarding
+    for (int between = 1; between <= 3; between++) begin
+      int block = 160 + 10 * between;
+      send_mark(3, at(block, 5), 90);
+      close_block(block_t'(block));
+      head = chain_record(3, at(block, 5), 90, 0, 7 * 128, at(block, 7));
+      pending[3].push_back(head);
+      close_block(block_t'(block + 1));
+      pending[3].push_back(
+          chain_record(
+          3, at(block + 2, 2), 91, 1, 12 * 128, at(block + 2, 4), 1, int'(head.record_sequence)));
+      for (int i = 0; i < between; i++) begin
+        pending[3].push_back(make_record(3, at(block + 2, 6 + 4 * i), 20 + 10 * i, 0));
+      end
+      pending[3].push_back(
+          chain_record(
+          3, at(block + 2, 25), 93, 1, 11 * 128, at(block + 2, 27), 1, int'(head.record_sequence)));
+      close_block(block_t'(block + 2));
+      settle();
+      compare_outputs($sformatf("continuations %0d records apart", between + 1));
+    end
+
     // Double-bit error in the chain entry of a head: its continuation gets
     // no message and is logged
     send_mark(0, at(120, 3), 30);
