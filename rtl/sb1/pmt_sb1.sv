@@ -316,8 +316,8 @@ module pmt_sb1 (
     count_pulse[COUNT_TABLE_REJECTS] = reject_pulse;
     count_pulse[COUNT_LOAD_ERRORS] = load_error_pulse;
     count_pulse[COUNT_ECC_CORRECTED]     = entry_corrected || directory_corrected || lanes_corrected
-                                           || scrub.corrected != '0;
-    count_pulse[COUNT_ECC_UNCORRECTABLE] = double_error || scrub.uncorrectable != '0;
+                                           || |scrub.corrected;
+    count_pulse[COUNT_ECC_UNCORRECTABLE] = double_error || |scrub.uncorrectable;
     count_pulse[COUNT_NO_TABLE] = block_last_row && tile_no_plan;
     count_beam[COUNT_NO_TABLE] = tile_token.beam;
     count_pulse[COUNT_INVALID_READS] = invalid_read_pulse;

@@ -267,20 +267,20 @@ module pmt_sb2 (
     for (int id = 0; id < COUNTERS; id++) begin
       count_beam[id] = '0;
     end
-    count_pulse = '0;
-    count_pulse[COUNT_BLOCKS] = block_finished;
-    count_beam[COUNT_BLOCKS] = fine.beam;
-    count_pulse[COUNT_INVALID_UNITS] = group_done && group_bad;
-    count_beam[COUNT_INVALID_UNITS] = group_token.beam;
-    count_pulse[COUNT_TABLE_REJECTS] = reject_pulse;
-    count_pulse[COUNT_LOAD_ERRORS] = load_error_pulse;
-    count_pulse[COUNT_ECC_CORRECTED] = table_corrected || sum_corrected || scrub.corrected != '0;
-    count_pulse[COUNT_ECC_UNCORRECTABLE] = double_error || scrub.uncorrectable != '0;
-    count_pulse[COUNT_NO_TABLE] = no_table_pulse;
-    count_beam[COUNT_NO_TABLE] = no_table_beam;
-    count_pulse[COUNT_INVALID_READS] = invalid_read_pulse;
-    count_beam[COUNT_INVALID_READS] = invalid_read_beam;
-    count_pulse[COUNT_TABLE_REPAIRS] = repair_pulse;
+    count_pulse                          = '0;
+    count_pulse[COUNT_BLOCKS]            = block_finished;
+    count_beam[COUNT_BLOCKS]             = fine.beam;
+    count_pulse[COUNT_INVALID_UNITS]     = group_done && group_bad;
+    count_beam[COUNT_INVALID_UNITS]      = group_token.beam;
+    count_pulse[COUNT_TABLE_REJECTS]     = reject_pulse;
+    count_pulse[COUNT_LOAD_ERRORS]       = load_error_pulse;
+    count_pulse[COUNT_ECC_CORRECTED]     = table_corrected || sum_corrected || |scrub.corrected;
+    count_pulse[COUNT_ECC_UNCORRECTABLE] = double_error || |scrub.uncorrectable;
+    count_pulse[COUNT_NO_TABLE]          = no_table_pulse;
+    count_beam[COUNT_NO_TABLE]           = no_table_beam;
+    count_pulse[COUNT_INVALID_READS]     = invalid_read_pulse;
+    count_beam[COUNT_INVALID_READS]      = invalid_read_beam;
+    count_pulse[COUNT_TABLE_REPAIRS]     = repair_pulse;
   end
 
   always_comb begin
