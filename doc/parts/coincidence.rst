@@ -329,6 +329,8 @@ are handled as follows and are reported on the scrub port as well.
 - Map read for a mark: the word is rewritten as DAMAGED (section 2.2) and a map_mark entry is
   logged.
 - Map read for a record: the record gets COUNT_UNKNOWN (section 3.3) and a map_read entry is logged.
+  A record whose cell holds a DAMAGED word of its block is treated the same way, so it logs a
+  map_read entry as well, although the damage was logged once by its map_mark entry.
 - Record queue: the record is not sent, its trigger is not sent, it counts in records_lost under the
   beam of its beam-block, and a record_lost entry is logged.
 - Beam-block queue: the block and the block_done time of the beam-block are unknown, so it is decided
