@@ -219,8 +219,11 @@ class Coincidence:
             self.count(MAP_ERRORS, beam)
             self.log.append((MAP_READ, beam, address << 16 | peak_block & 0xFFFF))
         elif word is not None and word.block == peak_block and word.damaged:
+            # Logged again, though not reported, after the map_mark entry of the damage
+            map_error = True
             unknown = True
             self.count(MAP_ERRORS, beam)
+            self.log.append((MAP_READ, beam, address << 16 | peak_block & 0xFFFF))
         elif word is not None and block_serial(word.block, peak_block) > 0:
             unknown = True
             self.count(MAP_STALE, beam)

@@ -37,9 +37,3 @@ coi_chain_errors_FILES := $(coi_chain_FILES)
 coi_chain_errors_RTL   := $(coi_chain_RTL)
 coi_chain_errors_PRE   := python3 dv/unit/coi/chain_vectors.py $(BUILD)/test/coi_chain_errors --errors
 coi_chain_errors_ARGS  := +dir=build/test/coi_chain_errors
-
-# Known issue: a record whose map word was rewritten as DAMAGED by a mark
-# with a double-bit error also logs a map_read entry, which Coincidence
-# section 7 gives only for a double-bit error found by the record's own read.
-# Which side changes is not settled.
-KNOWN_ISSUES += coi_chain_errors
