@@ -180,7 +180,8 @@ own, the steps are taken in this order:
    - the message queue holds four messages: the message is dropped, counted in triggers_dropped,
    - otherwise it is queued, and q becomes p.
 
-A suppressed candidate gets no message and is counted in triggers_held_off. The record leaves with
+A suppressed candidate gets no message and is counted in triggers_held_off, also when it is vetoed
+or has COUNT_UNKNOWN, so such a record counts twice. The record leaves with
 TRIGGERED set only when its message was queued, and with TRIGGERED clear in every other case. A
 dropped message does not start a holdoff. trigger_holdoff = 0 turns the holdoff off. The message
 sequence number counts every message that reached step 3 since reset, modulo 2^16, so a gap in the

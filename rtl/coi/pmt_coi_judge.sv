@@ -365,8 +365,9 @@ module pmt_coi_judge
   count_event_t judge_count_entry;
   logic         held_off_counted;
 
-  assign held_off_counted = candidate && !judge_vetoed && !unknown &&
-      (suppressed || (on_own && held_off));
+  // A suppressed candidate counts in triggers_held_off through the chain
+  // event queue, also when it is vetoed or has COUNT_UNKNOWN
+  assign held_off_counted = candidate && !judge_vetoed && !unknown && on_own && held_off;
 
   always_comb begin
     judge_count_push          = 1'b0;
@@ -403,17 +404,26 @@ module pmt_coi_judge
       count_push       <= 1'b0;
       chain_count_push <= 1'b0;
     end else begin
-      count_push       <= judge_count_push;
-      chain_count_push <= judge_record && (chain_error || chain_missing);
+      count_push <= judge_count_push;
+      chain_count_push <= judge_record && (chain_error || chain_missing || (suppressed && candidate));
+    end
+  end
+
+  logic [COUNTER_ID_W-1:0] chain_counter;
+
+  always_comb begin
+    if (chain_error) begin
+      chain_counter = COUNT_CHAIN_ERRORS;
+    end else if (chain_missing) begin
+      chain_counter = COUNT_CHAINS_MISSING;
+    end else begin
+      chain_counter = COUNT_TRIGGERS_HELD_OFF;
     end
   end
 
   always_ff @(posedge clk) begin
     count_entry <= judge_count_entry;
-    chain_count_entry <= '{
-        counter: chain_error ? COUNT_CHAIN_ERRORS : COUNT_CHAINS_MISSING,
-        beam: judge_beam
-    };
+    chain_count_entry <= '{counter: chain_counter, beam: judge_beam};
   end
 
   // ---------------------------------------------------------------------------

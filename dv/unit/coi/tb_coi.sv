@@ -169,7 +169,7 @@ module tb_coi;
     result.flags[RECORD_FLAG_COUNT_UNKNOWN] = unknown;
     if (unknown) expected_counts[MAP_ERRORS][beam]++;
     if (vetoed) expected_counts[VETOED][beam]++;
-    if (candidate && !vetoed && suppressed) begin
+    if (suppressed && record.flags[RECORD_FLAG_TRIGGERED]) begin
       expected_counts[HELD_OFF][beam]++;
     end else if (candidate && !vetoed && on_own) begin
       if (held) begin
