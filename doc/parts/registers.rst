@@ -392,10 +392,12 @@ read-modify-write pipeline, so one increment per cycle from every unit is taken 
 none is lost. Increments of the same counter in consecutive cycles are forwarded inside the pipeline.
 A count port increment with an id above 31 is ignored (and caught by an assertion).
 
-A read of COUNTER_DATA is performed in that unit's bank in the first cycle in which the unit's count
-port carries no increment or carries an increment of the same counter. The value returned includes
-every increment that arrived on the port up to and including that cycle. A read therefore never
-returns a torn value, and an increment that meets a read of the same counter is included in it.
+Every count port is registered at the register block, so an increment reaches its bank one cycle
+after it arrives on the port. A read of COUNTER_DATA is performed in that unit's bank in the first
+cycle in which the bank takes no increment or takes an increment of the same counter. The value
+returned includes every increment that reached the bank up to and including that cycle, that is
+every increment that arrived on the port before it. A read therefore never returns a torn value,
+and an increment that meets a read of the same counter is included in it.
 
 6.3 Clear after reset
 .....................
@@ -461,9 +463,11 @@ Software reads LOG_HEAD and LOG_INFO and then writes LOG_POP. A read never remov
 7.2 Arbitration and overflow
 ............................
 
-The eleven log ports (ten units and the register block itself) are served round-robin, one entry
-per cycle, and ``ready`` goes to the served port only. A port therefore waits at most ten cycles.
-An entry is always taken from the served port. If the log is full in that cycle, even if LOG_POP is
+Each of the ten unit log ports enters through a one-entry register, whose ``ready`` is high while
+it is empty, so neither ``valid`` nor ``ready`` passes through the arbiter, and a unit port takes
+at most one entry every other cycle. The ten registers and the register block's own entries are
+served round-robin, one entry per cycle, so a registered entry waits at most ten cycles. An entry is
+always taken from the served register. If the log is full in that cycle, even if LOG_POP is
 written in the same cycle, the entry is dropped, LOG_OVERFLOW counts it (saturating at 0xFFFFFFFF)
 and IRQ_STATUS.LOG_OVERFLOW is set. Any write to LOG_OVERFLOW clears it, and an entry dropped in
 the cycle of that write counts after the clear (LOG_OVERFLOW then reads 1). LOG_OVERFLOW also adds

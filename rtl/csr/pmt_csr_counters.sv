@@ -96,13 +96,29 @@ module pmt_csr_counters
 
   assign read_address = {read_local, read_beam};
 
+  // Unit count ports are registered here, so that no unit output reaches a
+  // bank through logic in both units
+  logic                     port_valid  [UNIT_PORTS];
+  logic  [COUNTER_ID_W-1:0] port_counter[UNIT_PORTS];
+  beam_t                    port_beam   [UNIT_PORTS];
+
+  always_ff @(posedge clk) begin
+    for (int port = 0; port < UNIT_PORTS; port++) begin
+      if (reset) begin
+        port_valid[port] <= 1'b0;
+      end else begin
+        port_valid[port] <= count_valid[port];
+      end
+      port_counter[port] <= count_counter[port];
+      port_beam[port]    <= count_beam[port];
+    end
+  end
+
   // Ids above the bank's range are ignored here and flagged by the checker
   for (genvar unit = 0; unit < COUNTER_UNITS; unit++) begin : g_bank
     if (unit < UNIT_PORTS) begin : g_port
-      assign bank_increment[unit] = count_valid[unit] && count_counter[unit] < ID_LIMIT;
-      assign bank_increment_addr[unit] = {
-        count_counter[unit][LOCAL_COUNTER_W-1:0], count_beam[unit]
-      };
+      assign bank_increment[unit] = port_valid[unit] && port_counter[unit] < ID_LIMIT;
+      assign bank_increment_addr[unit] = {port_counter[unit][LOCAL_COUNTER_W-1:0], port_beam[unit]};
     end else begin : g_own
       assign bank_increment[unit] = pending_request != '0;
       assign bank_increment_addr[unit] = {own_counter, beam_t'(0)};

@@ -97,9 +97,31 @@ module pmt_csr_log
   log_event_t               chosen;
   logic                     fifo_ready;
 
+  // Unit ports enter through one register each, so that neither valid nor
+  // ready crosses the unit boundary through the arbiter. A port takes an
+  // entry in every other cycle at most, far above any unit's log rate.
+  logic                     held_valid [UNIT_PORTS];
+  log_event_t               held_entry [UNIT_PORTS];
+
+  always_ff @(posedge clk) begin
+    for (int port = 0; port < UNIT_PORTS; port++) begin
+      if (reset) begin
+        held_valid[port] <= 1'b0;
+      end else if (!held_valid[port]) begin
+        held_valid[port] <= log_valid[port];
+      end else if (grant[port]) begin
+        held_valid[port] <= 1'b0;
+      end
+      if (!held_valid[port]) begin
+        held_entry[port] <= log_entry[port];
+      end
+    end
+  end
+
   always_comb begin
     for (int port = 0; port < UNIT_PORTS; port++) begin
-      request[port] = log_valid[port] && !reset;
+      log_ready[port] = !held_valid[port] && !reset;
+      request[port]   = held_valid[port];
     end
     request[UNIT_PORTS] = own_request && !reset;
   end
@@ -117,9 +139,8 @@ module pmt_csr_log
   always_comb begin
     chosen = own_entry;
     for (int port = 0; port < UNIT_PORTS; port++) begin
-      log_ready[port] = grant[port];
       if (grant[port]) begin
-        chosen = log_entry[port];
+        chosen = held_entry[port];
       end
     end
   end
