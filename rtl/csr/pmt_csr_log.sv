@@ -24,6 +24,7 @@ module pmt_csr_log
     output logic       [LOG_COUNT_W-1:0] count,
     output logic                         pushed,
     output logic                         dropped,
+    input  logic       [            1:0] unit_dropped,
     input  logic                         overflow_clear,
     output logic       [           31:0] overflow_count
 );
@@ -96,9 +97,31 @@ module pmt_csr_log
   log_event_t               chosen;
   logic                     fifo_ready;
 
+  // Unit ports enter through one register each, so that neither valid nor
+  // ready crosses the unit boundary through the arbiter. A port takes an
+  // entry in every other cycle at most, far above any unit's log rate.
+  logic                     held_valid [UNIT_PORTS];
+  log_event_t               held_entry [UNIT_PORTS];
+
+  always_ff @(posedge clk) begin
+    for (int port = 0; port < UNIT_PORTS; port++) begin
+      if (reset) begin
+        held_valid[port] <= 1'b0;
+      end else if (!held_valid[port]) begin
+        held_valid[port] <= log_valid[port];
+      end else if (grant[port]) begin
+        held_valid[port] <= 1'b0;
+      end
+      if (!held_valid[port]) begin
+        held_entry[port] <= log_entry[port];
+      end
+    end
+  end
+
   always_comb begin
     for (int port = 0; port < UNIT_PORTS; port++) begin
-      request[port] = log_valid[port] && !reset;
+      log_ready[port] = !held_valid[port] && !reset;
+      request[port]   = held_valid[port];
     end
     request[UNIT_PORTS] = own_request && !reset;
   end
@@ -116,16 +139,19 @@ module pmt_csr_log
   always_comb begin
     chosen = own_entry;
     for (int port = 0; port < UNIT_PORTS; port++) begin
-      log_ready[port] = grant[port];
       if (grant[port]) begin
-        chosen = log_entry[port];
+        chosen = held_entry[port];
       end
     end
   end
 
-  assign own_served = grant[UNIT_PORTS];
-  assign pushed     = (grant != '0) && fifo_ready;
-  assign dropped    = (grant != '0) && !fifo_ready;
+  // Entries that a unit dropped before its log port count as overflow too
+  logic [2:0] dropped_count;
+
+  assign own_served    = grant[UNIT_PORTS];
+  assign pushed        = (grant != '0) && fifo_ready;
+  assign dropped       = ((grant != '0) && !fifo_ready) || unit_dropped != '0;
+  assign dropped_count = 3'((grant != '0) && !fifo_ready) + 3'(unit_dropped);
 
   // ---------------------------------------------------------------------------
   // Log FIFO
@@ -149,9 +175,11 @@ module pmt_csr_log
     if (reset) begin
       overflow_count <= '0;
     end else if (overflow_clear) begin
-      overflow_count <= 32'(dropped);
-    end else if (dropped && overflow_count != 32'hFFFF_FFFF) begin
-      overflow_count <= overflow_count + 1'b1;
+      overflow_count <= 32'(dropped_count);
+    end else begin
+      logic [32:0] sum;
+      sum = 33'(overflow_count) + 33'(dropped_count);
+      overflow_count <= sum[32] ? 32'hFFFF_FFFF : sum[31:0];
     end
   end
 
