@@ -35,9 +35,8 @@ Memory                Unit      Address                    Full       Reduced   
 statistics            pmt_nrm   NC/2 x beam + pair         16,384     512       114
 spectrum buffer       pmt_nrm   NC/32 x half + beat        64         16        256
 pool                  pmt_rob   reorder section 10         69,632     2,176     64
-free list             pmt_rob   FIFO position              544        68        10, 7
 queue                 pmt_rob   FIFO position              544        68        51, 42
-queue beams           pmt_rob   FIFO position              544        68        5, 2
+queue copy            pmt_rob   FIFO position              544        68        15, 9
 tile buffer           pmt_sb1   64 x slot + 4 x row + m    128        128       256
 window cache          pmt_sb2   2 x (S x q + s) + h        256        64        16
 window parameters     pmt_sb2   S x q + s                  128        32        36
@@ -70,10 +69,10 @@ statistics          channel 2 x pair in bits 56:0 and channel 2 x pair + 1 in
 spectrum buffer     normalized channel 32 x beat + i in bits 8i+7:8i
 pool                channel 256k + 8w + i of word w of channel block k in bits
                     8i+7:8i
-free list           buffer number
 queue               channel blocks present (CHANNEL_BLOCKS bits), buffer
                     number, sequence (32 bits), beam, from the low end
-queue beams         beam of the queue entry at the same FIFO position
+queue copy          buffer number and beam, from the low end, of the queue
+                    entry at the same FIFO position
 tile buffer         channel 128T + 32m + i of the tile in bits 8i+7:8i
 window cache        coarse sample: count in bits 5:0, sum in bits 15:6
 window parameters   eight 4-bit offsets, trial 8g + i of the group in bits
@@ -127,10 +126,11 @@ spectrum buffer     by the second pass, after the  the spectrum is invalid, BUFF
 pool                by pmt_nrm, after the packet   the spectrum is invalid, READ_ERROR, and
                     that wrote it                  its input ring block is marked bad, so
                                                    every tile that reads it is invalid
-free list, queue    when the entry reaches the     the buffer is quarantined until the next
-                    head of its FIFO               pool rebuild (reorder sections 10.3 and
-                                                   10.4), and a queue entry's slot leaves
-                                                   flagged
+queue               when the entry reaches the     the slot leaves flagged and its buffer is
+                    head of the queue              released (reorder section 10.4)
+queue copy          when the entry reaches the     none unless the queue word is also in
+                    head of the queue              error, then the buffer is released at
+                                                   the repair (reorder section 10.4)
 tile buffer         by the FDMT of the tile,       series of the tile written from then on
                     after the tile is loaded       are invalid (dedispersion section 3.1)
 window cache,       by the summation of the        the trial group of that beam-block is
@@ -180,8 +180,8 @@ is read at all.
   its next beam-block. Each word found in error counts in table_words_lost,
   whatever the state of its slot, and the restore logs one table_ecc entry
   with their mask.
-- FIFO words of pmt_rob are read only between the read and write pointers of
-  their FIFO. The entry at the head sits in a register and cannot be hit.
+- Queue words of pmt_rob are read only between the read and write pointers
+  of the queue. The entry at the head sits in a register and cannot be hit.
 
 4. Verification notes
 ---------------------
@@ -197,9 +197,8 @@ Memory              Path of the codeword array
 statistics          u_nrm.u_stats.u_ram.u_ram.storage
 spectrum buffer     u_nrm.u_buffer.u_ram.storage
 pool                u_rob.u_pool.u_ram.u_ram.storage
-free list           u_rob.u_free_list.u_ram.u_ram.storage
 queue               u_rob.u_queue.u_ram.u_ram.storage
-queue beams         u_rob.u_queue_tag.u_ram.u_ram.storage
+queue copy          u_rob.u_queue_tag.u_ram.u_ram.storage
 tile buffer         u_sb1.u_lanes.g_bank[b].u_tile_a.u_ram.storage and u_tile_b
 plan table          u_sb1.u_table.u_entries.g_copy[c].u_copy.u_ram.storage
 window cache        u_sb2.u_sum.g_cache[b].u_cache.u_ram.storage
@@ -221,8 +220,8 @@ error.
 ==================  ==============================================================
 Instance            Signals and meaning
 ==================  ==============================================================
-u_rob.u_free_list   read_pointer and write_pointer: words from read_pointer up to
-u_rob.u_queue       write_pointer (exclusive, modulo P) hold entries behind the
+u_rob.u_queue       read_pointer and write_pointer: words from read_pointer up to
+u_rob.u_queue_tag   write_pointer (exclusive, modulo P) hold entries behind the
                     head
 u_sb1.u_fetch       slot_token[s] and slot_tile[s]: the tile in slot s, and
                     slot_loaded[s]: its reads have all been written

@@ -12,9 +12,12 @@ pmt_rob turns the admitted packets of pmt_ing into spectrum slots that leave
 towards pmt_nrm exactly once each, in sequence order per beam. Each beam has a
 window of ROB_WINDOW (16) slots starting at its head. Slot state is kept apart
 from storage. A slot holds one buffer of a shared pool of POOL_BUFFERS
-buffers, taken when the first packet of its spectrum arrives and returned by
-pmt_nrm after it has read the buffer. A spectrum of which no packet arrived
-leaves as a flagged slot without a buffer.
+buffers, taken when the first packet of its spectrum arrives and released
+when pmt_nrm returns it after its last read. Ownership is explicit: a held
+bit per buffer is set when a header takes the buffer and cleared only by a
+release (section 10), and a buffer is taken only while its bit is clear. A
+spectrum of which no packet arrived leaves as a flagged slot without a
+buffer.
 
 A slot leaves the window in three steps. The window head passes it, which is a
 decision about sequence numbers only. The walk then moves its buffer, if it
@@ -66,7 +69,7 @@ pkt                  sink       pmt_pkt_if, admitted packets
 slot                 source     pmt_slot_if, slot tokens, pool reads and buffer returns
 count                source     pmt_count_if, counter increments
 log                  source     pmt_log_if, error-log events
-scrub                responder  pmt_scrub_if, scrub pacing of the four ECC RAMs (section 10.1)
+scrub                responder  pmt_scrub_if, scrub pacing of the three ECC RAMs (section 10.2)
 ===================  =========  ==========================================================
 
 3. Configuration
@@ -165,9 +168,9 @@ beam timeout only in cases 4 to 8.
 The buffer is taken at the header lookup. If the slot already has a buffer, the
 packet writes into it at its channel block. Otherwise a buffer is taken from
 the pool (section 10), and it is placed in the slot at ``done`` in case 7. In
-every other case it is kept as the spare buffer for the next packet, so a
-dropped packet never returns a buffer to the free list. When no buffer is
-free at the header, the packet can only end in cases 1 to 6 or 8.
+every other case, a bad frame included, the buffer is released at ``done``.
+When no buffer is free at the header, the packet can only end in cases 1 to 6
+or 8.
 
 7. Slot release
 ---------------
@@ -291,21 +294,52 @@ quorum) and logged with N.
 
 The pool has POOL_BUFFERS buffers of NUM_CHANNELS/8 words of 64 bits in one
 ECC RAM. Word w of channel block k of buffer f lies at address
-f x (NUM_CHANNELS/8) + 32k + w. Buffers are taken first from the spare buffer,
-then from the free list, a FIFO of buffer numbers, and then from the buffers
-never used since reset, in ascending order. The free list therefore needs no
-initialization of its contents.
+f x (NUM_CHANNELS/8) + 32k + w.
+
+10.1 Ownership
+~~~~~~~~~~~~~~
+
+Every buffer has a held bit in flops. A header lookup that needs a buffer
+takes the lowest-numbered buffer whose held bit is clear and sets the bit. The
+bit is cleared only by one of the releases in the next table, and each held
+buffer is released exactly once.
+
+==========================================  ==========================================
+Release                                     Cycle
+==========================================  ==========================================
+packet that took the buffer is not placed   its ``done`` (cases 1 to 6 and 8, bad
+                                            frames)
+pmt_nrm returns the buffer (free_valid)     the return, after the last read of the
+                                            buffer by pmt_nrm, with or without zero-DM
+queue entry dropped, second copy readable   the drop (section 10.4)
+queue entry lost in both copies             the repair after the queue has drained
+                                            past it (section 10.4)
+reset                                       every buffer
+==========================================  ==========================================
+
+Between its take and its release a buffer is in exactly one place: the
+packet being written, a pending placement, a window slot, the data queue, the
+token register, or pmt_nrm (from the token until free_valid). A buffer lost
+from the data queue in both copies is counted as in the data queue until its
+repair. No RAM word names a buffer that is not held, so a damaged word can
+neither lose a buffer nor hand one out twice.
+
+The lowest clear bit is found by a pipelined search over the bitmap that
+delivers one candidate and is restarted by every take. A buffer released in
+cycle t can be taken by a header lookup from cycle t + 3 on, and a lookup at
+least three cycles after the previous take sees every buffer released three
+or more cycles earlier. Header lookups are at least PACKET_WORDS + 2 cycles
+apart, so the search never delays a lookup.
 
 A buffer is held by pmt_rob from the header lookup until its token is taken
 on pmt_slot_if, and by pmt_nrm from then until free_valid names it. A return
 of a buffer that pmt_nrm does not hold is ignored, counted (FREE_ERROR) and
-logged. A buffer enters the free list only by a return, so a buffer is never
-reused before pmt_nrm has returned it.
+logged. A buffer is therefore never reused before pmt_nrm has returned it.
 
 Pool reads are answered two cycles after read_valid, with read_error set on a
 double-bit error. Reads are accepted in every cycle.
 
-10.1 Clear after reset
+10.2 Clear after reset
 ~~~~~~~~~~~~~~~~~~~~~~
 
 After reset every ECC RAM of pmt_rob is written with zero data, one word per
@@ -318,106 +352,73 @@ port are given in the next table.
 RAM           Words                             Full size    Reduced size
 ============  ================================  ===========  ============
 pool          POOL_BUFFERS x NUM_CHANNELS / 8   69,632       2,176
-free list     POOL_BUFFERS                      544          68
 queue         POOL_BUFFERS                      544          68
-queue beams   POOL_BUFFERS                      544          68
+queue copy    POOL_BUFFERS                      544          68
 ============  ================================  ===========  ============
 
-The pool is cleared in ascending address order, and a buffer never used since
-reset is handed out only after the clear has passed its last word. Until then
-a packet that needs such a buffer and finds no other ends as an overrun
-(case 8 of section 6). In the FIFOs a push during the clear writes at or
-behind the clear address, so a pushed entry is never overwritten. Traffic is
-accepted from the first cycle after reset.
+The pool is cleared in ascending address order, and a buffer is taken only
+after the clear has passed its last word. Until then a packet whose lowest
+free buffer is not yet cleared ends as an overrun (case 8 of section 6). In
+the FIFOs a push during the clear writes at or behind the clear address, so a
+pushed entry is never overwritten. Traffic is accepted from the first cycle
+after reset.
 
-10.2 Pool exhaustion
+10.3 Pool exhaustion
 ~~~~~~~~~~~~~~~~~~~~
 
-Every buffer is in exactly one of these places: free (in the free list or
-never used since reset), the spare buffer, a window slot, the data queue,
-held by pmt_nrm (from the token until free_valid), or quarantined. pmt_nrm
-returns a buffer once its first pass has read it, so while its spectrum port
-is stalled it holds none: it takes tokens until both halves of its spectrum
-buffer are full and has returned their buffers by then. A stalled input ring
-therefore leaves every buffer that is not free in the window, the queue or
-the spare.
+pmt_nrm returns a buffer once its first pass has read it, so while its
+spectrum port is stalled it holds none: it takes tokens until both halves of
+its spectrum buffer are full and has returned their buffers by then. A
+stalled input ring therefore leaves every held buffer in the window, the
+queue or the packet being written.
 
-A packet overruns when, at its header lookup, its slot holds no buffer, no
-spare buffer is kept, the free list is empty and every buffer has been used
-since reset. The first packet of every later spectrum then overruns as well,
-and so does every other packet of a spectrum whose first packet overran,
-until a buffer is returned. Each overrun is counted (OVERRUN) on the packet's
-beam and is not logged. A slot that no packet could write leaves flagged
-without a buffer, in its place in the sequence. A slot that took a buffer
-before the pool ran out keeps it, and its written channel blocks leave as
-data. When pmt_nrm takes tokens again, each returned buffer serves the next
-packet that needs one, in the order of the free list, and overruns stop
-without any other action.
+A packet overruns when, at its header lookup, its slot holds no buffer and no
+buffer can be taken (section 10.1). The first packet of every later spectrum
+then overruns as well, and so does every other packet of a spectrum whose
+first packet overran, until a buffer is released. Each overrun is counted
+(OVERRUN) on the packet's beam and is not logged. A slot that no packet could
+write leaves flagged without a buffer, in its place in the sequence. A slot
+that took a buffer before the pool ran out keeps it, and its written channel
+blocks leave as data. When pmt_nrm takes tokens again, each released buffer
+serves the next packet that needs one, and overruns stop without any other
+action. The pool keeps all POOL_BUFFERS buffers under any number of queue
+errors.
 
-10.3 Double-bit errors in the free list and the queue
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+10.4 Double-bit errors in the data queue
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A free list or data queue entry read with a double-bit error is never used.
-The entry is dropped at the head of its FIFO, so the buffer it named is out of
-use (quarantined) until the next pool rebuild (section 10.4) or reset. No
-other entry can name that buffer, so its data is never handed to pmt_nrm and
-it is never written again. The pool keeps working with one buffer fewer, and
-once fewer than the window needs remain, packets end as overruns. The error
-is reported on the scrub port as uncorrectable, counted (QUARANTINE) and
-logged.
+The data queue keeps a second copy of every entry's beam and buffer number in
+its own ECC RAM (queue copy), written and read in step with the queue. A
+queue entry read with a double-bit error is dropped at the head of the queue.
+Its beam and buffer are taken from the copy, the buffer is released, and the
+slot of the dropped entry leaves as a flagged slot without a buffer by the
+rules of section 7.2. Its place in the sequence is kept, so the slot still
+leaves exactly once and in order, and the data of no other slot is affected.
+The error is reported on the scrub port as uncorrectable, counted
+(QUEUE_ERROR, on the beam of the entry) and logged with info 1. A double-bit
+error in the copy alone is reported on the scrub port and has no other
+effect.
 
-The data queue keeps a second copy of the beam of every entry in its own ECC
-RAM (queue beams), written and read in step with the queue. When a queue
-entry is dropped, its beam is taken from that copy, and the slot of the
-dropped entry then leaves as a flagged slot without a buffer by the rules of
-section 7.2. Its place in the sequence is kept, so the slot still leaves
-exactly once and in order, and the data of no other slot is affected. A
-double-bit error in the copy alone is reported on the scrub port and has no
-other effect.
+An error in both copies of one entry lies outside the single-fault model, but
+it is recovered without a reset. The entry is dropped, reported on the scrub
+port, counted (QUEUE_ERROR, beam 0) and logged with info 2. Its beam and
+buffer are unknown, so its beam keeps counting one queued entry too many, and
+until the repair it sends flagged tokens only while one of its own entries is
+at the head of the queue. The buffer stays held. At the drop pmt_rob notes
+the buffers then in the queue and the queued entries of each beam, and it
+takes off each later entry that leaves the queue. Once every entry that was
+behind the dropped one has left, the noted buffers and entries are exactly
+those of the lost entries: the buffers are released, the entry count of their
+beam is corrected, and the repair is logged (BUFFER_RECOVERED). A second
+entry lost in both copies before the repair renews the note, and one repair
+then recovers both. The slot of the lost entry leaves flagged in its place,
+as for an error in one copy, so every slot of the beam still leaves exactly
+once and in order, and its flagged tokens at most wait for the repair. The
+other beams are not affected.
 
-An error in both copies of one entry lies outside the single-fault model.
-The entry is then dropped without a beam, logged with info 2, and counted on
-beam 0. The beam it belonged to keeps a count of one queued entry too many,
-so it sends flagged tokens only while one of its own entries is at the head
-of the queue. Every time the data queue is empty, the count of every beam is
-set to zero, which repairs it. The dropped slot then leaves flagged in its
-place, so every slot still leaves once and in order, though the flagged ones
-of that beam may leave late.
-
-A drop waits until the count and log of the previous drop of the same FIFO
-have been sent, so no event is lost. Meanwhile the entry stays at the head,
-buffers are taken from the spare buffer or the unused buffers, and tokens of
-other beams that are already eligible may leave.
-
-10.4 Pool rebuild
-~~~~~~~~~~~~~~~~~
-
-The number of a quarantined buffer is unknown, so it cannot be returned by
-itself. Instead the whole pool is rebuilt at the first moment at which no
-buffer is held: every buffer used since reset is then in the free list, the
-spare or quarantine. pmt_rob counts the quarantined buffers and rebuilds the
-pool in the first cycle in which all of the following hold:
-
-- at least one buffer is quarantined,
-- the buffers used since reset equal the free list entries plus the
-  quarantined buffers plus the spare, so no buffer is in a window slot, in
-  the data queue, waiting for placement or held by pmt_nrm,
-- the pool clear after reset has ended,
-- no buffer is taken at a header lookup in that cycle, no FIFO entry is
-  dropped in that cycle, and the counts and logs of earlier drops and
-  rebuilds have been sent.
-
-The rebuild empties the free list, drops the spare and makes every buffer
-count as never used, so buffers are then handed out from buffer 0 in
-ascending order (section 10). Free list entries that the rebuild drops are
-never read, so an error in one of them causes no quarantine (a scrub step may
-still report it). The rebuild is counted (POOL_REBUILD, beam 0) and logged
-with the number of buffers it returned. It changes no slot and no token.
-
-A rebuild needs a pause in the input long enough for pmt_nrm to read every
-spectrum that has arrived. Under uninterrupted input at full load such a
-pause may not come, and the quarantined buffers then stay out of use until
-it does.
+A drop waits until the count and log of the previous drop have been sent, so
+no event is lost. Meanwhile the entry stays at the head, and tokens of other
+beams that are already eligible may leave.
 
 11. Counters and log
 --------------------
@@ -439,32 +440,53 @@ Id   Name           Event
 9    BEAM_LOST      beam declared lost
 10   STREAM_RESYNC  resynchronization
 11   FREE_ERROR     return of a buffer not held by pmt_nrm (beam 0)
-12   LOG_DROPPED    log event dropped because the log FIFO was full (beam of the event)
-13   QUARANTINE     buffer taken out of use after a double-bit error (section 10.3)
-14   POOL_REBUILD   pool rebuilt, quarantined buffers returned (section 10.4, beam 0)
+12   LOG_DROPPED    log event not written (beam of the event)
+13   QUEUE_ERROR    data queue entry dropped after a double-bit error (section 10.4)
 ===  =============  ==============================================================
+
+Id 14 is not used.
 
 The log codes are given in the next table, with the meaning of the 32-bit
 info field.
 
-====  =============  ==========================================
-Code  Name           Info
-====  =============  ==========================================
-1     BEAM_LOST      head of the beam when declared lost
-2     BEAM_AHEAD     sequence of the packet
-3     STREAM_RESYNC  N, the first sequence of the new epoch
-4     FREE_ERROR     buffer number (beam field 0)
-5     BEAM_REJOIN    rejoin sequence R
-6     QUARANTINE     0 free list, 1 queue, 2 queue with the beam unknown
-7     POOL_REBUILD   buffers returned to use (beam field 0)
-====  =============  ==========================================
+====  ================  =============================================
+Code  Name              Info
+====  ================  =============================================
+1     BEAM_LOST         head of the beam when declared lost
+2     BEAM_AHEAD        sequence of the packet
+3     STREAM_RESYNC     N, the first sequence of the new epoch
+4     FREE_ERROR        buffer number (beam field 0)
+5     BEAM_REJOIN       rejoin sequence R
+6     QUEUE_ERROR       1 beam and buffer from the copy, 2 both lost
+7     BUFFER_RECOVERED  buffers released by the repair (beam field 0)
+====  ================  =============================================
 
 BEAM_AHEAD is logged at the first AHEAD packet of a beam and again only after
-the beam has had a WRITTEN packet. QUARANTINE carries the beam of the dropped
-queue entry, or 0. Log events pass a four-entry FIFO. Events that meet take
-it in the order return error, quarantine, packet decision, lost beam, pool
-rebuild. A POOL_REBUILD event waits for room in the FIFO and is never
-dropped.
+the beam has had a WRITTEN packet. QUEUE_ERROR carries the beam of the dropped
+queue entry, or 0 when both copies were lost.
+
+Log events pass a four-entry FIFO. Every event is either written into the
+FIFO or counted in LOG_DROPPED on its beam, and none is lost otherwise. The
+sources behave as given in the next table.
+
+================  ===============================================================
+Event             When the FIFO is full
+================  ===============================================================
+FREE_ERROR        dropped in its cycle
+QUEUE_ERROR       waits for room
+BUFFER_RECOVERED  waits for room
+decision          waits for room in a one-entry register (BEAM_AHEAD,
+                  STREAM_RESYNC, BEAM_REJOIN)
+BEAM_LOST         dropped, the loss itself is declared and counted
+================  ===============================================================
+
+A decision event that arrives while the register still holds an earlier one
+is dropped, so the earlier event is kept. Events that meet take the FIFO in
+the order FREE_ERROR, QUEUE_ERROR, BUFFER_RECOVERED, decision, BEAM_LOST. A
+waiting event lets a BEAM_LOST event behind it through only while the FIFO is
+full, so a stalled log never holds back a loss. Counter increments that wait
+for the counter port are kept, the repeated FREE_ERROR and LOG_DROPPED
+increments of beam 0 as counts of up to 65,535, so no increment is lost.
 
 12. Requests that meet
 ----------------------
@@ -485,16 +507,22 @@ The outcomes where two requests meet on one slot or buffer are listed below.
   entry is free, and the walk of that beam has priority until then. This takes
   at most 17 cycles, well inside the next packet.
 - A buffer returned by pmt_nrm while held by pmt_rob: ignored and logged
-  (section 10).
+  (section 10.1).
+- A release and a take in one cycle: the take uses the candidate found
+  before the release, and the released buffer can be taken three cycles
+  later (section 10.1).
+- A queue repair and an entry leaving the queue in one cycle: the repair
+  happens only once every noted entry has left, so the leaving entry is
+  one pushed after the drop and keeps its buffer.
 - A pool read and a payload write of one buffer cannot meet, because pmt_nrm
   reads only buffers it holds and pmt_rob writes only buffers it holds.
 
 13. Reset
 ---------
 
-Reset empties the window, the queue and the free list, forgets the time base
-and every epoch, and makes every buffer free, including quarantined ones. The
-RAMs are then cleared (section 10.1). Tokens, reads and returns in flight are
+Reset empties the window and the queue, forgets the time base and every
+epoch, and clears every held bit, including those of buffers lost in both
+queue copies. The RAMs are then cleared (section 10.2). Tokens, reads and returns in flight are
 abandoned, because pmt_nrm shares the reset. During reset no token is offered
 and the packet interface is ignored. A packet whose ``start`` comes in the
 first cycle after reset is handled normally.
@@ -509,21 +537,22 @@ slots, blocks of two spectra, max_jump of 3, quorum 2, a sequence modulus of
 16 and a pool of two buffers. Packets are committed in one step. It checks
 exactly-once order per beam with epoch starts, buffer ownership and data
 (the consumer checks that a buffer holds the slot it is sent for), and that a
-window with no step left to take has released everything behind it. At most
-one free list or queue entry per run is lost to a double-bit error (section
-10.3), and the model checks that the quarantined buffer is never referenced
-again and that the slot of a lost queue entry still leaves once, in order. A
-beam times out only while it is live (section 8). Beams are a symmetric set,
-and every state is shifted so that the time base lies in block zero. The
-search is bounded at a depth of 12 rules (about 590,000 states, three
-minutes on one thread), because the full space of three beams runs far past
-five minutes. The models leave
-out channel blocks, bad frames, counters, the log, the commit bank, the RAM
-clear, the pool rebuild (section 10.4), an error in both copies of a queue
-entry with the count repair that follows it, and packets more than three
-spectra from the time base except one far packet (half the sequence space
-away), and they assume that the consumer never lags the window by more than
-one slot.
+window with no step left to take has released everything behind it.
+Ownership is the held bit of section 10.1, and the model checks that a buffer
+is taken only while free, that a held buffer is in exactly one place, and that
+every release clears a set bit. At most one queue entry per run is read with
+a double-bit error, in the main copy or in both copies (section 10.4). The
+model checks that the slot of the dropped entry still leaves once, in order,
+and that the buffer of an entry lost in both copies is released by the
+repair once the entries behind it have left. A beam times out only while it
+is live (section 8). Beams are a symmetric set, and every state is shifted so
+that the time base lies in block zero. The search is bounded at a depth of 12
+rules, because the full space of three beams runs far past five minutes. The
+model leaves out channel blocks, bad frames, counters, the log, the commit
+bank, the RAM clear, the search latency of section 10.1, and packets more
+than three spectra from the time base except one far packet (half the
+sequence space away), and it assumes that the consumer never lags the window
+by more than one slot.
 
 The pipeline model (pmt_rob_pipeline.m) has one beam, a window of two slots,
 two channel blocks, two payload words per packet and a pool of two buffers.
@@ -586,22 +615,27 @@ outage     outage with a dead beam, then a restart at sequence 0 (review case 2)
 model      M1 and M3, and a slide past slots that still hold buffers (T)
 commit     bank switch at a block with a new epoch, one commit_passed pulse
 reset      reset in the middle of a packet, a packet in the first cycle after it
-ecc        double-bit errors in a queue entry and a free list entry while buffers are held
+ecc        double-bit errors in a queue entry, in the queue copy alone, and in five queue entries
+           in turn while every beam is held behind a lost spectrum
 ecc_both   double-bit errors in both copies of a queue entry, then its beam silent
 =========  ===================================================================================
 
 The ecc scenario flips two bits of a queue RAM word while the consumer is
-stalled and two bits of a free list RAM word after the returns, by
-hierarchical writes into the RAM wrappers. It checks that the slot of the
-queue entry leaves flagged and every other slot with its own data, each
-exactly once, the QUARANTINE counts and a pool rebuild after each error. The
-ecc_both scenario also flips the word of the beam copy, so the beam of the
-entry is unknown, and then silences that beam, so that only the count repair
-of an empty queue lets its slots leave. The testbench waits for the pool clear
+stalled, by hierarchical writes into the RAM wrappers. It checks that the
+slot of the queue entry leaves flagged and every other slot with its own
+data, each exactly once, and the QUEUE_ERROR counts. Its last part repeats
+the error on five entries while the windows hold the pool nearly full, and
+checks that no packet overruns afterwards, so every buffer has come back. The
+ecc_both scenario also flips the word of the queue copy, so the beam and
+buffer of the entry are unknown, and then silences that beam, so that only
+the repair lets its slots leave. It checks that the pool is whole again
+afterwards. The testbench waits for the pool clear
 after reset before its first packet in every scenario, because the model does
 not follow the clear.
 
 M2 needs 2^31 spectra and is covered by the protocol model only. The bound
 checker asserts exactly-once order per beam on every token, the token
-handshake, the packet order from pmt_ing, and that the data queue, the free
-list and the log FIFO never overflow.
+handshake, the packet order from pmt_ing, that the data queue and the log FIFO
+are never pushed while full, and buffer ownership: a buffer is taken only
+while free, every release clears a set held bit, and every held buffer is in
+exactly one of the places of section 10.1.
