@@ -615,17 +615,17 @@ outage     outage with a dead beam, then a restart at sequence 0 (review case 2)
 model      M1 and M3, and a slide past slots that still hold buffers (T)
 commit     bank switch at a block with a new epoch, one commit_passed pulse
 reset      reset in the middle of a packet, a packet in the first cycle after it
-ecc        double-bit errors in a queue entry, in the queue copy alone, and in five queue entries
-           in turn while every beam is held behind a lost spectrum
+ecc        double-bit errors in five queue entries in turn and in the queue copy alone, then a
+           pool exhausted by a stalled consumer
 ecc_both   double-bit errors in both copies of a queue entry, then its beam silent
 =========  ===================================================================================
 
 The ecc scenario flips two bits of a queue RAM word while the consumer is
 stalled, by hierarchical writes into the RAM wrappers. It checks that the
 slot of the queue entry leaves flagged and every other slot with its own
-data, each exactly once, and the QUEUE_ERROR counts. Its last part repeats
-the error on five entries while the windows hold the pool nearly full, and
-checks that no packet overruns afterwards, so every buffer has come back. The
+data, each exactly once, and the QUEUE_ERROR counts. It repeats the error on
+five entries and then exhausts the pool, and the OVERRUN counts show that all
+POOL_BUFFERS buffers are in use again. The
 ecc_both scenario also flips the word of the queue copy, so the beam and
 buffer of the entry are unknown, and then silences that beam, so that only
 the repair lets its slots leave. It checks that the pool is whole again

@@ -5,29 +5,50 @@
 module pmt_rob_checker
   import pmt_pkg::*;
 (
-    input logic        clk,
-    input logic        reset,
-    input logic        pkt_start,
-    input logic        pkt_word_valid,
-    input logic        pkt_done,
-    input logic        slot_valid,
-    input logic        slot_ready,
-    input slot_token_t slot_token,
-    input logic        queue_push,
-    input logic        queue_full,
-    input logic        free_list_overfull,
-    input logic        log_overfull,
-    input logic        place_valid,
-    input logic        finish,
-    input logic        decide_place,
-    input logic        place_now,
-    input logic        base_settled,
-    input logic        good_packet,
-    input logic        queue_valid,
-    input logic        tag_valid,
-    input logic        pool_rebuild,
-    input logic        buffers_outside,
-    input logic        window_has_buffer [NUM_BEAMS][ROB_WINDOW]
+    input logic                           clk,
+    input logic                           reset,
+    input logic                           pkt_start,
+    input logic                           pkt_word_valid,
+    input logic                           pkt_done,
+    input logic                           slot_valid,
+    input logic                           slot_ready,
+    input slot_token_t                    slot_token,
+    input logic                           queue_push,
+    input logic                           queue_full,
+    input logic                           log_overfull,
+    input logic                           log_drop,
+    input logic                           log_drop_allowed,
+    input logic                           decide_drop_overwrite,
+    input logic                           backlog_full,
+    input logic                           place_valid,
+    input logic                           finish,
+    input logic                           decide_place,
+    input logic                           place_now,
+    input logic                           base_settled,
+    input logic                           good_packet,
+    input logic                           queue_valid,
+    input logic                           tag_valid,
+    input logic                           tag_head_error,
+    input logic                           queue_head_error,
+    input logic        [POOL_BUFFERS-1:0] held,
+    input logic        [POOL_BUFFERS-1:0] queued,
+    input logic        [POOL_BUFFERS-1:0] noted,
+    input logic        [POOL_BUFFERS-1:0] at_consumer,
+    input logic        [POOL_BUFFERS-1:0] held_set,
+    input logic        [POOL_BUFFERS-1:0] drop_clear,
+    input logic        [POOL_BUFFERS-1:0] free_clear,
+    input logic        [POOL_BUFFERS-1:0] discard_clear,
+    input logic        [POOL_BUFFERS-1:0] repair_clear,
+    input int                             queue_entries,
+    input buffer_t                        queue_head_buffer,
+    input beam_t                          queue_head_beam,
+    input buffer_t                        tag_head_buffer,
+    input beam_t                          tag_head_beam,
+    input logic                           packet_holds,
+    input buffer_t                        packet_buffer,
+    input buffer_t                        place_buffer,
+    input logic                           window_has_buffer    [NUM_BEAMS][ROB_WINDOW],
+    input buffer_t                        window_buffer        [NUM_BEAMS][ROB_WINDOW]
 );
 
   // ---------------------------------------------------------------------------
@@ -81,9 +102,6 @@ module pmt_rob_checker
   queue_never_overflows :
   assert property (@(posedge clk) disable iff (reset) queue_push |-> !queue_full);
 
-  free_list_within_pool :
-  assert property (@(posedge clk) disable iff (reset) !free_list_overfull);
-
   log_fifo_within_depth :
   assert property (@(posedge clk) disable iff (reset) !log_overfull);
 
@@ -94,23 +112,75 @@ module pmt_rob_checker
   assert property (@(posedge clk) disable iff (reset)
       finish && decide_place |-> !place_valid || place_now);
 
+  tag_matches_queue :
+  assert property (@(posedge clk) disable iff (reset)
+      queue_valid && !queue_head_error && !tag_head_error
+      |-> tag_head_buffer == queue_head_buffer && tag_head_beam == queue_head_beam);
+
   // ---------------------------------------------------------------------------
-  // Pool rebuild
+  // Log events and counts
   // ---------------------------------------------------------------------------
-  logic window_holds;
+  log_drop_only_where_counted :
+  assert property (@(posedge clk) disable iff (reset) log_drop |-> log_drop_allowed);
+
+  decision_drop_counted_before_next :
+  assert property (@(posedge clk) disable iff (reset) !decide_drop_overwrite);
+
+  count_backlog_within_range :
+  assert property (@(posedge clk) disable iff (reset) !backlog_full);
+
+  // ---------------------------------------------------------------------------
+  // Buffer ownership
+  // ---------------------------------------------------------------------------
+  taken_only_while_free :
+  assert property (@(posedge clk) disable iff (reset) (held_set & held) == '0);
+
+  released_only_while_held :
+  assert property (@(posedge clk) disable iff (reset)
+      ((drop_clear | free_clear | discard_clear | repair_clear) & ~held) == '0);
+
+  released_once :
+  assert property (@(posedge clk) disable iff (reset)
+      (drop_clear & (free_clear | discard_clear | repair_clear)) == '0
+      && (free_clear & (discard_clear | repair_clear)) == '0
+      && (discard_clear & repair_clear) == '0);
+
+  // Places of each buffer: packet, placement, window slot, queue, token, pmt_nrm
+  int places[POOL_BUFFERS];
 
   always_comb begin
-    window_holds = 1'b0;
-    for (int b = 0; b < NUM_BEAMS; b++) begin
-      for (int s = 0; s < ROB_WINDOW; s++) begin
-        window_holds |= window_has_buffer[b][s];
+    for (int f = 0; f < POOL_BUFFERS; f++) begin
+      places[f] = int'(queued[f]) + int'(at_consumer[f]);
+      places[f] += int'(packet_holds && packet_buffer == buffer_t'(f));
+      places[f] += int'(place_valid && place_buffer == buffer_t'(f));
+      places[f] += int'(slot_valid && slot_token.has_buffer && slot_token.buffer == buffer_t'(f));
+      for (int b = 0; b < NUM_BEAMS; b++) begin
+        for (int s = 0; s < ROB_WINDOW; s++) begin
+          places[f] += int'(window_has_buffer[b][s] && window_buffer[b][s] == buffer_t'(f));
+        end
       end
     end
   end
 
-  rebuild_only_with_no_buffer_held :
-  assert property (@(posedge clk) disable iff (reset)
-      pool_rebuild |-> !buffers_outside && !window_holds && !place_valid);
+  logic placed_once;
+
+  always_comb begin
+    placed_once = 1'b1;
+    for (int f = 0; f < POOL_BUFFERS; f++) begin
+      if (places[f] != int'(held[f])) begin
+        placed_once = 1'b0;
+      end
+    end
+  end
+
+  held_buffer_in_one_place :
+  assert property (@(posedge clk) disable iff (reset) placed_once);
+
+  queue_bitmap_matches_queue :
+  assert property (@(posedge clk) disable iff (reset) $countones(queued) == queue_entries);
+
+  noted_buffers_queued :
+  assert property (@(posedge clk) disable iff (reset) (noted & ~queued) == '0);
 
   // ---------------------------------------------------------------------------
   // Time base

@@ -31,27 +31,24 @@ module pmt_rob
   localparam logic [COUNTER_ID_W-1:0] COUNT_STREAM_RESYNC = 8'd10;
   localparam logic [COUNTER_ID_W-1:0] COUNT_FREE_ERROR = 8'd11;
   localparam logic [COUNTER_ID_W-1:0] COUNT_LOG_DROPPED = 8'd12;
+  localparam logic [COUNTER_ID_W-1:0] COUNT_QUEUE_ERROR = 8'd13;
   localparam logic [7:0] LOG_BEAM_LOST = 8'd1;
-  localparam logic [COUNTER_ID_W-1:0] COUNT_QUARANTINE = 8'd13;
-  localparam logic [COUNTER_ID_W-1:0] COUNT_POOL_REBUILD = 8'd14;
   localparam logic [7:0] LOG_FREE_ERROR = 8'd4;
-  localparam logic [7:0] LOG_QUARANTINE = 8'd6;
-  localparam logic [7:0] LOG_POOL_REBUILD = 8'd7;
-  localparam int QUARANTINE_FREE_LIST = 0;
-  localparam int QUARANTINE_QUEUE = 1;
-  localparam int QUARANTINE_QUEUE_UNKNOWN = 2;
+  localparam logic [7:0] LOG_QUEUE_ERROR = 8'd6;
+  localparam logic [7:0] LOG_BUFFER_RECOVERED = 8'd7;
+  localparam int QUEUE_ERROR_COPY = 1;
+  localparam int QUEUE_ERROR_BOTH = 2;
+  localparam int BACKLOG_W = 16;
 
   // ---------------------------------------------------------------------------
   // Window and decisions
   // ---------------------------------------------------------------------------
-  logic                         free_list_valid;
-  buffer_t                      free_list_buffer;
-  logic                         free_list_pop;
+  logic                         candidate_valid;
+  buffer_t                      candidate;
   logic    [        BUFFER_W:0] pool_cleared;
-  logic                         pool_rebuild;
   logic                         buffer_taken;
-  logic                         spare_held;
-  logic    [        BUFFER_W:0] buffers_used;
+  logic                         drop_release;
+  buffer_t                      drop_buffer;
   logic                         pool_write_enable;
   logic    [   POOL_ADDR_W-1:0] pool_write_address;
   logic    [              63:0] pool_write_data;
@@ -94,14 +91,12 @@ module pmt_rob
       .pkt_word          (pkt.word),
       .pkt_done          (pkt.done),
       .pkt_good          (pkt.good),
-      .free_list_valid   (free_list_valid),
-      .free_list_buffer  (free_list_buffer),
-      .free_list_pop     (free_list_pop),
+      .candidate_valid   (candidate_valid),
+      .candidate         (candidate),
       .pool_cleared      (pool_cleared),
-      .pool_rebuild      (pool_rebuild),
       .buffer_taken      (buffer_taken),
-      .spare_held        (spare_held),
-      .buffers_used      (buffers_used),
+      .drop_release      (drop_release),
+      .drop_buffer       (drop_buffer),
       .pool_write_enable (pool_write_enable),
       .pool_write_address(pool_write_address),
       .pool_write_data   (pool_write_data),
@@ -147,6 +142,7 @@ module pmt_rob
   logic                         queue_discard;
   logic                         tag_valid;
   beam_t                        tag_beam;
+  buffer_t                      tag_buffer;
   logic                         tag_head_error;
   logic                         tag_error;
   logic                         tag_corrected;
@@ -160,8 +156,12 @@ module pmt_rob
   logic                         flagged_valid;
   beam_t                        flagged_beam;
   logic                         flagged_taken;
-  logic    [               3:0] scrub_corrected;
-  logic    [               3:0] scrub_uncorrectable;
+  logic                         entry_lost;
+  logic                         noted_leave;
+  logic                         repair;
+  logic    [       COUNT_W-1:0] repair_buffers;
+  logic    [               2:0] scrub_corrected;
+  logic    [               2:0] scrub_uncorrectable;
 
   assign {queue_beam, queue_seq, queue_buffer, queue_present} = queue_head;
 
@@ -174,7 +174,6 @@ module pmt_rob
       .push(queue_push),
       .push_data({queue_push_beam, queue_push_seq, queue_push_buffer, queue_push_present}),
       .pop(queue_pop),
-      .flush(1'b0),
       .head_valid(queue_valid),
       .head_data(queue_head),
       .head_error(queue_head_error),
@@ -186,27 +185,27 @@ module pmt_rob
       .scrub_uncorrectable(scrub_uncorrectable[0])
   );
 
-  // A second copy of each entry's beam, so that an entry lost to a double-bit
-  // error can still be charged to its beam
+  // A second copy of each entry's beam and buffer, so that an entry lost to a
+  // double-bit error still names both
   pmt_rob_fifo #(
-      .WIDTH(BEAM_W),
+      .WIDTH(BEAM_W + BUFFER_W),
       .DEPTH(POOL_BUFFERS)
   ) u_queue_tag (
       .clk                (clk),
       .reset              (reset),
       .push               (queue_push),
-      .push_data          (queue_push_beam),
+      .push_data          ({queue_push_beam, queue_push_buffer}),
       .pop                (queue_pop),
-      .flush              (1'b0),
       .head_valid         (tag_valid),
-      .head_data          (tag_beam),
+      .head_data          ({tag_beam, tag_buffer}),
       .head_error         (tag_head_error),
+      // Pushed and popped with the queue, so its count is queue_count
       .count              (),
       .corrected          (tag_corrected),
       .error              (tag_error),
       .scrub_tick         (scrub.tick),
-      .scrub_corrected    (scrub_corrected[3]),
-      .scrub_uncorrectable(scrub_uncorrectable[3])
+      .scrub_corrected    (scrub_corrected[2]),
+      .scrub_uncorrectable(scrub_uncorrectable[2])
   );
 
   pmt_rob_emit u_emit (
@@ -226,7 +225,6 @@ module pmt_rob
       .queue_push      (queue_push),
       .queue_push_beam (queue_push_beam),
       .queue_valid     (queue_valid),
-      .queue_empty     (queue_count == '0),
       .queue_beam      (queue_beam),
       .queue_seq       (queue_seq),
       .queue_buffer    (queue_buffer),
@@ -237,6 +235,9 @@ module pmt_rob
       .discard_ready   (discard_ready),
       .queue_pop       (queue_pop),
       .queue_discard   (queue_discard),
+      .entry_lost      (entry_lost),
+      .noted_leave     (noted_leave),
+      .repair          (repair),
       .commit_pending  (commit_pending),
       .commit_block    (commit_block),
       .commit_new_epoch(commit_new_epoch),
@@ -251,100 +252,38 @@ module pmt_rob
   );
 
   // ---------------------------------------------------------------------------
-  // Buffer returns and the free list
+  // Buffer ownership
   // ---------------------------------------------------------------------------
-  // A buffer belongs to pmt_nrm from its token to its return, and only such a return is accepted.
-  logic [POOL_BUFFERS-1:0] at_consumer;
-  logic                    free_accept;
-  logic                    free_reject;
-  logic                    free_error;
-  logic                    free_corrected;
-  logic [     COUNT_W-1:0] free_count;
-  logic                    free_head_valid;
-  logic                    free_head_error;
-  logic                    free_discard;
+  logic free_accept;
+  logic free_reject;
 
-  assign free_accept = slot.free_valid && at_consumer[slot.free_buffer];
-  assign free_reject = slot.free_valid && !at_consumer[slot.free_buffer];
-
-  always_ff @(posedge clk) begin
-    if (reset) begin
-      at_consumer <= '0;
-    end else begin
-      if (slot.valid && slot.ready && slot.token.has_buffer) begin
-        at_consumer[slot.token.buffer] <= 1'b1;
-      end
-      if (free_accept) begin
-        at_consumer[slot.free_buffer] <= 1'b0;
-      end
-    end
-  end
-
-  pmt_rob_fifo #(
-      .WIDTH(BUFFER_W),
-      .DEPTH(POOL_BUFFERS)
-  ) u_free_list (
-      .clk                (clk),
-      .reset              (reset),
-      .push               (free_accept),
-      .push_data          (slot.free_buffer),
-      .pop                (free_list_pop || free_discard),
-      .flush              (pool_rebuild),
-      .head_valid         (free_head_valid),
-      .head_data          (free_list_buffer),
-      .head_error         (free_head_error),
-      .count              (free_count),
-      .corrected          (free_corrected),
-      .error              (free_error),
-      .scrub_tick         (scrub.tick),
-      .scrub_corrected    (scrub_corrected[1]),
-      .scrub_uncorrectable(scrub_uncorrectable[1])
-  );
-
-  // ---------------------------------------------------------------------------
-  // Quarantine
-  // ---------------------------------------------------------------------------
-  // A free list or queue entry with a double-bit error is dropped, so its
-  // buffer leaves use until the next pool rebuild. A queue entry's slot then
-  // leaves flagged. A drop waits until the count and log of the previous one
-  // are out.
-  localparam int COUNT_SOURCES = 9;
-
-  logic [COUNT_SOURCES-1:0] count_grant;
-  logic free_count_pending;
-  logic free_log_pending;
-  logic queue_count_pending;
-  logic queue_log_pending;
-  beam_t queue_drop_beam;
-  logic queue_drop_known;
-
-  assign free_list_valid = free_head_valid && !free_head_error;
-  assign free_discard    = free_head_valid && free_head_error && !free_count_pending && !free_log_pending;
-  assign discard_ready = !queue_count_pending && !queue_log_pending;
-
-  // Rebuild of the pool, which returns the quarantined buffers
-  logic               rebuild_count_pending;
-  logic               rebuild_log_pending;
-  logic [COUNT_W-1:0] rebuild_buffers;
-  logic [COUNT_W-1:0] rebuilt_buffers;
-  logic               rebuild_hold;
-
-  assign rebuild_hold = free_count_pending || free_log_pending || queue_count_pending ||
-      queue_log_pending || rebuild_count_pending || rebuild_log_pending;
-
-  pmt_rob_rebuild u_rebuild (
-      .clk            (clk),
-      .reset          (reset),
-      .buffers_used   (buffers_used),
-      .pool_cleared   (pool_cleared),
-      .free_count     (free_count),
-      .spare_held     (spare_held),
-      .buffer_taken   (buffer_taken),
-      .free_discard   (free_discard),
-      .queue_discard  (queue_discard),
-      .reports_pending(rebuild_hold),
-      .rebuild        (pool_rebuild),
-      .rebuild_buffers(rebuild_buffers)
+  pmt_rob_owner u_owner (
+      .clk              (clk),
+      .reset            (reset),
+      .candidate_valid  (candidate_valid),
+      .candidate        (candidate),
+      .take             (buffer_taken),
+      .drop_release     (drop_release),
+      .drop_buffer      (drop_buffer),
+      .queue_push       (queue_push),
+      .queue_push_buffer(queue_push_buffer),
+      .queue_pop        (queue_pop),
+      .queue_discard    (queue_discard),
+      .queue_head_error (queue_head_error),
+      .queue_head_buffer(queue_buffer),
+      .tag_head_error   (tag_head_error),
+      .tag_head_buffer  (tag_buffer),
+      .queue_count      (queue_count),
+      .token_taken      (slot.valid && slot.ready && slot.token.has_buffer),
+      .token_buffer     (slot.token.buffer),
+      .free_valid       (slot.free_valid),
+      .free_buffer      (slot.free_buffer),
+      .free_accept      (free_accept),
+      .free_reject      (free_reject),
+      .entry_lost       (entry_lost),
+      .noted_leave      (noted_leave),
+      .repair           (repair),
+      .repair_buffers   (repair_buffers)
   );
 
   // ---------------------------------------------------------------------------
@@ -365,21 +304,19 @@ module pmt_rob
       .read_corrected     (pool_corrected),
       .cleared_buffers    (pool_cleared),
       .scrub_tick         (scrub.tick),
-      .scrub_corrected    (scrub_corrected[2]),
-      .scrub_uncorrectable(scrub_uncorrectable[2])
+      .scrub_corrected    (scrub_corrected[1]),
+      .scrub_uncorrectable(scrub_uncorrectable[1])
   );
 
-  // Reports of the four RAMs leave one per cycle, so each one counts
-  logic [7:0] ecc_fixes;
-  logic [7:0] ecc_losses;
+  // Reports of the three RAMs leave one per cycle, so each one counts
+  logic [5:0] ecc_fixes;
+  logic [5:0] ecc_losses;
 
-  assign ecc_fixes = {
-    scrub_corrected, queue_corrected, free_corrected, pool_corrected, tag_corrected
-  };
-  assign ecc_losses = {scrub_uncorrectable, queue_error, free_error, tag_error, 1'b0};
+  assign ecc_fixes  = {scrub_corrected, queue_corrected, pool_corrected, tag_corrected};
+  assign ecc_losses = {scrub_uncorrectable, queue_error, tag_error, 1'b0};
 
   pmt_scrub_report #(
-      .SOURCES(8)
+      .SOURCES(6)
   ) u_scrub_report (
       .clk             (clk),
       .reset           (reset),
@@ -390,19 +327,45 @@ module pmt_rob
   );
 
   // ---------------------------------------------------------------------------
-  // Log events: a return error, a quarantine, a decision, then a lost beam
+  // Queue errors and repairs
   // ---------------------------------------------------------------------------
+  // A drop waits until the count and log of the previous drop and repair are out
+  localparam int COUNT_SOURCES = 9;
+
+  logic  [COUNT_SOURCES-1:0] count_grant;
+  logic                      queue_count_pending;
+  logic                      queue_log_pending;
+  beam_t                     queue_drop_beam;
+  logic                      queue_drop_known;
+  logic                      recover_log_pending;
+  logic  [      COUNT_W-1:0] recovered_buffers;
+
+  assign discard_ready = !queue_count_pending && !queue_log_pending && !recover_log_pending;
+
+  // ---------------------------------------------------------------------------
+  // Log events
+  // ---------------------------------------------------------------------------
+  // A return error cannot wait and is dropped when the FIFO is full. Queue
+  // errors, repairs and decisions wait for room. A loss is dropped when the
+  // FIFO is full, so a stalled log never holds back a declaration. Every drop
+  // is counted in LOG_DROPPED.
   logic       [             2:0] log_fill;
   logic                          log_in_valid;
   logic                          log_in_ready;
   log_event_t                    log_in;
-  logic                          log_drop;
-  beam_t                         log_drop_beam;
   logic                          decide_log_pending;
   log_event_t                    decide_log_event;
-  logic                          free_error_pending;
-  logic                          log_drop_pending;
-  beam_t                         log_drop_pending_beam;
+  logic                          queue_log_take;
+  logic                          recover_log_take;
+  logic                          decide_log_take;
+  logic                          lost_take;
+  logic                          waiting_log;
+  logic                          decide_drop_pending;
+  beam_t                         decide_drop_beam;
+  logic                          lost_drop_pending;
+  beam_t                         lost_drop_beam;
+  logic       [   BACKLOG_W-1:0] free_error_backlog;
+  logic       [   BACKLOG_W-1:0] free_drop_backlog;
   logic                          decide_pending;
   logic       [COUNTER_ID_W-1:0] decide_pending_counter;
   beam_t                         decide_pending_beam;
@@ -410,109 +373,95 @@ module pmt_rob
   beam_t                         resync_pending_beam;
   logic                          lost_pending;
   beam_t                         lost_pending_beam;
-  logic                          decide_log_take;
-  logic                          lost_take;
-  logic                          log_blocked;
-  logic                          free_log_take;
-  logic                          queue_log_take;
-  logic                          rebuild_log_take;
 
-  // An event that would be dropped while an earlier drop is still uncounted waits
-  assign log_blocked = !log_in_ready && log_drop_pending;
-  assign free_log_take = free_log_pending && !free_reject && !log_blocked;
-  assign queue_log_take = queue_log_pending && !free_reject && !free_log_pending && !log_blocked;
-  assign decide_log_take = decide_log_pending && !free_reject && !free_log_pending
-      && !queue_log_pending;
-  assign lost_take = lost_valid && !free_reject && !free_log_pending && !queue_log_pending
-      && !decide_log_pending && !lost_pending && !log_blocked;
+  assign waiting_log = queue_log_pending || recover_log_pending || decide_log_pending;
+  assign queue_log_take = queue_log_pending && log_in_ready && !free_reject;
+  assign recover_log_take = recover_log_pending && log_in_ready && !free_reject && !queue_log_pending;
+  assign decide_log_take = decide_log_pending && log_in_ready && !free_reject && !queue_log_pending
+      && !recover_log_pending;
+  assign lost_take = lost_valid && !lost_pending && !lost_drop_pending && !free_reject
+      && (!log_in_ready || !waiting_log);
   assign lost_ready = lost_take;
-  assign rebuild_log_take = rebuild_log_pending && !free_reject && !free_log_pending &&
-      !queue_log_pending && !decide_log_pending && !lost_valid && log_in_ready;
 
   always_comb begin
-    log_in_valid = 1'b0;
+    log_in_valid = 1'b1;
     log_in       = '{unit: UNIT_ROB, code: LOG_FREE_ERROR, beam: 8'd0, info: 32'(slot.free_buffer)};
     if (free_reject) begin
       log_in_valid = 1'b1;
-    end else if (free_log_pending) begin
-      log_in_valid = free_log_take;
+    end else if (queue_log_take) begin
       log_in = '{
           unit: UNIT_ROB,
-          code: LOG_QUARANTINE,
-          beam: 8'd0,
-          info: 32'(QUARANTINE_FREE_LIST)
-      };
-    end else if (queue_log_pending) begin
-      log_in_valid = queue_log_take;
-      log_in = '{
-          unit: UNIT_ROB,
-          code: LOG_QUARANTINE,
+          code: LOG_QUEUE_ERROR,
           beam: 8'(queue_drop_beam),
-          info: queue_drop_known ? 32'(QUARANTINE_QUEUE) : 32'(QUARANTINE_QUEUE_UNKNOWN)
+          info: queue_drop_known ? 32'(QUEUE_ERROR_COPY) : 32'(QUEUE_ERROR_BOTH)
       };
-    end else if (decide_log_pending) begin
-      log_in_valid = 1'b1;
-      log_in       = decide_log_event;
-    end else if (lost_valid) begin
-      log_in_valid = lost_take;
-      log_in       = '{unit: UNIT_ROB, code: LOG_BEAM_LOST, beam: 8'(lost_beam), info: lost_head};
-    end else if (rebuild_log_pending) begin
-      log_in_valid = rebuild_log_take;
+    end else if (recover_log_take) begin
       log_in = '{
           unit: UNIT_ROB,
-          code: LOG_POOL_REBUILD,
+          code: LOG_BUFFER_RECOVERED,
           beam: 8'd0,
-          info: 32'(rebuilt_buffers)
+          info: 32'(recovered_buffers)
       };
+    end else if (decide_log_take) begin
+      log_in = decide_log_event;
+    end else if (lost_take) begin
+      log_in = '{unit: UNIT_ROB, code: LOG_BEAM_LOST, beam: 8'(lost_beam), info: lost_head};
+    end else begin
+      log_in_valid = 1'b0;
     end
   end
 
-  assign log_drop      = log_in_valid && !log_in_ready;
-  assign log_drop_beam = beam_t'(log_in.beam);
-
+  // The decision register keeps the older event, and a newer one is dropped
   always_ff @(posedge clk) begin
     if (reset) begin
-      decide_log_pending <= 1'b0;
-      decide_log_event   <= '0;
+      decide_log_pending  <= 1'b0;
+      decide_log_event    <= '0;
+      decide_drop_pending <= 1'b0;
+      decide_drop_beam    <= '0;
+      lost_drop_pending   <= 1'b0;
+      lost_drop_beam      <= '0;
     end else begin
       if (decide_log_take) begin
         decide_log_pending <= 1'b0;
       end
+      if (count_grant[0]) begin
+        decide_drop_pending <= 1'b0;
+      end
       if (decide_log_valid) begin
-        decide_log_pending <= 1'b1;
-        decide_log_event <= '{
-            unit: UNIT_ROB,
-            code: decide_log_code,
-            beam: 8'(decide_beam),
-            info: decide_log_info
-        };
+        if (decide_log_pending && !decide_log_take) begin
+          decide_drop_pending <= 1'b1;
+          decide_drop_beam    <= decide_beam;
+        end else begin
+          decide_log_pending <= 1'b1;
+          decide_log_event <= '{
+              unit: UNIT_ROB,
+              code: decide_log_code,
+              beam: 8'(decide_beam),
+              info: decide_log_info
+          };
+        end
+      end
+
+      if (count_grant[1]) begin
+        lost_drop_pending <= 1'b0;
+      end
+      if (lost_take && !log_in_ready) begin
+        lost_drop_pending <= 1'b1;
+        lost_drop_beam    <= lost_beam;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (reset) begin
-      free_count_pending    <= 1'b0;
-      free_log_pending      <= 1'b0;
-      queue_count_pending   <= 1'b0;
-      queue_log_pending     <= 1'b0;
-      queue_drop_beam       <= '0;
-      queue_drop_known      <= 1'b0;
-      rebuild_count_pending <= 1'b0;
-      rebuild_log_pending   <= 1'b0;
-      rebuilt_buffers       <= '0;
+      queue_count_pending <= 1'b0;
+      queue_log_pending   <= 1'b0;
+      queue_drop_beam     <= '0;
+      queue_drop_known    <= 1'b0;
+      recover_log_pending <= 1'b0;
+      recovered_buffers   <= '0;
     end else begin
-      if (count_grant[2]) begin
-        free_count_pending <= 1'b0;
-      end
-      if (free_log_take) begin
-        free_log_pending <= 1'b0;
-      end
-      if (free_discard) begin
-        free_count_pending <= 1'b1;
-        free_log_pending   <= 1'b1;
-      end
-      if (count_grant[3]) begin
+      if (count_grant[5]) begin
         queue_count_pending <= 1'b0;
       end
       if (queue_log_take) begin
@@ -524,16 +473,12 @@ module pmt_rob
         queue_drop_beam     <= tag_head_error ? '0 : tag_beam;
         queue_drop_known    <= !tag_head_error;
       end
-      if (count_grant[8]) begin
-        rebuild_count_pending <= 1'b0;
+      if (recover_log_take) begin
+        recover_log_pending <= 1'b0;
       end
-      if (rebuild_log_take) begin
-        rebuild_log_pending <= 1'b0;
-      end
-      if (pool_rebuild) begin
-        rebuild_count_pending <= 1'b1;
-        rebuild_log_pending   <= 1'b1;
-        rebuilt_buffers       <= rebuild_buffers;
+      if (repair) begin
+        recover_log_pending <= 1'b1;
+        recovered_buffers   <= repair_buffers;
       end
     end
   end
@@ -556,29 +501,30 @@ module pmt_rob
   // ---------------------------------------------------------------------------
   // Counter increments, one per cycle, by fixed priority
   // ---------------------------------------------------------------------------
+  // Sources that can repeat before their grant keep a backlog count, and the
+  // others are single events spaced wider than their wait
   always_comb begin
     logic [COUNT_SOURCES-1:0] request;
     request = {
-      rebuild_count_pending,
       flagged_valid,
+      free_drop_backlog != '0,
+      free_error_backlog != '0,
+      queue_count_pending,
       lost_pending,
       resync_pending,
       decide_pending,
-      queue_count_pending,
-      free_count_pending,
-      log_drop_pending,
-      free_error_pending
+      lost_drop_pending,
+      decide_drop_pending
     };
     count_grant = request & ~(request - 1'b1);
   end
 
-  assign flagged_taken = count_grant[7];
+  assign flagged_taken = count_grant[8];
 
   always_ff @(posedge clk) begin
     if (reset) begin
-      free_error_pending     <= 1'b0;
-      log_drop_pending       <= 1'b0;
-      log_drop_pending_beam  <= '0;
+      free_error_backlog     <= '0;
+      free_drop_backlog      <= '0;
       decide_pending         <= 1'b0;
       decide_pending_counter <= '0;
       decide_pending_beam    <= '0;
@@ -593,54 +539,51 @@ module pmt_rob
       count.valid <= |count_grant;
       case (1'b1)
         count_grant[0]: begin
-          count.counter <= COUNT_FREE_ERROR;
-          count.beam    <= '0;
+          count.counter <= COUNT_LOG_DROPPED;
+          count.beam    <= decide_drop_beam;
         end
         count_grant[1]: begin
           count.counter <= COUNT_LOG_DROPPED;
-          count.beam    <= log_drop_pending_beam;
+          count.beam    <= lost_drop_beam;
         end
         count_grant[2]: begin
-          count.counter <= COUNT_QUARANTINE;
-          count.beam    <= '0;
-        end
-        count_grant[3]: begin
-          count.counter <= COUNT_QUARANTINE;
-          count.beam    <= queue_drop_beam;
-        end
-        count_grant[4]: begin
           count.counter <= decide_pending_counter;
           count.beam    <= decide_pending_beam;
         end
-        count_grant[5]: begin
+        count_grant[3]: begin
           count.counter <= COUNT_STREAM_RESYNC;
           count.beam    <= resync_pending_beam;
         end
-        count_grant[6]: begin
+        count_grant[4]: begin
           count.counter <= COUNT_BEAM_LOST;
           count.beam    <= lost_pending_beam;
         end
+        count_grant[5]: begin
+          count.counter <= COUNT_QUEUE_ERROR;
+          count.beam    <= queue_drop_beam;
+        end
+        count_grant[6]: begin
+          count.counter <= COUNT_FREE_ERROR;
+          count.beam    <= '0;
+        end
         count_grant[7]: begin
-          count.counter <= COUNT_SLOT_FLAGGED;
-          count.beam    <= flagged_beam;
+          count.counter <= COUNT_LOG_DROPPED;
+          count.beam    <= '0;
         end
         count_grant[8]: begin
-          count.counter <= COUNT_POOL_REBUILD;
-          count.beam    <= '0;
+          count.counter <= COUNT_SLOT_FLAGGED;
+          count.beam    <= flagged_beam;
         end
         default: begin
         end
       endcase
 
-      free_error_pending <= free_reject;
-      if (count_grant[1]) begin
-        log_drop_pending <= 1'b0;
-      end
-      if (log_drop) begin
-        log_drop_pending      <= 1'b1;
-        log_drop_pending_beam <= log_drop_beam;
-      end
-      if (count_grant[4]) begin
+      free_error_backlog <= free_error_backlog + BACKLOG_W'(free_reject)
+          - BACKLOG_W'(count_grant[6]);
+      free_drop_backlog <= free_drop_backlog + BACKLOG_W'(free_reject && !log_in_ready)
+          - BACKLOG_W'(count_grant[7]);
+
+      if (count_grant[2]) begin
         decide_pending <= 1'b0;
       end
       if (decide_valid) begin
@@ -648,17 +591,17 @@ module pmt_rob
         decide_pending_counter <= decide_counter;
         decide_pending_beam    <= decide_beam;
       end
-      if (count_grant[5]) begin
+      if (count_grant[3]) begin
         resync_pending <= 1'b0;
       end
       if (resync_fire) begin
         resync_pending      <= 1'b1;
         resync_pending_beam <= decide_beam;
       end
-      if (count_grant[6]) begin
+      if (count_grant[4]) begin
         lost_pending <= 1'b0;
       end
-      if (lost_ready) begin
+      if (lost_take) begin
         lost_pending      <= 1'b1;
         lost_pending_beam <= lost_beam;
       end

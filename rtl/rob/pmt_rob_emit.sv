@@ -24,7 +24,6 @@ module pmt_rob_emit
     input  logic                             queue_push,
     input  beam_t                            queue_push_beam,
     input  logic                             queue_valid,
-    input  logic                             queue_empty,
     input  beam_t                            queue_beam,
     input  seq_t                             queue_seq,
     input  buffer_t                          queue_buffer,
@@ -35,6 +34,10 @@ module pmt_rob_emit
     input  logic                             discard_ready,
     output logic                             queue_pop,
     output logic                             queue_discard,
+    // Repair after an entry lost in both copies
+    input  logic                             entry_lost,
+    input  logic                             noted_leave,
+    input  logic                             repair,
     // Commit
     input  logic                             commit_pending,
     input  block_t                           commit_block,
@@ -63,6 +66,7 @@ module pmt_rob_emit
   logic                  marker_valid  [NUM_BEAMS];
   seq_t                  marker_seq    [NUM_BEAMS];
   logic  [   BUFFER_W:0] queued        [NUM_BEAMS];
+  logic  [   BUFFER_W:0] noted         [NUM_BEAMS];
   seq_t                  next_start;
   logic                  passed_sent;
 
@@ -184,6 +188,7 @@ module pmt_rob_emit
         marker_valid[c] <= 1'b0;
         marker_seq[c]   <= '0;
         queued[c]       <= '0;
+        noted[c]        <= '0;
       end
     end else begin
       passed_sent <= commit_pending && (passed_sent || all_passed);
@@ -218,14 +223,22 @@ module pmt_rob_emit
 
       // Queue occupancy per beam
       // The push arrives late from the walk, so it only selects between two
-      // counts formed without it. An empty queue sets every count to zero,
-      // which repairs the count of a beam whose entry was dropped with its beam
-      // unknown.
+      // counts formed without it. An entry lost in both copies stays counted
+      // until the repair takes off what is left of the counts noted at the loss.
       for (int c = 0; c < NUM_BEAMS; c++) begin
         logic [BUFFER_W:0] drained;
-        drained = (queue_empty ? '0 : queued[c]) - (BUFFER_W + 1)'(data_go && queue_beam == beam_t'(c))
-            - (BUFFER_W + 1)'(queue_discard && !queue_tag_error && queue_tag_beam == beam_t'(c));
+        logic              leaves;
+        leaves = (data_go && queue_beam == beam_t'(c))
+            || (queue_discard && !queue_tag_error && queue_tag_beam == beam_t'(c));
+        drained = queued[c] - (BUFFER_W + 1)'(leaves) - (repair ? noted[c] : '0);
         queued[c] <= (queue_push && queue_push_beam == beam_t'(c)) ? drained + 1'b1 : drained;
+        if (entry_lost) begin
+          noted[c] <= queued[c];
+        end else if (repair) begin
+          noted[c] <= '0;
+        end else if (noted_leave && leaves) begin
+          noted[c] <= noted[c] - 1'b1;
+        end
       end
 
       // End of an old epoch

@@ -12,7 +12,6 @@ module pmt_rob_fifo #(
     input  logic               push,
     input  logic [  WIDTH-1:0] push_data,
     input  logic               pop,
-    input  logic               flush,
     output logic               head_valid,
     output logic [  WIDTH-1:0] head_data,
     output logic               head_error,
@@ -75,9 +74,8 @@ module pmt_rob_fifo #(
     end
   end
 
-  // A flush empties the FIFO, and the caller never pushes or pops in that cycle
   always_ff @(posedge clk) begin
-    if (reset || flush) begin
+    if (reset) begin
       write_pointer <= '0;
       read_pointer  <= '0;
       stored        <= '0;

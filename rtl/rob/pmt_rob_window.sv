@@ -22,14 +22,12 @@ module pmt_rob_window
     input  logic                                pkt_done,
     input  logic                                pkt_good,
     // Buffers
-    input  logic                                free_list_valid,
-    input  buffer_t                             free_list_buffer,
-    output logic                                free_list_pop,
+    input  logic                                candidate_valid,
+    input  buffer_t                             candidate,
     input  logic           [        BUFFER_W:0] pool_cleared,
-    input  logic                                pool_rebuild,
     output logic                                buffer_taken,
-    output logic                                spare_held,
-    output logic           [        BUFFER_W:0] buffers_used,
+    output logic                                drop_release,
+    output buffer_t                             drop_buffer,
     output logic                                pool_write_enable,
     output logic           [   POOL_ADDR_W-1:0] pool_write_address,
     output logic           [              63:0] pool_write_data,
@@ -133,11 +131,6 @@ module pmt_rob_window
   buffer_t                     place_buffer;
   present_t                    place_present;
 
-  // Buffer sources
-  logic                        spare_valid;
-  buffer_t                     spare_buffer;
-  logic           [BUFFER_W:0] fresh;
-
   // Complete-head scan, asked for by a write or a placement, else in turn
   logic                        scan_ask;
   beam_t                       scan_ask_beam;
@@ -218,20 +211,16 @@ module pmt_rob_window
   // ---------------------------------------------------------------------------
   // Header lookup and buffer choice
   // ---------------------------------------------------------------------------
-  logic    late_now;
-  logic    take_buffer;
-  logic    buffer_available;
-  buffer_t buffer_choice;
+  logic late_now;
+  logic take_buffer;
+  logic buffer_available;
 
+  // Buffers are cleared in ascending order, so an uncleared lowest free buffer
+  // means that no free buffer is cleared yet
   assign late_now = synced && sdiff(packet_seq, head[packet_beam]) < 0;
-  assign buffer_available = spare_valid || free_list_valid || (fresh < pool_cleared);
-  assign buffer_choice = spare_valid ? spare_buffer : free_list_valid ? free_list_buffer
-      : buffer_t'(fresh);
+  assign buffer_available = candidate_valid && (BUFFER_W + 1)'(candidate) < pool_cleared;
   assign take_buffer = lookup && !late_now && !view_has && buffer_available;
-  assign free_list_pop = take_buffer && !spare_valid && free_list_valid;
   assign buffer_taken = take_buffer;
-  assign spare_held = spare_valid;
-  assign buffers_used = fresh;
 
   // ---------------------------------------------------------------------------
   // Walk: one entry per cycle, the beam of a pending placement first
@@ -445,9 +434,6 @@ module pmt_rob_window
       place_seq     <= '0;
       place_buffer  <= '0;
       place_present <= '0;
-      spare_valid   <= 1'b0;
-      spare_buffer  <= '0;
-      fresh         <= '0;
       timeout_beam  <= '0;
       for (int c = 0; c < NUM_BEAMS; c++) begin
         head[c]         <= '0;
@@ -487,24 +473,10 @@ module pmt_rob_window
           target_buffer <= view_buffer;
         end else if (buffer_available) begin
           target        <= TARGET_PENDING;
-          target_buffer <= buffer_choice;
+          target_buffer <= candidate;
         end else begin
           target <= TARGET_NONE;
         end
-      end
-
-      if (take_buffer) begin
-        if (spare_valid) begin
-          spare_valid <= 1'b0;
-        end else if (!free_list_valid) begin
-          fresh <= fresh + 1'b1;
-        end
-      end
-
-      // Every buffer is free again and is handed out as if never used
-      if (pool_rebuild) begin
-        spare_valid <= 1'b0;
-        fresh       <= '0;
       end
 
       // Payload, written one cycle after it arrives
@@ -562,12 +534,6 @@ module pmt_rob_window
       if (finish) begin
         in_packet     <= 1'b0;
         target_enable <= 1'b0;
-
-        if (target == TARGET_PENDING && decided != DECIDE_PLACE) begin
-          spare_valid  <= 1'b1;
-          spare_buffer <= target_buffer;
-        end
-
 
         if (decided_ahead) begin
           ahead_logged[packet_beam] <= 1'b1;
@@ -635,6 +601,10 @@ module pmt_rob_window
       end
     end
   end
+
+  // A buffer taken for a packet that is not placed goes back at its end
+  assign drop_release = finish && target == TARGET_PENDING && decided != DECIDE_PLACE;
+  assign drop_buffer  = target_buffer;
 
   // ---------------------------------------------------------------------------
   // Pool writes

@@ -22,8 +22,8 @@ package rob_model_pkg;
     STREAM_RESYNC,
     FREE_ERROR,
     LOG_DROPPED,
-    QUARANTINE,
-    POOL_REBUILD
+    QUEUE_ERROR,
+    UNUSED_14
   } counter_e;
 
   typedef enum int {
@@ -71,9 +71,10 @@ package rob_model_pkg;
     // Expected tokens per beam, in order
     expect_t                          expected           [   NUM_BEAMS] [        $];
 
-    // Buffers held outside the free pool: window data slots and released ones not yet returned
+    // Held buffers outside the window: released and not yet returned, or lost
+    // in both queue copies and waiting for the repair
     int                               released_held;
-    int                               quarantined;
+    int                               lost_held;
     bit                               header_buffer;
 
     int                               counts             [NUM_COUNTERS] [NUM_BEAMS];
@@ -87,7 +88,7 @@ package rob_model_pkg;
       synced             = 0;
       time_base          = 0;
       released_held      = 0;
-      quarantined        = 0;
+      lost_held          = 0;
       commit_epoch_valid = 0;
       for (int b = 0; b < NUM_BEAMS; b++) begin
         head[b]          = 0;
@@ -152,21 +153,18 @@ package rob_model_pkg;
       end
     endfunction
 
-    // Header lookup: a buffer is taken when the slot has none and the pool has one
-    // Quarantined buffers return once no buffer is held
-    function void rebuild_pool();
-      if (quarantined > 0 && window_held() + released_held == 0) begin
-        quarantined = 0;
-        counts[POOL_REBUILD][0]++;
-      end
-    endfunction
-
+    // Header lookup: a buffer is taken when the slot has none and one is not held
     function void header(int b, int block, seq_t q);
-      rebuild_pool();
       header_buffer = 0;
       if (synced && sdiff(q, head[b]) < 0) return;
       if (slots[b].exists(q) && slots[b][q] != 0) return;
-      header_buffer = (window_held() + released_held + quarantined) < POOL_BUFFERS;
+      header_buffer = (window_held() + released_held + lost_held) < POOL_BUFFERS;
+    endfunction
+
+    // Every entry queued at a loss in both copies has left once the queue is
+    // empty, so the repair has released the lost buffers
+    function void queue_drained();
+      lost_held = 0;
     endfunction
 
     function void resync(seq_t start);
@@ -282,26 +280,20 @@ package rob_model_pkg;
       released_held--;
     endfunction
 
-    // A free list entry lost to a double-bit error takes its buffer out of use
-    function void quarantine_free();
-      quarantined++;
-      counts[QUARANTINE][0]++;
-    endfunction
-
-    // A queue entry lost to a double-bit error: its slot leaves flagged, and its
-    // buffer is never returned
-    function void quarantine_queue(int b, seq_t s, bit beam_known = 1);
+    // A queue entry dropped after a double-bit error: its slot leaves flagged.
+    // Its buffer is released at once, or at the repair when both copies are lost.
+    function void queue_error(int b, seq_t s, bit beam_known = 1);
       foreach (expected[b][i]) begin
         if (expected[b][i].seq == s) begin
           if (expected[b][i].present == '1) counts[SLOT_FLAGGED][b]++;
           expected[b][i].present = '0;
-          counts[QUARANTINE][beam_known?b : 0]++;
+          counts[QUEUE_ERROR][beam_known?b : 0]++;
           released_held--;
-          quarantined++;
+          if (!beam_known) lost_held++;
           return;
         end
       end
-      $fatal(1, "quarantined slot beam %0d seq %0d is not waiting to leave", b, s);
+      $fatal(1, "dropped slot beam %0d seq %0d is not waiting to leave", b, s);
     endfunction
   endclass
 

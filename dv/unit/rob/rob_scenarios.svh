@@ -208,28 +208,46 @@ task automatic scenario_reset(seq_t first);
   stream(first + 1001, 30);
 endtask
 
-// Double-bit errors in a queue entry and in a free list entry
-task automatic scenario_ecc(seq_t first);
-  start_stream(first);
-  stream(first + 1, 20);
+// Pool exhausted by a stalled consumer, so every buffer must be usable
+task automatic exhaust_pool(seq_t first);
   consumer_stall = 1;
-  stream(first + 21, 12);
-  idle(200);
-  corrupt_queue(3);
+  stream(first, POOL_BUFFERS / NUM_BEAMS + 24);
   consumer_stall = 0;
-  idle(4000);
-
-  // The pool rebuild after the queue error emptied the free list, so the
-  // stream runs until returns have filled it again
-  stream(first + 33, 40);
-  idle(4000);
-  corrupt_free_list(5);
-  stream(first + 73, 60);
+  idle(6000);
+  stream(first + 24 + POOL_BUFFERS / NUM_BEAMS, 20);
 endtask
 
-// Both copies of one queue entry lost: its beam is unknown. The beam then goes
-// silent, so no later entry of its own can carry it past the lost slot, and
-// its slots leave once the queue has emptied.
+// Double-bit errors in queue entries, then in the queue copy alone; a pool
+// that had lost a buffer at each would overrun early in the end
+task automatic scenario_ecc(seq_t first);
+  seq_t s;
+  start_stream(first);
+  stream(first + 1, 20);
+  s = first + 21;
+  for (int i = 0; i < 5; i++) begin
+    consumer_stall = 1;
+    stream(s, 8);
+    idle(200);
+    corrupt_queue(3 + i);
+    consumer_stall = 0;
+    idle(4000);
+    s += 8;
+  end
+
+  consumer_stall = 1;
+  stream(s, 12);
+  idle(200);
+  corrupt_queue_copy(4);
+  consumer_stall = 0;
+  idle(4000);
+  s += 12;
+
+  exhaust_pool(s);
+endtask
+
+// Both copies of one queue entry lost: its beam and buffer are unknown. The
+// beam then goes silent, so no later entry of its own can carry it past the
+// lost slot, and its slots leave at the repair. The pool must be whole after.
 task automatic scenario_ecc_both(seq_t first);
   start_stream(first);
   stream(first + 1, 20);
@@ -240,6 +258,9 @@ task automatic scenario_ecc_both(seq_t first);
   consumer_stall = 0;
   idle(4000);
   stream(first + 33, 40, corrupted_beam);
+  drain();
+  model.queue_drained();
+  exhaust_pool(first + 73);
 endtask
 
 task automatic run_scenario(string name);

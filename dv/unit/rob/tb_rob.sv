@@ -331,7 +331,7 @@ module tb_rob;
 
   task automatic check_all(string phase);
     drain();
-    model.rebuild_pool();
+    model.queue_drained();
     for (int b = 0; b < NUM_BEAMS; b++) begin
       if (model.expected[b].size() != 0)
         fail($sformatf(
@@ -371,7 +371,7 @@ module tb_rob;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Double-bit errors in the free list and the queue
+  // Double-bit errors in the queue
   // ---------------------------------------------------------------------------
   localparam int QUEUE_W = BEAM_W + SEQ_W + BUFFER_W + CHANNEL_BLOCKS;
 
@@ -386,7 +386,7 @@ module tb_rob;
   end
 
   // Flips two bits of the RAM word `ahead` entries behind the oldest one in RAM,
-  // and with both set the same word of the beam copy too
+  // and with both set the same word of the queue copy too
   task automatic corrupt_queue(int ahead, bit both = 0);
     int address;
     beam_t b;
@@ -394,7 +394,8 @@ module tb_rob;
     buffer_t f;
     logic [CHANNEL_BLOCKS-1:0] p;
     @(negedge clk);
-    if (int'(dut.u_queue.stored) <= ahead) fail("queue too short for the injection");
+    if (int'(dut.u_queue.stored) <= ahead)
+      fail($sformatf("queue too short for the injection: %0d stored", dut.u_queue.stored));
     address = (int'(dut.u_queue.read_pointer) + ahead) % POOL_BUFFERS;
     {b, s, f, p} = queue_written[address];
     dut.u_queue.u_ram.u_ram.storage[address][1] ^= 1'b1;
@@ -403,20 +404,20 @@ module tb_rob;
       dut.u_queue_tag.u_ram.u_ram.storage[address][0] ^= 1'b1;
       dut.u_queue_tag.u_ram.u_ram.storage[address][1] ^= 1'b1;
     end
-    model.quarantine_queue(int'(b), s, !both);
+    model.queue_error(int'(b), s, !both);
     corrupted_beam = int'(b);
     $display("queue entry at %0d corrupted: beam %0d seq %0d buffer %0d", address, b, s, f);
   endtask
 
-  task automatic corrupt_free_list(int ahead);
+  // Flips two bits of the queue copy alone, which must change nothing
+  task automatic corrupt_queue_copy(int ahead);
     int address;
     @(negedge clk);
-    if (int'(dut.u_free_list.stored) <= ahead) fail("free list too short for the injection");
-    address = (int'(dut.u_free_list.read_pointer) + ahead) % POOL_BUFFERS;
-    dut.u_free_list.u_ram.u_ram.storage[address][0] ^= 1'b1;
-    dut.u_free_list.u_ram.u_ram.storage[address][BUFFER_W] ^= 1'b1;
-    model.quarantine_free();
-    $display("free list entry at %0d corrupted", address);
+    if (int'(dut.u_queue_tag.stored) <= ahead) fail("queue too short for the injection");
+    address = (int'(dut.u_queue_tag.read_pointer) + ahead) % POOL_BUFFERS;
+    dut.u_queue_tag.u_ram.u_ram.storage[address][0] ^= 1'b1;
+    dut.u_queue_tag.u_ram.u_ram.storage[address][2] ^= 1'b1;
+    $display("queue copy entry at %0d corrupted", address);
   endtask
 
   // ---------------------------------------------------------------------------
