@@ -328,8 +328,9 @@ The lowest clear bit is found by a pipelined search over the bitmap that
 delivers one candidate and is restarted by every take. A buffer released in
 cycle t can be taken by a header lookup from cycle t + 3 on, and a lookup at
 least three cycles after the previous take sees every buffer released three
-or more cycles earlier. Header lookups are at least PACKET_WORDS + 2 cycles
-apart, so the search never delays a lookup.
+or more cycles earlier. A lookup sooner after a take finds no buffer. This
+does not occur, because pmt_ing parses the headers of the next frame between
+two packets.
 
 A buffer is held by pmt_rob from the header lookup until its token is taken
 on pmt_slot_if, and by pmt_nrm from then until free_valid names it. A return
@@ -557,8 +558,9 @@ by more than one slot.
 The pipeline model (pmt_rob_pipeline.m) has one beam, a window of two slots,
 two channel blocks, two payload words per packet and a pool of two buffers.
 One rule is one clock cycle, with the header lookup, payload writes, the
-decision at ``done``, the pending placement, the walk, the emitter, pool
-returns and time base steps of other beams between packets. It checks that a
+decision at ``done`` with the release of an unplaced buffer, the pending
+placement, the walk, the emitter, pool returns, the two stages of the buffer
+search and time base steps of other beams between packets. It checks that a
 present block was fully written by its own packet, that payload never goes
 into a buffer pmt_rob does not hold, that the walk never passes the head and
 the emitter never passes the walk, that a pending placement resolves before
@@ -566,7 +568,15 @@ the next ``done``, and slot order. It leaves out other beams, resynchronization,
 rejoin, ECC errors, the pipelined time base (section 5) and the second cycle
 of the complete-head scan (section 7.1).
 
-The counterexamples found while the models were written are listed below.
+The protocol model explores between 680,000 and 770,000 states at its bound
+(the count depends on the interleaving of the search threads) in about a
+minute, and the pipeline model 581,621 states in under a minute. No counterexample was found in
+the ownership of section 10.1. The repair of section 10.4 was checked by
+breaking it in a copy of the model, which then fails its invariant that a
+quiescent window has released everything.
+
+The counterexamples found while the models were first written are listed
+below.
 Each changed this specification and has a directed scenario in the unit
 testbench (section 15).
 

@@ -3,7 +3,8 @@
 -- =============================================================================
 -- One beam, a window of two slots, two channel blocks per spectrum, two
 -- payload words per packet, a pool of two buffers. One rule is one clock
--- cycle. Each state is shifted so the window head is zero.
+-- cycle. Each state is shifted so the window head is zero. Buffers are taken
+-- through the two-stage search for the lowest free one.
 
 const
   SEQ_MOD   : 16;
@@ -23,7 +24,7 @@ type
   queue_t  : 0..BUFFERS-1;
   count_t  : 0..BUFFERS;
   offset_t : -1..3;
-  owner_t  : enum {FREE, SPARE, WRITER, SLOT, QUEUED, CONSUMER};
+  owner_t  : enum {FREE, WRITER, SLOT, QUEUED, CONSUMER};
   target_t : enum {NONE, SHARED, PENDING};
   phase_t  : enum {IDLE, PAYLOAD};
 
@@ -72,9 +73,12 @@ var
   time_base : seq_t;
   table     : table_t;
   install   : install_t;
-  spare     : boolean;
-  spare_buf : buffer_t;
   packet    : packet_t;
+  first_valid  : boolean;
+  first_buf    : buffer_t;
+  search_valid : boolean;
+  search_buf   : buffer_t;
+  settle       : 0..2;
   queue     : array [queue_t] of token_t;
   queue_len : count_t;
   owner     : array [buffer_t] of owner_t;
@@ -133,15 +137,11 @@ begin
   owner[f] := taker;
 end;
 
-procedure park_pending();
+-- A packet buffer that is not placed is released at the end of frame
+procedure release_pending();
 begin
   if packet.target = PENDING then
-    if spare then
-      error "spare buffer already held";
-    end;
-    spare := true;
-    spare_buf := packet.buffer;
-    take_buffer(packet.buffer, WRITER, SPARE);
+    take_buffer(packet.buffer, WRITER, FREE);
     undefine region[packet.buffer];
   end;
 end;
@@ -184,8 +184,10 @@ var
   o_install : install_t;
   o_queue  : array [queue_t] of token_t;
   o_queue_len : count_t;
+  o_owner  : array [buffer_t] of owner_t;
   popped   : boolean;
 begin
+  o_owner := owner;
   o_head := head;
   o_walk := walk;
   o_emit := emit;
@@ -296,7 +298,7 @@ begin
         end;
       end;
       if !good | late | sdiff(s, time_base) > WINDOW | dup then
-        park_pending();
+        release_pending();
       elsif packet.target = SHARED then
         if !packet.enable then
           error "shared slot vacated without the packet being late";
@@ -372,31 +374,16 @@ begin
           error "lookup shares an entry being vacated";
         end;
       end;
-    elsif spare then
+    elsif search_valid & settle = 0 then
       packet.target := PENDING;
-      packet.buffer := spare_buf;
-      take_buffer(spare_buf, SPARE, WRITER);
+      packet.buffer := search_buf;
+      take_buffer(search_buf, FREE, WRITER);
       for k : cb_t do
-        region[spare_buf][k].words := 0;
+        region[search_buf][k].words := 0;
       end;
-      spare := false;
-      undefine spare_buf;
+      settle := 2;
     else
-      found := false;
-      for f : buffer_t do
-        if !found & owner[f] = FREE then
-          found := true;
-          packet.target := PENDING;
-          packet.buffer := f;
-          take_buffer(f, FREE, WRITER);
-          for k : cb_t do
-            region[f][k].words := 0;
-          end;
-        end;
-      end;
-      if !found then
-        packet.target := NONE;
-      end;
+      packet.target := NONE;
     end;
     if packet.target = NONE then
       undefine packet.buffer;
@@ -437,6 +424,28 @@ begin
       consumer_next := wrap(emit + 1);
       emit := wrap(emit + 1);
     end;
+  end;
+
+  -- Search stages, from the owners at the start of the cycle
+  if !(start & packet.target = PENDING) & settle > 0 then
+    settle := settle - 1;
+  end;
+  search_valid := first_valid;
+  if first_valid then
+    search_buf := first_buf;
+  else
+    undefine search_buf;
+  end;
+  found := false;
+  for f : buffer_t do
+    if !found & o_owner[f] = FREE then
+      found := true;
+      first_buf := f;
+    end;
+  end;
+  first_valid := found;
+  if !found then
+    undefine first_buf;
   end;
 
   -- Time base step from another beam, only between packets
@@ -546,9 +555,12 @@ begin
   for k : cb_t do
     install.present[k] := false;
   end;
-  spare := false;
-  undefine spare_buf;
   clear_packet();
+  first_valid  := false;
+  undefine first_buf;
+  search_valid := false;
+  undefine search_buf;
+  settle       := 2;
   queue_len := 0;
   undefine queue;
   for f : buffer_t do
@@ -571,5 +583,6 @@ invariant "every buffer has one holder"
   forall f : buffer_t do
     (owner[f] = SLOT) = exists i : slot_t do table[i].has_buffer & table[i].buffer = f end
     & (owner[f] = QUEUED) = exists i : queue_t do i < queue_len & queue[i].buffer = f end
-    & (owner[f] = SPARE) = (spare & spare_buf = f)
+    & (owner[f] = WRITER) = ((packet.phase = PAYLOAD & packet.target = PENDING & packet.buffer = f)
+                             | (install.valid & install.buffer = f))
   end;

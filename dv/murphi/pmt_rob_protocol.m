@@ -3,7 +3,8 @@
 -- =============================================================================
 -- Three beams, a window of two slots, blocks of two spectra, a sequence
 -- modulus of 16 and a pool of two buffers. Every packet commits in one step.
--- At most one free list or queue entry is lost to a double-bit error per run.
+-- At most one queue entry per run is read with a double-bit error, in its main
+-- copy or in both copies.
 -- The header-to-end-of-frame pipeline is in pmt_rob_pipeline.m.
 
 const
@@ -27,7 +28,6 @@ type
   queue_t  : 0..BUFFERS-1;
   count_t  : 0..BUFFERS;
   mode_t   : enum {LIVE, LOST, REJOIN};
-  owner_t  : enum {FREE, ROB, NRM, QUARANTINED};
 
   entry_t : record
     has_buffer : boolean;
@@ -55,6 +55,7 @@ type
     jump_to       : seq_t;
     jump_epoch    : boolean;
     queued        : count_t;
+    noted         : count_t;
     table         : array [slot_t] of entry_t;
   end;
 
@@ -70,7 +71,12 @@ var
   beams     : array [beam_t] of beam_state_t;
   queue     : array [queue_t] of token_t;
   queue_len : count_t;
-  owner     : array [buffer_t] of owner_t;
+  held      : array [buffer_t] of boolean;
+  queued    : array [buffer_t] of boolean;
+  at_nrm    : array [buffer_t] of boolean;
+  noted     : array [buffer_t] of boolean;
+  noted_behind : count_t;
+  repairing : boolean;
   content   : array [buffer_t] of token_t;
   consumer  : array [beam_t] of consumer_t;
   faults    : 0..1;
@@ -107,6 +113,7 @@ begin
     queue[queue_len].beam   := b;
     queue[queue_len].seq    := beams[b].head;
     queue[queue_len].buffer := beams[b].table[slot].buffer;
+    queued[beams[b].table[slot].buffer] := true;
     queue_len := queue_len + 1;
     beams[b].queued := beams[b].queued + 1;
     beams[b].table[slot].has_buffer := false;
@@ -124,8 +131,13 @@ begin
   end;
 end;
 
+-- An entry leaving the queue is taken off the note of an earlier loss
 procedure pop_queue();
 begin
+  if noted_behind > 0 then
+    noted_behind := noted_behind - 1;
+    beams[queue[0].beam].noted := beams[queue[0].beam].noted - 1;
+  end;
   for i : queue_t do
     if i + 1 < queue_len then
       queue[i] := queue[i + 1];
@@ -303,9 +315,9 @@ begin
   end;
   found := false;
   for f : buffer_t do
-    if !found & owner[f] = FREE then
+    if !found & !held[f] then
       found := true;
-      owner[f] := ROB;
+      held[f] := true;
       content[f].beam   := b;
       content[f].seq    := q;
       content[f].buffer := f;
@@ -334,6 +346,9 @@ begin
   if beams[b].queued = 0 then
     return true;
   end;
+  if queue_len = 0 then
+    return false;
+  end;
   return queue[0].beam = b & queue[0].seq != beams[b].emit;
 end;
 
@@ -344,7 +359,7 @@ end;
 
 function rob_busy() : boolean;
 begin
-  if data_ready() then
+  if data_ready() | (repairing & noted_behind = 0) then
     return true;
   end;
   for c : beam_t do
@@ -511,7 +526,7 @@ var b : beam_t; t : token_t; epoch : boolean;
 begin
   t := queue[0];
   b := t.beam;
-  if owner[t.buffer] != ROB then
+  if !held[t.buffer] | at_nrm[t.buffer] then
     error "released buffer not held by the window";
   end;
   if content[t.buffer].beam != b | content[t.buffer].seq != t.seq then
@@ -520,43 +535,81 @@ begin
   epoch := take_epoch(b, t.seq);
   deliver(b, t.seq, epoch);
   use_epoch(b, t.seq);
-  owner[t.buffer] := NRM;
+  at_nrm[t.buffer] := true;
+  queued[t.buffer] := false;
+  noted[t.buffer]  := false;
   pop_queue();
   beams[b].queued := beams[b].queued - 1;
   beams[b].emit := wrap(beams[b].emit + 1);
 end;
 
--- A queue entry read with a double-bit error is dropped and its buffer
--- quarantined. The beam comes from the entry's second copy.
+-- A queue entry read with a double-bit error is dropped. The copy names its
+-- beam and buffer, and the buffer is released.
 rule "queue entry lost"
   faults = 0 & queue_len > 0
 ==>
 var t : token_t;
 begin
   t := queue[0];
-  owner[t.buffer] := QUARANTINED;
+  held[t.buffer]   := false;
+  queued[t.buffer] := false;
+  noted[t.buffer]  := false;
   undefine content[t.buffer];
   pop_queue();
   beams[t.beam].queued := beams[t.beam].queued - 1;
   faults := 1;
 end;
 
-ruleset f : buffer_t do
-  rule "free list entry lost"
-    faults = 0 & owner[f] = FREE
-  ==>
-  begin
-    owner[f] := QUARANTINED;
-    faults := 1;
+-- Lost in both copies: the beam keeps its count and the buffer stays held and
+-- queued. The queue and the counts are noted for the repair.
+rule "queue entry lost in both copies"
+  faults = 0 & queue_len > 0
+==>
+begin
+  for f : buffer_t do
+    noted[f] := queued[f];
   end;
+  for c : beam_t do
+    beams[c].noted := beams[c].queued;
+  end;
+  noted_behind := queue_len - 1;
+  repairing := true;
+  for i : queue_t do
+    if i + 1 < queue_len then
+      queue[i] := queue[i + 1];
+    end;
+  end;
+  queue_len := queue_len - 1;
+  undefine queue[queue_len];
+  faults := 1;
+end;
+
+rule "repair"
+  repairing & noted_behind = 0
+==>
+begin
+  for f : buffer_t do
+    if noted[f] then
+      held[f]   := false;
+      queued[f] := false;
+      noted[f]  := false;
+      undefine content[f];
+    end;
+  end;
+  for c : beam_t do
+    beams[c].queued := beams[c].queued - beams[c].noted;
+    beams[c].noted  := 0;
+  end;
+  repairing := false;
 end;
 
 ruleset f : buffer_t do
   rule "consumer returns a buffer"
-    owner[f] = NRM
+    at_nrm[f]
   ==>
   begin
-    owner[f] := FREE;
+    held[f]   := false;
+    at_nrm[f] := false;
     undefine content[f];
   end;
 end;
@@ -586,6 +639,7 @@ begin
     undefine beams[c].jump_to;
     beams[c].jump_epoch    := false;
     beams[c].queued        := 0;
+    beams[c].noted         := 0;
     for s : slot_t do
       beams[c].table[s].has_buffer := false;
       undefine beams[c].table[s].buffer;
@@ -595,26 +649,61 @@ begin
     undefine consumer[c].next;
   end;
   for f : buffer_t do
-    owner[f] := FREE;
+    held[f]   := false;
+    queued[f] := false;
+    at_nrm[f] := false;
+    noted[f]  := false;
     undefine content[f];
   end;
+  noted_behind := 0;
+  repairing := false;
 end;
 
-invariant "buffer owned exactly once"
+-- Places of a held buffer: a window slot, a queue entry, pmt_nrm, or a queue
+-- entry lost in both copies (queued with no entry naming it)
+function places(f : buffer_t) : int_t;
+var n : int_t;
+begin
+  n := 0;
+  for c : beam_t do
+    for s : slot_t do
+      if beams[c].table[s].has_buffer then
+        if beams[c].table[s].buffer = f then
+          n := n + 1;
+        end;
+      end;
+    end;
+  end;
+  for i : queue_t do
+    if i < queue_len then
+      if queue[i].buffer = f then
+        n := n + 1;
+      end;
+    end;
+  end;
+  if at_nrm[f] then
+    n := n + 1;
+  end;
+  if queued[f] & !exists i : queue_t do i < queue_len & queue[i].buffer = f end then
+    n := n + 1;
+  end;
+  return n;
+end;
+
+invariant "held buffer in exactly one place, free buffer in none"
   forall f : buffer_t do
-    (owner[f] = FREE) =
-    (!exists c : beam_t do exists s : slot_t do
-        beams[c].table[s].has_buffer & beams[c].table[s].buffer = f end end
-     & !exists i : queue_t do i < queue_len & queue[i].buffer = f end
-     & owner[f] != NRM & owner[f] != QUARANTINED)
+    places(f) = (held[f] ? 1 : 0)
   end;
 
-invariant "quarantined buffer never referenced"
+invariant "queue bitmap covers the queue"
+  forall i : queue_t do
+    i < queue_len -> queued[queue[i].buffer]
+  end;
+
+invariant "only a repair holds a buffer lost in both copies"
   forall f : buffer_t do
-    owner[f] = QUARANTINED ->
-    (!exists c : beam_t do exists s : slot_t do
-        beams[c].table[s].has_buffer & beams[c].table[s].buffer = f end end
-     & !exists i : queue_t do i < queue_len & queue[i].buffer = f end)
+    (queued[f] & !exists i : queue_t do i < queue_len & queue[i].buffer = f end)
+    -> (repairing & noted[f])
   end;
 
 invariant "window never behind its emitter"
@@ -627,4 +716,5 @@ invariant "quiescent window has released everything behind it"
   forall c : beam_t do
     (beams[c].emit = beams[c].head & !beams[c].jump_pending & beams[c].queued = 0
      & (!synced | sdiff(time_base, beams[c].head) < WINDOW))
-  end;
+  end
+  & !repairing;
