@@ -72,6 +72,11 @@ watch             list of {ram, beam, seq, word}: a double-bit error written
                   passes (watch_event)
 pool_timing       true to report packets whose overrun depends on how fast
                   pmt_nrm returns buffers; such a case fails to build
+stall             {from, to, percent}: the stream is held before block from,
+                  the LPDDR5 model stalls every channel until the stream is
+                  held again before block to, and then stalls percent % of
+                  cycles (20); reorder buffers that leave the window in
+                  between stay in the data queue
 descriptor_errors list of {block}: a double-bit error in the beam-block
                   queue descriptor of beam 2 for that block (reduced size)
 ring_drops        true when the host ring is expected to overflow: pmt_dma's
@@ -483,8 +488,7 @@ class Model:
             self.reorder.finish()
         if self.config.coincidence_built:
             self.coincidence.finish()
-        self.unit_log += [LogEntry(UNIT_ROB, 6, beam, info, subset=burst)
-                          for beam, info, burst in self.reorder.quarantine_log]
+        self.unit_log += [LogEntry(UNIT_ROB, code, beam, info) for code, beam, info in self.reorder.queue_log]
         return self.host_records()
 
     def counter_values(self) -> Dict[tuple, int]:
@@ -561,12 +565,26 @@ def second_commit(commit: dict, config: Config, model: Model, first_seq: int, pa
             + [f"write {address:04x} {data & 0xFFFFFFFF:08x}" for address, data in writes] + ["resume"])
 
 
+def consumer_stall(stall: dict, model: Model, first_seq: int, packets) -> List[str]:
+    """Testbench actions of an LPDDR5 stall from block ``from`` to block ``to``.
+
+    Both ends are taken with the stream held and the pipeline drained, so the
+    data queue is empty when the stall starts and has drained when the stream
+    goes on. The last spectra before ``to`` may wait in the windows, so only
+    the blocks before ``to - 1`` are drained.
+    """
+    first, last = hold_frame(packets, first_seq, stall["from"]), hold_frame(packets, first_seq, stall["to"])
+    model.frame_hooks.setdefault(first, []).append(lambda: model.reorder.stall_consumer(True))
+    model.frame_hooks.setdefault(last, []).append(lambda: model.reorder.stall_consumer(False))
+    return [f"hold {first}", f"drain {stall['from']}", "dram_stall 100", "resume",
+            f"hold {last}", f"dram_stall {stall.get('percent', 20)}", f"drain {stall['to'] - 1}", "resume"]
+
+
 # RAMs the testbench can corrupt, with their scrub port (register counters
 # ECC_CORRECTED and ECC_UNCORRECTABLE) and their words at the reduced size
 ECC_RAMS = {
     "nrm_statistics": (0, lambda config: config.beams * config.channels // 2),
     "rob_pool": (1, lambda config: POOL_PER_BEAM * config.beams * config.channels // 8),
-    "rob_free_list": (1, lambda config: POOL_PER_BEAM * config.beams),
     "rob_queue": (1, lambda config: POOL_PER_BEAM * config.beams),
     "rob_queue_tag": (1, lambda config: POOL_PER_BEAM * config.beams),
     "box_history": (4, None),
@@ -574,7 +592,7 @@ ECC_RAMS = {
     "cnd_table": (5, lambda config: config.beams * OPEN_CLUSTERS),
     "sb2_counters": (6, lambda config: 32 * config.beams),
 }
-WORD_RAMS = ("rob_free_list", "cnd_table", "sb2_counters")
+WORD_RAMS = ("cnd_table", "sb2_counters")
 
 
 def ecc_event(event: dict, model: Model, first_seq: int, packets, scrub_counts: Dict[tuple, int]) -> List[str]:
@@ -583,10 +601,9 @@ def ecc_event(event: dict, model: Model, first_seq: int, packets, scrub_counts: 
     With the stream held at a block boundary and the pipeline drained, the
     next access of every word belongs to that block, so its effect is known.
     Double-bit errors (bits 2) act in the block. They go into every word,
-    except in the RAMs of WORD_RAMS, which take one word: the newest
-    ``entries`` entries of the free list, slot ``slot`` of beam ``beam`` in
-    the cluster table, or counter ``counter`` of beam ``beam`` in the bank of
-    pmt_sb2. Single-bit errors (bits 1) go into every word and are left to
+    except in the RAMs of WORD_RAMS, which take one word: slot ``slot`` of
+    beam ``beam`` in the cluster table, or counter ``counter`` of beam
+    ``beam`` in the bank of pmt_sb2. Single-bit errors (bits 1) go into every word and are left to
     the scrubber, which runs for scrub_cycles at scrub_interval while the
     stream is still held, and each word counts once.
     """
@@ -612,10 +629,6 @@ def ecc_event(event: dict, model: Model, first_seq: int, packets, scrub_counts: 
         if ram not in WORD_RAMS:
             actions.append(f"inject {ram} 2")
             model.ecc_blocks.setdefault(absolute_block, []).append(ram)
-        elif ram == "rob_free_list":
-            entries = event.get("entries", 1)
-            actions.append(f"inject {ram} 2 {entries}")
-            model.frame_hooks.setdefault(hold, []).append(lambda: model.reorder.quarantine_free(entries))
         elif ram == "cnd_table":
             actions.append(f"inject {ram} 2 {event['beam'] * OPEN_CLUSTERS + event['slot']}")
             model.table_errors.setdefault((absolute_block, event["beam"]), []).append(event["slot"])
@@ -633,16 +646,20 @@ def watch_event(event: dict, model: Model, first_seq: int) -> str:
 
     rob_pool corrupts word ``word`` of the buffer of the slot as its token is
     offered to pmt_nrm. rob_queue corrupts the slot's data queue entry once it
-    is written. ``seq`` counts spectra from first_seq.
+    is written, rob_queue_both also the same word of the queue copy, and
+    rob_queue_copy that word alone, which has no effect but its scrub report.
+    ``seq`` counts spectra from first_seq.
     """
     seq = (first_seq + event["seq"]) & 0xFFFFFFFF
     beam = event["beam"]
     if event["ram"] == "rob_pool":
         model.pool_errors[(beam, seq)] = event["word"]
         return f"arm rob_pool {beam} {seq} {event['word']}"
-    if event["ram"] == "rob_queue":
-        model.reorder.queue_errors.add((beam, seq))
-        return f"arm rob_queue {beam} {seq} 0"
+    if event["ram"] in ("rob_queue", "rob_queue_both"):
+        model.reorder.queue_errors[(beam, seq)] = 2 if event["ram"] == "rob_queue_both" else 1
+        return f"arm {event['ram']} {beam} {seq} 0"
+    if event["ram"] == "rob_queue_copy":
+        return f"arm rob_queue_copy {beam} {seq} 0"
     raise ValueError(f"unknown watched RAM {event['ram']}")
 
 
@@ -677,7 +694,7 @@ def descriptor_event(event: dict, model: Model, first_seq: int, packets, scrub_c
 
 
 FAULT_COUNTERS = ((UNIT_MEM, (3, 4, 6, 7, 10, 11, 12, 13)), (UNIT_SB1, (1,)), (UNIT_SB2, (1,)))
-SRAM_FAULT_COUNTERS = ((UNIT_ROB, (5, 8, 13)), (UNIT_NRM, (1, 4)), (UNIT_MEM, (1, 10, 11)), (UNIT_SB1, (1,)),
+SRAM_FAULT_COUNTERS = ((UNIT_ROB, (5, 8, 12, 13)), (UNIT_NRM, (1, 4)), (UNIT_MEM, (1, 10, 11)), (UNIT_SB1, (1,)),
                        (UNIT_SB2, (1,)), (UNIT_CND, (3,)))
 
 
@@ -800,6 +817,8 @@ def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
     if "tile_fault" in case:
         tile_fault = model.word_faults.add_tile(case["tile_fault"], first_seq >> 5)
     model.reorder.pool_timing = bool(case.get("pool_timing"))
+    if "stall" in case:
+        actions += consumer_stall(case["stall"], model, first_seq, packets)
     for event in case.get("descriptor_errors", []):
         actions += descriptor_event(event, model, first_seq, packets, scrub_counts)
     if case.get("trace"):
@@ -839,7 +858,7 @@ def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
     if sram_faults:
         clean_case = {key: value for key, value in case.items() if key not in ("ecc", "watch", "pool_timing")}
         clean = build_case(clean_case, None, quiet=True)["records"]
-        touched = {event["beam"] for event in case.get("watch", [])}
+        touched = {event["beam"] for event in case.get("watch", []) if event["ram"] != "rob_queue_copy"}
         touched |= {event["beam"] for event in case.get("ecc", []) if "cnd_table" in event["rams"]}
         if any(model.reorder.counts.get((5, beam)) for beam in range(config.beams)):
             touched = set(range(config.beams))

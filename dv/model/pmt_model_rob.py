@@ -16,6 +16,16 @@ once. With pool_timing set, a packet is reported as ambiguous where pmt_nrm,
 taking NRM_TOKEN_CYCLES per channel block of a token, would still hold enough
 buffers to change whether the packet finds one, so a case that relies on
 overruns must leave pmt_nrm time to drain between packets.
+
+A data queue entry read with a double-bit error is dropped and its slot leaves
+flagged. With the queue copy readable its buffer is released at once. An entry
+lost in both copies keeps its buffer until the queue has drained past it,
+which the model takes to happen before any later packet needs the buffer.
+
+While consumer_stalled is set, pmt_nrm takes no token with a buffer, so every
+buffer that leaves the window stays held in the data queue until the stall
+ends. A case stalls the input ring only after a run of flagged slots, which
+pmt_nrm takes before it stops.
 """
 
 import dataclasses
@@ -42,13 +52,17 @@ ABORTED = 7
 SLOT_FLAGGED = 8
 BEAM_LOST = 9
 STREAM_RESYNC = 10
-QUARANTINE = 13
+LOG_DROPPED = 12
+QUEUE_ERROR = 13
 COUNTER_NAMES = {WRITTEN: "WRITTEN", DUPLICATE: "DUPLICATE", LATE: "LATE", AHEAD: "AHEAD", OUTSIDE: "OUTSIDE",
                  OVERRUN: "OVERRUN", REJOIN_DROP: "REJOIN_DROP", ABORTED: "ABORTED", SLOT_FLAGGED: "SLOT_FLAGGED",
-                 BEAM_LOST: "BEAM_LOST", STREAM_RESYNC: "STREAM_RESYNC", QUARANTINE: "QUARANTINE"}
+                 BEAM_LOST: "BEAM_LOST", STREAM_RESYNC: "STREAM_RESYNC", LOG_DROPPED: "LOG_DROPPED",
+                 QUEUE_ERROR: "QUEUE_ERROR"}
 
-# QUARANTINE log info
-FROM_FREE_LIST, FROM_QUEUE = 0, 1
+# Log codes of the queue errors, and QUEUE_ERROR info
+LOG_QUEUE_ERROR = 6
+LOG_BUFFER_RECOVERED = 7
+FROM_COPY, BOTH_LOST = 1, 2
 
 
 @dataclasses.dataclass
@@ -97,16 +111,17 @@ class Reorder:
 
         # Buffer pool
         self.pool_buffers = POOL_PER_BEAM * num_beams
-        self.quarantined = 0
+        self.consumer_stalled = False
+        self.queue_held = 0
         self.nrm_token_cycles = NRM_TOKEN_CYCLES * channel_blocks
         self.nrm_idle = 0.0
         self.returns: List[float] = []
         self.now: Optional[float] = None
         self.pool_timing = False
-        # Queue entries lost to a double-bit error, (beam, seq), and QUARANTINE log
-        # (beam, info, whether the entry comes in a burst that may overflow the error log)
-        self.queue_errors: set = set()
-        self.quarantine_log: List[tuple] = []
+        # Queue entries read with a double-bit error, {(beam, seq): copies in error},
+        # and their log events (code, beam, info)
+        self.queue_errors: Dict[tuple, int] = {}
+        self.queue_log: List[tuple] = []
         # Block and NEW_EPOCH of a commit of bank 0 written in mid-run
         self.second_commit: Optional[tuple] = None
 
@@ -129,22 +144,22 @@ class Reorder:
     def aborted(self, beam: int):
         self._count(ABORTED, beam)
 
+    def stall_consumer(self, stalled: bool):
+        """Input ring stalled or running again, each time with the pipeline drained while the stream is held."""
+        self.consumer_stalled = stalled
+        self.queue_held = 0
+        self.nrm_idle = 0.0
+        self.returns = []
+
     # ------------------------------------------------------------------------------
     # Buffer pool
     # ------------------------------------------------------------------------------
-    def quarantine_free(self, entries: int):
-        """Free list entries read with a double-bit error: their buffers leave the pool."""
-        self.quarantined += entries
-        for _ in range(entries):
-            self._count(QUARANTINE, 0)
-            self.quarantine_log.append((0, FROM_FREE_LIST, entries > 1))
-
     def _held(self) -> int:
         return sum(1 for state in self.beams for slot in state.slots.values() if slot)
 
     def _buffer_free(self, beam: int, seq: int) -> bool:
         """Whether a packet finds a buffer at its header."""
-        free = self.pool_buffers - self.quarantined - self._held()
+        free = self.pool_buffers - self._held() - self.queue_held
         if self.pool_timing and self.now is not None:
             draining = sum(1 for cycle in self.returns if cycle > self.now)
             self.returns = [cycle for cycle in self.returns if cycle > self.now]
@@ -165,15 +180,20 @@ class Reorder:
         for block, payload in slot.items():
             present |= 1 << block
             data[block] = payload
-        if (beam, seq) in self.queue_errors and present:
-            # The queue entry is dropped, so the slot leaves flagged and its buffer is out of use
-            self.queue_errors.discard((beam, seq))
+        copies = self.queue_errors.pop((beam, seq), 0) if present else 0
+        if copies:
+            # The queue entry is dropped, so the slot leaves flagged and its buffer is released
             present = 0
             data = [None] * self.channel_blocks
-            self.quarantined += 1
-            self._count(QUARANTINE, beam)
-            self.quarantine_log.append((beam, FROM_QUEUE, False))
-        if self.pool_timing and self.now is not None:
+            if copies == 1:
+                self._count(QUEUE_ERROR, beam)
+                self.queue_log.append((LOG_QUEUE_ERROR, beam, FROM_COPY))
+            else:
+                self._count(QUEUE_ERROR, 0)
+                self.queue_log += [(LOG_QUEUE_ERROR, 0, BOTH_LOST), (LOG_BUFFER_RECOVERED, 0, 1)]
+        if present and self.consumer_stalled:
+            self.queue_held += 1
+        elif self.pool_timing and self.now is not None:
             start = max(self.now, self.nrm_idle)
             self.nrm_idle = start + self.nrm_token_cycles
             if present:

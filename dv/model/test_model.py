@@ -286,26 +286,43 @@ def test_rob_lost_beam_rejoins_at_block():
     assert all(not token.has_buffer for token in beam2 if 20 <= token.seq < 64)
 
 
-def test_rob_pool_overrun_and_queue_error():
+def test_rob_pool_overrun_while_stalled():
     rob = pmt_model_rob.Reorder(4, 1, 128, 2)
-    _feed(rob, [(beam, seq) for seq in range(0, 8) for beam in range(4)])
-    # 20 buffers out of use leave 48, so spectra 9 to 20 of every beam fill the pool
-    # behind the lost spectrum 8, and 21 to 23 overrun
-    rob.quarantine_free(20)
-    rob.queue_errors.add((1, 12))
-    tokens = _feed(rob, [(beam, seq) for seq in range(9, 24) for beam in range(4)])
-    assert all(token.seq < 8 for token in tokens)
-    assert all(rob.counts[(pmt_model_rob.OVERRUN, beam)] == 3 for beam in range(4))
-    # Beam 0 at 24 finds no buffer either, slides and releases 8 to 20
-    tokens = _feed(rob, [(0, 24)])
-    assert [token.seq for token in tokens] == list(range(8, 21))
-    assert rob.counts[(pmt_model_rob.OVERRUN, 0)] == 4
-    # Beam 1 then finds a buffer; its slot 12 leaves without one and quarantines it
-    tokens = _feed(rob, [(1, 24)])
-    beam1 = {token.seq: token.has_buffer for token in tokens if token.beam == 1}
-    assert list(beam1) == list(range(8, 21)) and not beam1[8] and not beam1[12] and beam1[13]
-    assert rob.counts[(pmt_model_rob.QUARANTINE, 1)] == 1 and rob.counts[(pmt_model_rob.QUARANTINE, 0)] == 20
-    assert rob.quarantine_log[-1] == (1, pmt_model_rob.FROM_QUEUE, False)
+    _feed(rob, [(beam, seq) for seq in range(0, 20) for beam in range(4)])
+    # With pmt_nrm stalled, spectra 20 to 36 of every beam hold all 68 buffers in the queue
+    rob.stall_consumer(True)
+    tokens = _feed(rob, [(beam, seq) for seq in range(20, 37) for beam in range(4)])
+    assert len(tokens) == 68 and all(token.has_buffer for token in tokens)
+    assert not any(rob.counts.get((pmt_model_rob.OVERRUN, beam)) for beam in range(4))
+    # Spectrum 37 finds none on any beam, and its slot leaves flagged once the stall has ended
+    _feed(rob, [(beam, 37) for beam in range(4)])
+    assert all(rob.counts[(pmt_model_rob.OVERRUN, beam)] == 1 for beam in range(4))
+    rob.stall_consumer(False)
+    tokens = _feed(rob, [(beam, seq) for seq in range(38, 54) for beam in range(4)])
+    assert [(token.seq, token.has_buffer) for token in tokens if token.beam == 3][:2] == [(37, False), (38, True)]
+    assert all(rob.counts[(pmt_model_rob.OVERRUN, beam)] == 1 for beam in range(4))
+
+
+def test_rob_queue_errors():
+    rob = pmt_model_rob.Reorder(4, 1, 128, 2)
+    rob.queue_errors[(1, 12)] = 1
+    rob.queue_errors[(2, 13)] = 2
+    tokens = _feed(rob, [(beam, seq) for seq in range(0, 20) for beam in range(4)])
+    # Each dropped entry's slot leaves flagged in its place, every other slot with its data
+    for beam in range(4):
+        seqs = [token.seq for token in tokens if token.beam == beam]
+        assert seqs == list(range(seqs[0], 20))
+    # Beams 0 and 1 start at 0 with their outside packets missing
+    flagged = {(token.beam, token.seq) for token in tokens if not token.has_buffer}
+    assert flagged == {(0, 0), (1, 0), (1, 12), (2, 13)}
+    # One copy readable: counted on the entry's beam; both lost: beam 0 and a repair
+    assert rob.counts[(pmt_model_rob.QUEUE_ERROR, 1)] == 1 and rob.counts[(pmt_model_rob.QUEUE_ERROR, 0)] == 1
+    assert sorted(rob.queue_log) == [(pmt_model_rob.LOG_QUEUE_ERROR, 0, pmt_model_rob.BOTH_LOST),
+                                     (pmt_model_rob.LOG_QUEUE_ERROR, 1, pmt_model_rob.FROM_COPY),
+                                     (pmt_model_rob.LOG_BUFFER_RECOVERED, 0, 1)]
+    # The pool stays whole: 60 buffers behind a spectrum lost on every beam, no overrun
+    _feed(rob, [(beam, seq) for seq in range(21, 36) for beam in range(4)])
+    assert not any(rob.counts.get((pmt_model_rob.OVERRUN, beam)) for beam in range(4))
 
 
 def test_fault_stays_in_beam():

@@ -20,6 +20,11 @@ dropped (trigger messages dropped on the full queue). Where the model's
 answer misses a statement, expectations.txt names it and the testbench fails
 the test after comparing the design with the model, so that the point of the
 test is never lost silently.
+
+A "ring_watch" entry {pulse} names a pulse whose stage-2 sums are followed
+through the subband ring. The slots and addresses of its samples are printed,
+and ring_watch.txt lists them for the testbench (+ring_watch), which reports
+the window bursts that read them and the bursts split at the ring wrap.
 """
 
 import argparse
@@ -77,6 +82,56 @@ def check_expectations(case: dict, model, folder: str) -> None:
             handle.write(problem + "\n")
 
 
+def ring_watch(case: dict, built: dict, folder: str) -> None:
+    """Subband ring slots that stage 2 reads for one pulse, from the ring layout of pmt_mem."""
+    config, model = built["config"], built["model"]
+    pulse = case["pulses"][case["ring_watch"]["pulse"]]
+    beam, trial, arrival = pulse["beam"], int(pulse["trial"]), pulse["arrival"]
+    first_seq = case.get("first_seq", 0) & 0xFFFFFFFF
+    first_block = first_seq >> 5
+    ring = config.ring_blocks
+    subbands = config.channels // 32
+    delays = model.delays[1]
+    group = trial // 8
+    per_beam = subbands * 128 * ring * 64
+
+    # The first grant after reset takes slot 0, and every block of the run is granted once
+    if model.memory.grants[beam] != case.get("blocks", 24):
+        raise SystemExit(f"beam {beam} has {model.memory.grants[beam]} stage-1 grants, so its slots are not "
+                         "the block index modulo K")
+    print(f"subband ring: K = {ring} slots of 64 bytes per series, {subbands} subbands x 128 coarse trials, "
+          f"{per_beam} bytes per beam, beam {beam} at {config.subband_ring_base + beam * per_beam:#x}")
+    sample = (first_seq + arrival) & 0xFFFFFFFF
+    sum_block = sample >> 5
+    wrap_block = ring * ((sum_block - first_block) // ring)
+    print(f"block n of the run is in slot n mod {ring}, so the ring wraps from block {wrap_block - 1} "
+          f"(slot {ring - 1}) to block {wrap_block} (slot 0)")
+    lines = [f"ring {ring} {config.subband_ring_base:x}"]
+    slots = []
+    for subband in range(subbands - 1, -1, -1):
+        coarse_sample = sample - int(delays.offset[trial, subband])
+        block = coarse_sample >> 5
+        slot = (block - first_block) % ring
+        address = model.memory.series_address(beam, subband, int(delays.coarse[group, subband]), slot) \
+            + 32 * (coarse_sample >> 4 & 1)
+        slots.append(slot)
+        print(f"pulse of beam {beam}, trial {trial}, stage-2 block {sum_block - first_block}: subband {subband} "
+              f"coarse trial {int(delays.coarse[group, subband])} sample {coarse_sample - first_seq} "
+              f"block {block - first_block} slot {slot} address {address:#x}")
+        lines.append(f"series {beam} {subband} {int(delays.coarse[group, subband])} {slot} {address:x}")
+    crossing = any(later < earlier for earlier, later in zip(slots, slots[1:]))
+    print(f"the sweep reads slots {' '.join(map(str, slots))}: "
+          f"{'it crosses the ring wrap' if crossing else 'it does not cross the ring wrap'}")
+    if not crossing:
+        raise SystemExit("the watched pulse does not cross the subband ring wrap")
+    found = [record for record in built["records"][beam] if record["peak_trial"] == trial
+             and record["start_seq"] <= sample <= record["end_seq"]]
+    if not found:
+        raise SystemExit(f"the model gives no record of beam {beam} at trial {trial} over sample {arrival}")
+    with open(os.path.join(folder, "ring_watch.txt"), "w") as handle:
+        handle.write("".join(line + "\n" for line in lines))
+
+
 def write_counters(folder: str, model) -> None:
     with open(os.path.join(folder, "counters.txt"), "w") as handle:
         for (unit, counter, beam), value in sorted(model.counter_values().items()):
@@ -96,6 +151,8 @@ def main(argv=None) -> int:
     if args.no_coincidence:
         case.setdefault("config", {})["coincidence_built"] = False
     built = pmt_model.build_case(case, args.folder)
+    if "ring_watch" in case:
+        ring_watch(case, built, args.folder)
     if args.cut_frame is None:
         check_expectations(case, built["model"], args.folder)
         return 0

@@ -250,10 +250,11 @@ class pmt_tb_env;
   //   write ADDR DATA   register write that must return OKAY
   //   inject RAM BITS [WORD]
   //                     flip BITS bits of every word of a RAM, or of one word
-  //                     (for rob_free_list, of the WORD newest entries)
   //   arm RAM BEAM SEQ WORD
   //                     double-bit error in the pool word WORD or the queue
   //                     entry of slot SEQ of BEAM when it passes (tb_pmt_top)
+  //   dram_stall PERCENT
+  //                     LPDDR5 model stalls PERCENT % of cycles from now on
   //   wait CYCLES       wait core cycles
   //   resume            release the stream
   // The ring service pauses from hold to resume.
@@ -266,6 +267,8 @@ class pmt_tb_env;
   int unsigned arm_seq;
   int unsigned arm_word;
   bit          arm_pending;
+  int unsigned dram_stall_percent;
+  bit          dram_stall_pending;
 
   localparam int unsigned SB2_BLOCKS = 0;
   localparam int unsigned STATUS_BANK_BUSY = 9;
@@ -345,6 +348,13 @@ class pmt_tb_env;
           arm_ram     = name;
           arm_pending = 1'b1;
           while (arm_pending) @(posedge axil_vif.clk);
+        end
+        "dram_stall": begin
+          void'($sscanf(line, "dram_stall %d", number));
+          dram_stall_percent = number;
+          dram_stall_pending = 1'b1;
+          while (dram_stall_pending) @(posedge axil_vif.clk);
+          pmt_tb_log::note("env", $sformatf("LPDDR5 model stalls %0d %% of cycles", number));
         end
         "wait": begin
           void'($sscanf(line, "wait %d", number));

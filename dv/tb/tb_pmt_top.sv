@@ -390,13 +390,6 @@ module tb_pmt_top #(
       "rob_pool": begin
         `PMT_TB_FLIP(dut.u_rob.u_pool.u_ram.u_ram.storage)
       end
-      "rob_free_list": begin
-        if (env.inject_word < 0) begin
-          `PMT_TB_FLIP(dut.u_rob.u_free_list.u_ram.u_ram.storage)
-        end else begin
-          flip_newest_free(env.inject_word, bits);
-        end
-      end
       "rob_queue": begin
         `PMT_TB_FLIP(dut.u_rob.u_queue.u_ram.u_ram.storage)
       end
@@ -433,46 +426,34 @@ module tb_pmt_top #(
   endtask
 
   // ---------------------------------------------------------------------------
-  // Errors in the reorder pool, free list and queue of one slot
+  // Errors in the reorder pool and queue of one slot
   // ---------------------------------------------------------------------------
   // Paths into pmt_rob, besides the RAM storage above: read_pointer and
-  // write_pointer of the free list and queue FIFOs, ram_write and push_data
-  // of the queue (word {beam, seq, buffer, present}), and the slot interface
-  // instance of pmt_top (dut.slot).
+  // write_pointer of the queue FIFO, ram_write and push_data of the queue
+  // (word {beam, seq, buffer, present}), and the slot interface instance of
+  // pmt_top (dut.slot). The queue copy is written at the same address as the
+  // queue.
   localparam int QUEUE_W = BEAM_W + SEQ_W + BUFFER_W + CHANNEL_BLOCKS;
   localparam int POOL_WORDS = NUM_CHANNELS / 8;
 
-  // Entries behind the head lie from read_pointer up to write_pointer; the
-  // head itself sits in a register and cannot be hit
-  task automatic flip_newest_free(int unsigned entries, int unsigned bits);
-    int unsigned write_pointer = int'(dut.u_rob.u_free_list.write_pointer);
-    int unsigned stored = (write_pointer + POOL_BUFFERS - int'(dut.u_rob.u_free_list.read_pointer)) %
-        POOL_BUFFERS;
+  typedef struct {
+    beam_t beam;
+    seq_t  seq;
+    bit    main_copy;
+    bit    second_copy;
+  } queue_watch_t;
 
-    if (stored < entries) begin
-      pmt_tb_log::error(
-          "inject", $sformatf(
-          "the free list holds %0d entries in RAM, %0d are to be corrupted", stored, entries));
-      return;
-    end
-    for (int unsigned entry = 1; entry <= entries; entry++) begin
-      int unsigned address = (write_pointer + POOL_BUFFERS - entry) % POOL_BUFFERS;
-      `PMT_TB_FLIP_WORD(dut.u_rob.u_free_list.u_ram.u_ram.storage, address)
-    end
-  endtask
-
-  // A watch arms at most one pool word and one queue entry. The word is
-  // found at a rising edge and corrupted at the next falling edge, after the
-  // RAM write of that edge and before any read of the slot.
-  bit          pool_armed = 1'b0;
-  beam_t       pool_beam;
-  seq_t        pool_seq;
-  int unsigned pool_word;
-  int          pool_address = -1;
-  bit          queue_armed = 1'b0;
-  beam_t       queue_beam;
-  seq_t        queue_seq;
-  int          queue_address = -1;
+  // A watch arms one pool word at a time and any number of queue entries. The
+  // word is found at a rising edge and corrupted at the next falling edge,
+  // after the RAM write of that edge and before any read of the slot.
+  bit           pool_armed = 1'b0;
+  beam_t        pool_beam;
+  seq_t         pool_seq;
+  int unsigned  pool_word;
+  int           pool_address = -1;
+  queue_watch_t queue_watches      [$];
+  queue_watch_t queue_hit;
+  int           queue_address = -1;
 
   always @(posedge clk) begin
     if (env != null && env.arm_pending) begin
@@ -483,10 +464,10 @@ module tb_pmt_top #(
           pool_seq   = seq_t'(env.arm_seq);
           pool_word  = env.arm_word;
         end
-        "rob_queue": begin
-          queue_armed = 1'b1;
-          queue_beam  = beam_t'(env.arm_beam);
-          queue_seq   = seq_t'(env.arm_seq);
+        "rob_queue", "rob_queue_both", "rob_queue_copy": begin
+          queue_watches.push_back('{beam: beam_t'(env.arm_beam), seq: seq_t'(env.arm_seq),
+                                  main_copy: env.arm_ram != "rob_queue_copy",
+                                  second_copy: env.arm_ram != "rob_queue"});
         end
         default: pmt_tb_log::error("inject", $sformatf("no watch for RAM %s", env.arm_ram));
       endcase
@@ -504,11 +485,16 @@ module tb_pmt_top #(
       end
     end
 
-    if (queue_armed && reset_n && dut.u_rob.u_queue.ram_write &&
-        dut.u_rob.u_queue.push_data[QUEUE_W-1-:BEAM_W] == queue_beam &&
-        dut.u_rob.u_queue.push_data[QUEUE_W-1-BEAM_W-:SEQ_W] == queue_seq) begin
-      queue_armed   = 1'b0;
-      queue_address = int'(dut.u_rob.u_queue.write_pointer);
+    if (reset_n && dut.u_rob.u_queue.ram_write) begin
+      foreach (queue_watches[index]) begin
+        if (dut.u_rob.u_queue.push_data[QUEUE_W-1-:BEAM_W] == queue_watches[index].beam &&
+            dut.u_rob.u_queue.push_data[QUEUE_W-1-BEAM_W-:SEQ_W] == queue_watches[index].seq) begin
+          queue_hit     = queue_watches[index];
+          queue_address = int'(dut.u_rob.u_queue.write_pointer);
+          queue_watches.delete(index);
+          break;
+        end
+      end
     end
   end
 
@@ -532,16 +518,23 @@ module tb_pmt_top #(
       if (behind >= stored) begin
         pmt_tb_log::error("inject", $sformatf(
                           "queue entry of beam %0d seq %0d left the RAM before its error was written",
-                          queue_beam,
-                          queue_seq
+                          queue_hit.beam,
+                          queue_hit.seq
                           ));
       end else begin
-        `PMT_TB_FLIP_WORD(dut.u_rob.u_queue.u_ram.u_ram.storage, queue_address)
+        if (queue_hit.main_copy) begin
+          `PMT_TB_FLIP_WORD(dut.u_rob.u_queue.u_ram.u_ram.storage, queue_address)
+        end
+        if (queue_hit.second_copy) begin
+          `PMT_TB_FLIP_WORD(dut.u_rob.u_queue_tag.u_ram.u_ram.storage, queue_address)
+        end
         pmt_tb_log::note("inject", $sformatf(
-                         "double-bit error in queue entry %0d, beam %0d seq %0d",
+                         "double-bit error in queue entry %0d (%s), beam %0d seq %0d",
                          queue_address,
-                         queue_beam,
-                         queue_seq
+                         queue_hit.main_copy ? (queue_hit.second_copy ? "both copies" : "main copy") :
+                             "second copy",
+                         queue_hit.beam,
+                         queue_hit.seq
                          ));
       end
       queue_address = -1;
@@ -551,8 +544,21 @@ module tb_pmt_top #(
   // Every armed watch must have fired by the end of the run
   function void check_watches();
     if (pool_armed) pmt_tb_log::error("inject", "the armed pool word was never reached");
-    if (queue_armed) pmt_tb_log::error("inject", "the armed queue entry was never written");
+    foreach (queue_watches[index]) begin
+      pmt_tb_log::error("inject", $sformatf(
+                        "the armed queue entry of beam %0d seq %0d was never written",
+                        queue_watches[index].beam,
+                        queue_watches[index].seq
+                        ));
+    end
   endfunction
+
+  always @(posedge clk) begin
+    if (env != null && env.dram_stall_pending) begin
+      dram.set_stall_percent(int'(env.dram_stall_percent));
+      env.dram_stall_pending = 1'b0;
+    end
+  end
 
   always @(posedge clk) begin
     if (env != null && env.inject_pending) begin
@@ -860,6 +866,130 @@ module tb_pmt_top #(
   end
 
 
+  // ---------------------------------------------------------------------------
+  // Window reads across the subband ring wrap
+  // ---------------------------------------------------------------------------
+  // ring_watch.txt names the ring (K and base) and the series words that stage
+  // 2 reads for one pulse. Every ID-3 burst that covers such a word is printed,
+  // and so is every request split at the ring wrap on a watched series (a
+  // burst ending in slot K-1 followed on ID 3 by one starting in slot 0).
+  localparam int unsigned WINDOW_ID = 3;
+  localparam int unsigned SERIES_BYTES = 64;
+
+  typedef struct {
+    int unsigned    beam;
+    int unsigned    subband;
+    int unsigned    trial;
+    int unsigned    slot;
+    longint unsigned address;
+    int unsigned    reads;
+  } watched_word_t;
+
+  watched_word_t   watched_words        [$];
+  bit              ring_watch_on = 1'b0;
+  int unsigned     watch_ring_blocks;
+  longint unsigned watch_ring_base;
+  longint unsigned previous_window_end;
+  int unsigned     wrap_splits = 0;
+
+  initial begin
+    string         path;
+    int            fd;
+    string         line;
+    watched_word_t word;
+
+    if ($value$plusargs("ring_watch=%s", path)) begin
+      fd = $fopen(path, "r");
+      if (fd == 0) begin
+        pmt_tb_log::error("ring", $sformatf("cannot open %s", path));
+      end else begin
+        ring_watch_on = 1'b1;
+        while ($fgets(
+            line, fd
+        ) != 0) begin
+          if ($sscanf(line, "ring %d %h", watch_ring_blocks, watch_ring_base) == 2) continue;
+          if ($sscanf(
+                  line,
+                  "series %d %d %d %d %h",
+                  word.beam,
+                  word.subband,
+                  word.trial,
+                  word.slot,
+                  word.address
+              ) != 5) begin
+            pmt_tb_log::error("ring", $sformatf("bad line in %s: %s", path, line));
+            continue;
+          end
+          word.reads = 0;
+          watched_words.push_back(word);
+        end
+        $fclose(fd);
+        if (watch_ring_blocks == 0 || watched_words.size() == 0) begin
+          pmt_tb_log::error("ring", $sformatf("%s names no ring or no series", path));
+        end
+      end
+    end
+  end
+
+  function automatic longint unsigned series_of(longint unsigned address);
+    return (address - watch_ring_base) / (SERIES_BYTES * watch_ring_blocks);
+  endfunction
+
+  function automatic int unsigned slot_of(longint unsigned address);
+    return int'(((address - watch_ring_base) / SERIES_BYTES) % watch_ring_blocks);
+  endfunction
+
+  always @(posedge clk) begin
+    if (ring_watch_on && reset_n && dram_arvalid && dram_arready && dram_arid == WINDOW_ID) begin
+      longint unsigned first = longint'(dram_araddr);
+      longint unsigned last = first + (longint'(dram_arlen) + 1) * (DRAM_DATA_W / 8) - 1;
+      bit              watched = 1'b0;
+
+      foreach (watched_words[index]) begin
+        if (series_of(watched_words[index].address) == series_of(first)) watched = 1'b1;
+        if (watched_words[index].address >= first && watched_words[index].address <= last) begin
+          watched_words[index].reads++;
+          $display(
+              "ring: cycle %0d window burst 0x%0h, %0d beats, reads beam %0d subband %0d trial %0d slot %0d",
+              cycles, first, dram_arlen + 1, watched_words[index].beam,
+              watched_words[index].subband, watched_words[index].trial, watched_words[index].slot);
+        end
+      end
+      if (watched && slot_of(
+              first
+          ) == 0 && series_of(
+              previous_window_end
+          ) == series_of(
+              first
+          ) && slot_of(
+              previous_window_end
+          ) == watch_ring_blocks - 1) begin
+        wrap_splits++;
+        $display(
+            "ring: cycle %0d window request split at the ring wrap, slot %0d at 0x%0h then slot 0 at 0x%0h",
+            cycles, watch_ring_blocks - 1, previous_window_end, first);
+      end
+      previous_window_end = last;
+    end
+  end
+
+  function void check_ring_watch();
+    if (!ring_watch_on) return;
+    foreach (watched_words[index]) begin
+      if (watched_words[index].reads == 0) begin
+        pmt_tb_log::error("ring", $sformatf(
+                          "no window burst read 0x%0h (subband %0d slot %0d)",
+                          watched_words[index].address,
+                          watched_words[index].subband,
+                          watched_words[index].slot
+                          ));
+      end
+    end
+    $display("ring: %0d window requests of the watched series split at the ring wrap", wrap_splits);
+    if (wrap_splits == 0)
+      pmt_tb_log::error("ring", "no watched window request crossed the ring wrap");
+  endfunction
+
   initial begin
     string       test = "stream";
     string       case_a = "";
@@ -988,6 +1118,7 @@ module tb_pmt_top #(
       pmt_tb_log::error("test", "the tile-buffer fault found no write of its word");
     end
     check_watches();
+    check_ring_watch();
     if (dram.address_faults_hit != dram.address_faults.size()) begin
       pmt_tb_log::error("test", $sformatf(
                         "%0d of %0d DRAM faults of the case found their burst",

@@ -380,7 +380,8 @@ top_dram_timeout_input_ARGS  := +test=stream +case=$(call TB_DIR,top_dram_timeou
 # -----------------------------------------------------------------------------
 # ECC errors in working SRAM
 # -----------------------------------------------------------------------------
-TOP_TESTS += top_ecc_working top_ecc_scrub top_ecc_reorder top_ecc_control top_ecc_scrub_control top_overrun
+TOP_TESTS += top_ecc_working top_ecc_scrub top_ecc_reorder top_ecc_control top_ecc_scrub_control top_overrun \
+             top_queue_faults top_queue_both
 
 # Double-bit errors in every word of the normalization statistics (block 4),
 # the boxcar history (block 6) and the boxcar statistics (block 8)
@@ -458,8 +459,8 @@ top_ecc_beam_ARGS  := +test=stream +case=$(call TB_DIR,top_ecc_beam) +truncated_
 
 # Double-bit errors while the stream runs: pool word 5 of beam 1's spectrum 140,
 # the queue entry of beam 2's spectrum 208 (behind a lost spectrum 200, so the
-# entry waits in the queue), and the newest free list entry at block 9; beams
-# 0 and 3 must match the fault-free run
+# entry waits in the queue) and the queue copy alone of beam 3's spectrum 268
+# (behind a lost 260); beams 0 and 3 must match the fault-free run
 top_ecc_reorder_TOP   := $(TB_TOP)
 top_ecc_reorder_FILES := $(TB_FILES)
 top_ecc_reorder_RTL   := $(TB_RTL)
@@ -489,9 +490,12 @@ top_ecc_scrub_control_PRE   := $(TB_CASES) dv/tests/cases/top_ecc_scrub_control/
 top_ecc_scrub_control_ARGS  := +test=stream +case=$(call TB_DIR,top_ecc_scrub_control) +truncated_count=0 \
                                +seed=63 +lpddr5_seed=63 +lpddr5_stall=20
 
-# Pool overrun: 20 free list entries quarantined at block 3 leave 48 buffers,
-# so the windows held behind a spectrum lost on every beam run out. Frames are
-# 1,200 cycles apart, so pmt_nrm returns each buffer before the next packet.
+# Pool overrun: every beam loses spectra 128 to 191, and the LPDDR5 model
+# stalls every channel from spectrum 192 until the stream is held before 224.
+# pmt_nrm takes flagged slots until the input ring stops it, and the buffers
+# of the spectra from 192 on stay in the data queue, so all 68 are held by
+# spectrum 209 of beam 0 and every later packet of the stall overruns. The
+# response timeout is raised to 65,535 cycles to outlast the stall.
 top_overrun_TOP   := $(TB_TOP)
 top_overrun_FILES := $(TB_FILES)
 top_overrun_RTL   := $(TB_RTL)
@@ -499,6 +503,30 @@ top_overrun_SIZE  := reduced
 top_overrun_PRE   := $(TB_CASES) dv/tests/cases/top_overrun/case.json $(call TB_DIR,top_overrun)
 top_overrun_ARGS  := +test=stream +case=$(call TB_DIR,top_overrun) +truncated_count=0 +seed=64 \
                      +lpddr5_seed=64 +lpddr5_stall=20 +max_cycles=8000000
+
+# Twelve queue entries corrupted in turn, three per beam, each behind a lost
+# spectrum of its beam, at the full-load pace with no pause, then a spectrum
+# lost on every beam, which holds 60 buffers in the windows: no packet may
+# overrun, so every dropped entry's buffer has come back
+top_queue_faults_TOP   := $(TB_TOP)
+top_queue_faults_FILES := $(TB_FILES)
+top_queue_faults_RTL   := $(TB_RTL)
+top_queue_faults_SIZE  := reduced
+top_queue_faults_PRE   := $(TB_CASES) dv/tests/cases/top_queue_faults/case.json $(call TB_DIR,top_queue_faults)
+top_queue_faults_ARGS  := +test=stream +case=$(call TB_DIR,top_queue_faults) +truncated_count=0 +seed=65 \
+                          +lpddr5_seed=65 +lpddr5_stall=20
+
+# Both copies of the queue entry of beam 2's spectrum 208 corrupted (behind a
+# lost 200), then beam 2 silent from 216 for 96 spectra: its slot 208 leaves
+# flagged, the repair releases the buffer, the beam is declared lost and
+# rejoins at 320, and beams 0, 1 and 3 match the fault-free run
+top_queue_both_TOP   := $(TB_TOP)
+top_queue_both_FILES := $(TB_FILES)
+top_queue_both_RTL   := $(TB_RTL)
+top_queue_both_SIZE  := reduced
+top_queue_both_PRE   := $(TB_CASES) dv/tests/cases/top_queue_both/case.json $(call TB_DIR,top_queue_both)
+top_queue_both_ARGS  := +test=stream +case=$(call TB_DIR,top_queue_both) +truncated_count=0 +seed=66 \
+                        +lpddr5_seed=66 +lpddr5_stall=20
 
 # Known issue: top_overrun was written for buffers quarantined until reset.
 # The reorder specification now returns them at a pool rebuild, which the
@@ -575,6 +603,18 @@ top_masked_SIZE  := reduced
 top_masked_PRE   := $(TB_CASES) dv/tests/cases/top_masked/case.json $(call TB_DIR,top_masked)
 top_masked_ARGS  := +test=stream +case=$(call TB_DIR,top_masked) +truncated_count=0 +seed=43 \
                  +lpddr5_seed=43 +lpddr5_stall=20
+
+# A pulse at the maximum delay (trial 127) on beam 1 whose stage-2 sum at block 16
+# reads the subband ring from slot 9 to slot 15 and then slot 0; the window bursts
+# at the wrap are printed and checked
+TOP_TESTS += top_ring_wrap
+top_ring_wrap_TOP   := $(TB_TOP)
+top_ring_wrap_FILES := $(TB_FILES)
+top_ring_wrap_RTL   := $(TB_RTL)
+top_ring_wrap_SIZE  := reduced
+top_ring_wrap_PRE   := $(TB_CASES) dv/tests/cases/top_ring_wrap/case.json $(call TB_DIR,top_ring_wrap)
+top_ring_wrap_ARGS  := +test=stream +case=$(call TB_DIR,top_ring_wrap) +truncated_count=0 +seed=71 \
+                       +lpddr5_seed=71 +lpddr5_stall=20 +ring_watch=$(call TB_DIR,top_ring_wrap)/ring_watch.txt
 
 # -----------------------------------------------------------------------------
 # Configuration changes in mid-run
