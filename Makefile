@@ -173,20 +173,50 @@ clean:
 # Synthesis and layout (outside CI)
 # -----------------------------------------------------------------------------
 # synth: pmt_top at full and reduced size with the RAM wrappers as black boxes.
+# synth-unit: one unit on its own (UNIT=pmt_box SIZE=reduced), timed against
+# the unit boundary budget of syn/unit.sdc.
 # pnr: the OpenROAD flow on the reduced size, RAM wrappers tiled onto macros.
 SYNTH_SIZES := full reduced
+UNITS       := pmt_ing pmt_rob pmt_nrm pmt_mem pmt_sb1 pmt_sb2 pmt_box pmt_cnd pmt_coi pmt_dma pmt_csr
+SIZE        ?= reduced
 
-.PHONY: synth pnr
+.PHONY: synth synth-unit pnr
+# Every run goes on after another fails, so that the summary shows them all
 synth:
-	@$(MAKE) --no-print-directory -j2 $(addprefix synth-,$(SYNTH_SIZES))
-	cat $(foreach size,$(SYNTH_SIZES),$(BUILD)/synth/$(size)/report.txt) > $(BUILD)/synth/report.txt
+	-@$(MAKE) --no-print-directory -k -j2 $(addprefix synth-,$(SYNTH_SIZES)) $(addprefix synth-unit-,$(UNITS))
+	@python3 syn/synth_summary.py $(BUILD)/synth $(UNITS) > $(BUILD)/synth/summary.txt; status=$$?; \
+	  cat $(foreach size,$(SYNTH_SIZES),$(BUILD)/synth/$(size)/report.txt) $(BUILD)/synth/summary.txt \
+	    > $(BUILD)/synth/report.txt; \
+	  cat $(BUILD)/synth/summary.txt; exit $$status
+
+# The summary is printed even when the unit misses its budget or timing
+synth-unit:
+	@$(if $(filter $(UNIT),$(UNITS)),,$(error UNIT must be one of: $(UNITS)))
+	@$(if $(filter $(SIZE),$(SYNTH_SIZES)),,$(error SIZE must be full or reduced))
+	@JOBS=$(JOBS) syn/synth.sh $(SIZE) $(BUILD)/synth/$(UNIT)_$(SIZE) $(UNIT); status=$$?; \
+	  sed -n '/^10\. Cells after buffering/,$$p' $(BUILD)/synth/$(UNIT)_$(SIZE)/report.txt; \
+	  echo "report: $(BUILD)/synth/$(UNIT)_$(SIZE)/report.txt"; exit $$status
+
+synth-unit-%:
+	@mkdir -p $(BUILD)/synth; $(MAKE) --no-print-directory synth-unit UNIT=$* SIZE=reduced > $(BUILD)/synth/$*.log 2>&1 || \
+	  { tail -5 $(BUILD)/synth/$*.log; exit 1; }
 
 synth-%:
 	syn/synth.sh $* $(BUILD)/synth/$*
 
+# pnr lays out the units one after another, smallest first, each in its own
+# run. PNR_UNITS picks one unit or a group, and PNR_TARGETS the flow stages
+# (synth floorplan for a quick check). A unit that fails does not stop the
+# ones after it, and the target fails at the end.
+PNR_UNITS   ?= pmt_csr pmt_dma pmt_ing pmt_cnd pmt_coi pmt_nrm pmt_rob pmt_mem pmt_sb2 pmt_box pmt_sb1
+PNR_TARGETS ?= finish
+
 pnr:
-	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/pnr
-	syn/pnr_check.sh $(BUILD)/pnr
+	@status=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk PMT_UNIT=$$unit \
+	    WORK_HOME=$(CURDIR)/$(BUILD)/pnr $(PNR_TARGETS) || status=1; \
+	  syn/pnr_check.sh $(BUILD)/pnr $$unit || status=1; \
+	done; exit $$status
 
 # -----------------------------------------------------------------------------
 # Search targets on the reference model (outside CI)

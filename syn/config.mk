@@ -1,25 +1,28 @@
 # =============================================================================
-# config.mk : OpenROAD flow settings for pmt_top at the reduced size
+# config.mk : OpenROAD flow settings for one unit at the reduced size
 # =============================================================================
-# Run from the repository with: make pnr
-# (make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk)
+# Run from the repository with: make pnr PNR_UNITS=pmt_csr
+# (make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk PMT_UNIT=pmt_csr)
 
 PMT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+PMT_UNIT ?= pmt_csr
 
-export PLATFORM         = asap7
-export DESIGN_NAME      = pmt_top
-export DESIGN_NICKNAME  = pmt_reduced
+export PLATFORM        = asap7
+export DESIGN_NAME     = $(PMT_UNIT)
+export DESIGN_NICKNAME = $(PMT_UNIT)
 
 # -----------------------------------------------------------------------------
 # Sources
 # -----------------------------------------------------------------------------
-# The RAM wrappers tile arrays over 4,096 bits onto the platform macros.
+# The unit tops keep their interface ports, which slang flattens into ports
+# named interface.signal (fine.valid).
 PMT_FILE_LIST := $(shell cd $(PMT_ROOT) && syn/flatten_filelist.sh rtl/pmt_reduced.f)
 
 export VERILOG_FILES      = $(addprefix $(PMT_ROOT)/,$(filter-out +%,$(PMT_FILE_LIST)))
 export VERILOG_DEFINES    = -D PMT_SIZE_REDUCED -D PMT_USE_MACROS
-export SDC_FILE           = $(PMT_ROOT)/syn/constraints.sdc
+export SDC_FILE           = $(PMT_ROOT)/syn/unit.sdc
 export SYNTH_HDL_FRONTEND = slang
+export SYNTH_SLANG_ARGS   = --allow-toplevel-iface-ports
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE    :=
 
@@ -50,10 +53,13 @@ export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Setup and hold slack of each corner, written next to the final report
+export POST_FINAL_REPORT_TCL = $(PMT_ROOT)/syn/corner_report.tcl
+
 # -----------------------------------------------------------------------------
 # Floorplan and placement
 # -----------------------------------------------------------------------------
-export CORE_UTILIZATION = 40
+export CORE_UTILIZATION  = 40
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY     = 0.60
 export NUM_CORES        := $(shell nproc)

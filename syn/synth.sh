@@ -1,11 +1,12 @@
 #!/usr/bin/env bash
 # =============================================================================
-# synth.sh : Yosys synthesis of pmt_top with the RAM wrappers as black boxes
+# synth.sh : Yosys synthesis with the RAM wrappers as black boxes
 # =============================================================================
-# Usage: synth.sh full|reduced OUTPUT_DIR
+# Usage: synth.sh full|reduced OUTPUT_DIR [TOP]
 set -euo pipefail
 size=$1
 out=$2
+top=${3:-pmt_top}
 jobs=${JOBS:-$(nproc)}
 rm -rf "$out"
 mkdir -p "$out/units"
@@ -39,10 +40,14 @@ dont_use="-dont_use ${dont_use_cells// / -dont_use }"
 # -----------------------------------------------------------------------------
 # Elaboration
 # -----------------------------------------------------------------------------
-# Arrays are recorded before the RAM wrappers become black boxes.
+# The top module's connections and the arrays are recorded before the RAM
+# wrappers become black boxes.
 cat > "$out/elaborate.ys" <<YS
-read_slang -f $out/design.f --top pmt_top --keep-hierarchy -j $jobs
-hierarchy -check -top pmt_top
+read_slang -f $out/design.f --top $top --allow-toplevel-iface-ports --keep-hierarchy -j $jobs
+hierarchy -check -top $top
+select $top
+write_json -selected $out/top.json
+select -clear
 memory_collect
 select t:\$mem_v2
 write_json -selected $out/memories.json
@@ -96,12 +101,18 @@ ls "$out"/units/job_*.ys | xargs -P "$jobs" -I{} timeout "$limit" sh -c 'yosys -
 # -----------------------------------------------------------------------------
 # Buffering and static timing
 # -----------------------------------------------------------------------------
+# A unit on its own is timed against the unit boundary budget
+sdc=syn/constraints.sdc
+if [ "$top" != pmt_top ]; then
+  sdc=syn/unit.sdc
+fi
+
 PMT_LEF="$lef $out/units/job_rams.lef" PMT_LIBERTY="$seq_lib$liberty_files $out/units/job_rams.lib" \
-  PMT_NETLISTS="$(ls "$out"/units/netlist_*.v)" PMT_SDC=syn/constraints.sdc PMT_DONT_USE="$dont_use_cells" \
+  PMT_NETLISTS="$(ls "$out"/units/netlist_*.v)" PMT_TOP=$top PMT_SDC=$sdc PMT_DONT_USE="$dont_use_cells" \
   PMT_OUT="$out/timing_paths.txt" \
   /usr/bin/time -f "RESOURCES %e s %M KB" timeout "$limit" openroad -no_init -no_splash -exit syn/timing.tcl \
   > "$out/timing.log" 2>&1 ||
   { tail -20 "$out/timing.log" >&2; exit 1; }
 
-python3 syn/synth_report.py "$size" "$out/memories.json" "$out/units/job_alias.json" \
+python3 syn/synth_report.py "$size" "$top" "$out/memories.json" "$out/units/job_alias.json" \
   "$out/timing.log" "$out"/units/cells_*.json > "$out/report.txt"

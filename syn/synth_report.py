@@ -2,7 +2,7 @@
 # =============================================================================
 # synth_report.py : cell, flop and RAM summary of a synthesis run
 # =============================================================================
-"""Usage: synth_report.py SIZE MEMORIES_JSON ALIAS_JSON TIMING_LOG CELLS_JSON... > report.txt"""
+"""Usage: synth_report.py SIZE TOP MEMORIES_JSON ALIAS_JSON TIMING_LOG CELLS_JSON... > report.txt"""
 
 import json
 import re
@@ -34,7 +34,12 @@ MACRO_MIN_BITS = 4096
 
 SECTIONS = ["1. Cells by unit", "2. Flops", "3. RAM wrapper instances", "4. RAM by unit",
             "5. Budget", "6. Macro tiling", "7. Arrays in flops outside the wrappers",
-            "8. Timing by unit", "9. Worst paths by unit"]
+            "8. Timing by unit", "9. Worst paths by unit", "10. Cells after buffering",
+            "11. Unregistered ports"]
+
+# Cells outside the RAM macros, after buffering, that one unit may have at the
+# reduced size so that it lays out on one machine
+CELL_BUDGET = 50000
 
 # Cells are timed without wires before placement, so every path must keep this
 # share of its period as slack
@@ -63,13 +68,13 @@ def tiling(width, depth, macros):
 
 
 def main():
-    size, memories_path, alias_path, timing_path = sys.argv[1:5]
+    size, top, memories_path, alias_path, timing_path = sys.argv[1:6]
     memories = json.load(open(memories_path))["modules"]
     alias = {clean(k): clean(v) for k, v in json.load(open(alias_path)).items()}
 
     # Statistics of the unit jobs and the top-level job, merged
     stats = {}
-    for cells_path in sys.argv[5:]:
+    for cells_path in sys.argv[6:]:
         for name, body in json.load(open(cells_path))["modules"].items():
             if body.get("num_cells_by_type") or clean(name) not in stats:
                 stats[clean(name)] = body
@@ -103,7 +108,7 @@ def main():
         lines.append(title)
         lines.append("-" * len(title))
 
-    lines.append(f"Synthesis of pmt_top, {size} size, Yosys with ASAP7 RVT cells at the slow corner.")
+    lines.append(f"Synthesis of {top}, {size} size, Yosys with ASAP7 RVT cells at the slow corner.")
     lines.append("Cells from the SIMPLE, INVBUF, AO, OA and SEQ Liberty groups, without the x1p and xp drive")
     lines.append("strengths, scan flops and clock gates. RAM wrappers (pmt_ram_1r1w, pmt_ram_sp) are black")
     lines.append("boxes and are not counted as cells.")
@@ -112,9 +117,9 @@ def main():
     section(SECTIONS[0])
     units = {}
     glue = defaultdict(int)
-    for cell_type, count in stats.get("pmt_top", {}).get("num_cells_by_type", {}).items():
+    for cell_type, count in stats.get(top, {}).get("num_cells_by_type", {}).items():
         cell_type = clean(cell_type)
-        match = re.match(r"^(\w+)\$pmt_top\.(\S+)$", cell_type)
+        match = re.match(r"^(\w+)\$" + top + r"\.(\S+)$", cell_type)
         if match and cell_type in stats:
             units[match.group(2)] = roll_up(cell_type)
         else:
@@ -140,7 +145,7 @@ def main():
     lines.append(f"{'total':<24}{grand[0]:>12,}{grand[1]:>12,}{grand[2]:>10,}{grand[3]:>8,}")
 
     section(SECTIONS[1])
-    all_cells = roll_up("pmt_top")
+    all_cells = roll_up(top)
     flop_types = {t: n for t, n in all_cells.items() if FLOP.search(t) or LATCH.search(t)}
     for cell_type in sorted(flop_types):
         lines.append(f"{cell_type:<32}{flop_types[cell_type]:>12,}")
@@ -177,7 +182,7 @@ def main():
         unit = path.split(".")[1] if "." in path else path
         per_unit[unit] += bits
         short = "1r1w" if kind == "pmt_ram_1r1w" else "sp"
-        lines.append(f"{path.removeprefix('pmt_top.'):<64}{short:>6}{width:>7}{depth:>8}{bits:>12,}")
+        lines.append(f"{path.removeprefix(top + '.'):<64}{short:>6}{width:>7}{depth:>8}{bits:>12,}")
     if not rams:
         lines.append("none found")
     lines.append(f"{'total':<64}{'':>6}{'':>7}{'':>8}{total_bits:>12,}")
@@ -191,8 +196,14 @@ def main():
     section(SECTIONS[4])
     lines.append("Mbit here is 10^6 bits.")
     lines.append(f"{'item':<24}{'measured Mbit':>16}{'plan Mbit':>12}{'ratio':>8}")
+    # A unit synthesized on its own is checked against its own items only
+    instance = "u_" + top.removeprefix("pmt_") + "."
     for label, prefix, budget in BUDGETS[size]:
-        bits = sum(w * d * c for p, _, w, d, c in rams if ("pmt_top." + prefix) in p + "." or prefix == "")
+        if top != "pmt_top":
+            if not prefix.startswith(instance):
+                continue
+            prefix = prefix.removeprefix(instance)
+        bits = sum(w * d * c for p, _, w, d, c in rams if (top + "." + prefix) in p + "." or prefix == "")
         lines.append(f"{label:<24}{bits / 1e6:>16.3f}{budget / 1e6:>12.3f}{bits / budget:>8.2f}")
 
     section(SECTIONS[5])
@@ -228,7 +239,7 @@ def main():
             small = [small[0] + count, small[1] + bits]
             continue
         mark = " *" if width * depth > MACRO_MIN_BITS else ""
-        lines.append(f"{path.removeprefix('pmt_top.'):<72}{width:>7}{depth:>8}{bits:>10,}{mark}")
+        lines.append(f"{path.removeprefix(top + '.'):<72}{width:>7}{depth:>8}{bits:>10,}{mark}")
     lines.append(f"{f'{small[0]} smaller arrays':<72}{'':>7}{'':>8}{small[1]:>10,}")
 
     # Timing, worst paths first within each unit
@@ -236,6 +247,8 @@ def main():
     paths = defaultdict(list)
     problems = []
     fanout = {}
+    buffered = {}
+    ports = []
     reported = None
     for line in timing_text.splitlines():
         if line.startswith("REPORT "):
@@ -250,7 +263,19 @@ def main():
             if match:
                 fanout[reported] = max(fanout[reported], int(match.group(1)))
             continue
-        if line.startswith("PATH "):
+        if line.startswith("PORT "):
+            fields = line.split()
+            if len(fields) != 4:
+                problems.append(f"unparsed port line: {line}")
+                continue
+            ports.append((re.sub(r"\[\d+\]$", "", fields[1]), fields[2], fields[3]))
+        elif line.startswith("CELLS "):
+            fields = line.split()
+            if len(fields) != 4:
+                problems.append(f"unparsed cell count: {line}")
+                continue
+            buffered[fields[1].replace("(top_level)", "(top level)")] = (int(fields[2]), int(fields[3]))
+        elif line.startswith("PATH "):
             fields = line.split()
             if len(fields) != 7:
                 problems.append(f"unparsed timing line: {line}")
@@ -311,7 +336,62 @@ def main():
         for slack, period, levels, start, end in paths[unit]:
             lines.append(f"{unit:<12}{slack:>8.0f} ps{levels:>4} levels  {start}")
             lines.append(f"{'':<12}{'':>11}{'':>11}  -> {end}")
+    section(SECTIONS[9])
+    over = []
+    if not buffered:
+        problems.append("no cell count after buffering")
+    if top == "pmt_top":
+        lines.append("Leaf cells after repair_design, RAM wrappers left out. The buffers that repair_design")
+        lines.append("inserts have no hierarchy in their names and are counted under the top level, so the")
+        lines.append(f"{CELL_BUDGET:,}-cell budget of a unit is checked by make synth-unit, not here.")
+        lines.append(f"{'unit':<24}{'cells':>12}{'flops':>10}")
+        for unit in sorted(buffered):
+            lines.append(f"{unit:<24}{buffered[unit][0]:>12,}{buffered[unit][1]:>10,}")
+    else:
+        cells = sum(count for count, _ in buffered.values())
+        flops = sum(count for _, count in buffered.values())
+        worst = min((p[0] for unit_paths in paths.values() for p in unit_paths), default=None)
+        if worst is None:
+            problems.append(f"no timed path in {top}")
+        budget = "-"
+        if size == "reduced":
+            budget = "within" if cells <= CELL_BUDGET else "OVER"
+            if budget == "OVER":
+                over.append(top)
+        needed = MARGIN * 2500
+        lines.append(f"Leaf cells of {top} after repair_design, RAM wrappers left out, against the budget of")
+        lines.append(f"{CELL_BUDGET:,} cells at the reduced size. Memory bits are those in RAM wrappers, check bits")
+        lines.append(f"included. The worst slack is that of every path in the unit, with {needed:.0f} ps needed.")
+        lines.append(f"{'unit':<12}{'size':<9}{'cells':>10}{'budget':>8}{'flops':>9}{'memory bits':>13}"
+                     f"{'worst slack ps':>16}")
+        slack_text = f"{worst:.0f}" if worst is not None else "-"
+        lines.append(f"{top:<12}{size:<9}{cells:>10,}{budget:>8}{flops:>9,}{total_bits:>13,}{slack_text:>16}")
+
+    section(SECTIONS[10])
+    if top == "pmt_top":
+        lines.append("Ports are classed in the runs of single units (make synth-unit).")
+    else:
+        if not ports:
+            problems.append(f"no port of {top} classed")
+        lines.append("Port bits of the unit that are not registered, looking through buffers and inverters. An")
+        lines.append("output is registered when a flop or RAM wrapper drives it. An input is registered when it")
+        lines.append("reaches only flop or RAM wrapper inputs through at most one gate (load enable or reset).")
+        lines.append("A signal between units must be registered on at least one side.")
+        groups = defaultdict(lambda: defaultdict(int))
+        for name, direction, kind in ports:
+            groups[(name, direction)][kind] += 1
+        registered = sum(1 for _, _, kind in ports if kind in ("registered", "constant", "unconnected"))
+        lines.append(f"{len(ports):,} port bits classed, {registered:,} registered, constant or unconnected.")
+        lines.append(f"{'port':<40}{'direction':<11}{'bits':>6}  {'class'}")
+        for (name, direction), kinds in sorted(groups.items()):
+            for kind, count in sorted(kinds.items()):
+                if kind in ("registered", "constant", "unconnected"):
+                    continue
+                lines.append(f"{name:<40}{direction:<11}{count:>6}  {kind}")
+
     lines.append("")
+    if over:
+        lines.append(f"Cells OVER the {CELL_BUDGET:,}-cell budget in: {', '.join(over)}")
     if misses:
         lines.append(f"Timing MISSED the {MARGIN:.0%} margin in: {', '.join(misses)}")
     elif problems:
@@ -322,13 +402,13 @@ def main():
         sys.stderr.write("synth_report: " + "\n".join(problems[:10]) + "\n")
 
     # Submodules without statistics were not mapped
-    unmapped = sorted(t for t in all_cells if "$pmt_top" in t and not is_ram(t))
+    unmapped = sorted(t for t in all_cells if "$" + top in t and not is_ram(t))
 
     text = "\n".join(lines) + "\n"
     missing = [title for title in SECTIONS if title not in text]
-    if missing or unmapped or problems or misses or not rams or grand[0] == 0:
+    if missing or unmapped or problems or misses or over or grand[0] == 0 or (top == "pmt_top" and not rams):
         sys.stderr.write(f"synth_report: missing sections {missing}, unmapped modules {unmapped[:5]},"
-                         f" timing misses {misses}, or no cells or RAMs found\n")
+                         f" timing misses {misses}, cells over budget {over}, or no cells found\n")
         sys.stdout.write(text)
         sys.exit(1)
     sys.stdout.write(text)

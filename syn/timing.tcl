@@ -1,8 +1,8 @@
 # =============================================================================
-# timing.tcl : buffering and setup check of the mapped pmt_top
+# timing.tcl : buffering and setup check of a mapped top
 # =============================================================================
-# Environment: PMT_LEF, PMT_LIBERTY, PMT_NETLISTS (lists of files), PMT_SDC,
-# PMT_DONT_USE, PMT_OUT
+# Environment: PMT_LEF, PMT_LIBERTY, PMT_NETLISTS (lists of files), PMT_TOP,
+# PMT_SDC, PMT_DONT_USE, PMT_OUT
 
 foreach file $::env(PMT_LEF) {
   read_lef $file
@@ -13,7 +13,7 @@ foreach file $::env(PMT_LIBERTY) {
 foreach file $::env(PMT_NETLISTS) {
   read_verilog $file
 }
-link_design pmt_top
+link_design $::env(PMT_TOP)
 read_sdc $::env(PMT_SDC)
 
 # -----------------------------------------------------------------------------
@@ -22,7 +22,11 @@ read_sdc $::env(PMT_SDC)
 # The reset inputs reach every flop of their clock domain. That tree spans the
 # die and is only meaningful once placed, so paths from them are left to the
 # layout flow.
-set_false_path -from [get_ports {reset_n mac_reset_n}]
+set reset_ports [get_ports -quiet {reset_n mac_reset_n reset mac_reset}]
+if {[llength $reset_ports] == 0} {
+  error "no reset port"
+}
+set_false_path -from $reset_ports
 
 # -----------------------------------------------------------------------------
 # Buffering
@@ -44,10 +48,11 @@ set ram_count [llength [get_cells -hierarchical -filter "ref_name =~ pmt_ram_*"]
 puts "RAMS $ram_count"
 
 # -----------------------------------------------------------------------------
-# Worst paths by unit
+# Cells after buffering
 # -----------------------------------------------------------------------------
-# Every endpoint's worst path is sorted by slack. A path belongs to the unit of
-# its endpoint, and the top level holds the chip's output ports.
+# Counted by the first level of hierarchy, RAM wrappers left out. Buffers that
+# repair_design inserts have no hierarchy in their names, so in pmt_top they
+# fall under the top level.
 proc unit_of {name} {
   set parts [split $name /]
   if {[llength $parts] > 1} {
@@ -56,6 +61,33 @@ proc unit_of {name} {
   return "(top level)"
 }
 
+array set cell_count {}
+array set flop_count {}
+foreach cell [get_cells -hierarchical *] {
+  set ref [get_property $cell ref_name]
+  if {[string match pmt_ram_* $ref]} {
+    continue
+  }
+  set unit [unit_of [get_full_name $cell]]
+  if {![info exists cell_count($unit)]} {
+    set cell_count($unit) 0
+    set flop_count($unit) 0
+  }
+  incr cell_count($unit)
+  if {[string match *DFF* $ref]} {
+    incr flop_count($unit)
+  }
+}
+foreach unit [lsort [array names cell_count]] {
+  puts [format "CELLS %s %d %d" [string map {" " _} $unit] $cell_count($unit) $flop_count($unit)]
+}
+
+# -----------------------------------------------------------------------------
+# Worst paths by unit
+# -----------------------------------------------------------------------------
+# Every endpoint's worst path is sorted by slack. A path belongs to the unit of
+# its endpoint, and the top level holds the chip's output ports.
+
 set paths_per_unit 3
 set ends [find_timing_paths -path_delay max -group_path_count 100000000 -endpoint_path_count 1 \
   -unique_paths_to_endpoint -sort_by_slack]
@@ -63,7 +95,7 @@ puts "ENDPOINTS [llength $ends]"
 array set kept {}
 foreach path_end $ends {
   set end_name [get_full_name [get_property $path_end endpoint]]
-  set unit [unit_of $end_name]
+  set unit [unit_of [join [lrange [split $end_name /] 0 end-1] /]]
   if {![info exists kept($unit)]} {
     set kept($unit) 0
   }
@@ -93,6 +125,99 @@ foreach unit [lsort [array names worst]] {
   puts "REPORT [string map {" " _} $unit]"
   report_checks -to $worst($unit) -path_delay max -format full -fields {fanout} -digits 0
   puts "END_REPORT"
+}
+
+# -----------------------------------------------------------------------------
+# Registered boundary of a unit
+# -----------------------------------------------------------------------------
+# Each port bit of a unit synthesized on its own is classed by the cells next
+# to it, looking through buffers and inverters. An output is registered when a
+# flop or RAM wrapper drives it. An input is registered when it reaches only
+# flop or RAM wrapper inputs, through at most one gate, because the library
+# has no enable flop and a load enable or synchronous reset becomes a gate in
+# front of D.
+proc cell_kind {cell} {
+  set ref [get_property $cell ref_name]
+  if {[regexp {^(DFF|ASYNC_DFF|DHL|DLL|pmt_ram_)} $ref]} {
+    return storage
+  }
+  if {[regexp {^(BUF|HB|INV)} $ref]} {
+    return buffer
+  }
+  if {[regexp {^TIE} $ref]} {
+    return constant
+  }
+  return gate
+}
+
+proc pins_of {net direction} {
+  return [get_pins -quiet -of_objects $net -filter "direction == $direction"]
+}
+
+proc output_class {net} {
+  set drivers [pins_of $net output]
+  if {[llength $drivers] == 0} {
+    return feedthrough
+  }
+  set cell [get_cells -of_objects [lindex $drivers 0]]
+  switch [cell_kind $cell] {
+    storage {
+      return registered
+    }
+    constant {
+      return constant
+    }
+    buffer {
+      set input [get_pins -of_objects $cell -filter "direction == input"]
+      return [output_class [get_nets -of_objects $input]]
+    }
+  }
+  return combinational
+}
+
+proc input_class {net gates} {
+  if {[llength [get_ports -quiet -of_objects $net -filter "direction == output"]] > 0} {
+    return combinational
+  }
+  foreach load [pins_of $net input] {
+    set cell [get_cells -of_objects $load]
+    set kind [cell_kind $cell]
+    if {$kind == "storage"} {
+      continue
+    }
+    if {$kind == "gate"} {
+      if {$gates == 0} {
+        return combinational
+      }
+      incr gates -1
+    }
+    foreach output [get_pins -of_objects $cell -filter "direction == output"] {
+      if {[input_class [get_nets -of_objects $output] $gates] == "combinational"} {
+        return combinational
+      }
+    }
+    if {$kind == "gate"} {
+      incr gates
+    }
+  }
+  return registered
+}
+
+if {$::env(PMT_TOP) != "pmt_top"} {
+  foreach port [get_ports *] {
+    set name [get_full_name $port]
+    if {[lsearch -exact {clk mac_clk reset mac_reset} $name] >= 0} {
+      continue
+    }
+    set net [get_nets -quiet $name]
+    if {[llength $net] == 0} {
+      puts "PORT $name [get_property $port direction] unconnected"
+    } elseif {[get_property $port direction] == "input"} {
+      puts "PORT $name input [input_class $net 1]"
+    } else {
+      puts "PORT $name output [output_class $net]"
+    }
+  }
 }
 
 # Full reports of the worst paths of the design, for reading
