@@ -645,7 +645,8 @@ not follow the clear.
 
 M2 needs 2^31 spectra and is covered by the protocol model only. The bound
 checker asserts exactly-once order per beam on every token, the token
-handshake, the packet order from pmt_ing, that the data queue and the log FIFO
-are never pushed while full, and buffer ownership: a buffer is taken only
-while free, every release clears a set held bit, and every held buffer is in
-exactly one of the places of section 10.1.
+handshake, the packet order from pmt_ing, that the data queue is never pushed
+while full, that the log FIFO refuses only FREE_ERROR and BEAM_LOST events,
+and buffer ownership: a buffer is taken only while free, every release clears
+a set held bit, and every held buffer is in exactly one of the places of
+section 10.1.
