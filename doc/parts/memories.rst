@@ -222,7 +222,10 @@ Instance            Signals and meaning
 ==================  ==============================================================
 u_rob.u_queue       read_pointer and write_pointer: words from read_pointer up to
 u_rob.u_queue_tag   write_pointer (exclusive, modulo P) hold entries behind the
-                    head
+                    head. A push advances write_pointer when ram_write is high
+                    and is written into the RAM at the next rising edge, while
+                    staged is high and staged_address names the word, so an
+                    error placed in the cycle of ram_write is overwritten
 u_sb1.u_fetch       slot_token[s] and slot_tile[s]: the tile in slot s, and
                     slot_loaded[s]: its reads have all been written
 u_sb2.u_issue       slot_started[q], slot_token[q] and slot_group[q]: cache slot q
