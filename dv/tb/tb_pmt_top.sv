@@ -428,13 +428,14 @@ module tb_pmt_top #(
   // ---------------------------------------------------------------------------
   // Errors in the reorder pool and queue of one slot
   // ---------------------------------------------------------------------------
-  // Paths into pmt_rob, besides the RAM storage above: read_pointer and
-  // write_pointer of the queue FIFO, ram_write and push_data of the queue
-  // (word {beam, seq, buffer, present}), and the slot interface instance of
-  // pmt_top (dut.slot). The queue copy is written at the same address as the
-  // queue.
+  // Paths into pmt_rob, besides the RAM storage above: read_pointer,
+  // write_pointer, ram_write, push_data (word {beam, seq, buffer, present}),
+  // staged and staged_address of the queue and its copy, and the slot
+  // interface instance of pmt_top (dut.slot). The copy is written at the same
+  // address as the queue.
   localparam int QUEUE_W = BEAM_W + SEQ_W + BUFFER_W + CHANNEL_BLOCKS;
   localparam int POOL_WORDS = NUM_CHANNELS / 8;
+  localparam int QUEUE_STAGE_LIMIT = 4;
 
   typedef struct {
     beam_t beam;
@@ -444,8 +445,8 @@ module tb_pmt_top #(
   } queue_watch_t;
 
   // A watch arms one pool word at a time and any number of queue entries. The
-  // word is found at a rising edge and corrupted at the next falling edge,
-  // after the RAM write of that edge and before any read of the slot.
+  // pool word is found at a rising edge and corrupted at the next falling
+  // edge, after the RAM write of that edge and before any read of the slot.
   bit           pool_armed = 1'b0;
   beam_t        pool_beam;
   seq_t         pool_seq;
@@ -454,6 +455,8 @@ module tb_pmt_top #(
   queue_watch_t queue_watches      [$];
   queue_watch_t queue_hit;
   int           queue_address = -1;
+  bit           queue_staged_seen;
+  int unsigned  queue_wait;
 
   always @(posedge clk) begin
     if (env != null && env.arm_pending) begin
@@ -484,19 +487,15 @@ module tb_pmt_top #(
         pool_address = int'(dut.slot.token.buffer) * POOL_WORDS + int'(pool_word);
       end
     end
-
-    if (reset_n && dut.u_rob.u_queue.ram_write) begin
-      foreach (queue_watches[index]) begin
-        if (dut.u_rob.u_queue.push_data[QUEUE_W-1-:BEAM_W] == queue_watches[index].beam &&
-            dut.u_rob.u_queue.push_data[QUEUE_W-1-BEAM_W-:SEQ_W] == queue_watches[index].seq) begin
-          queue_hit     = queue_watches[index];
-          queue_address = int'(dut.u_rob.u_queue.write_pointer);
-          queue_watches.delete(index);
-          break;
-        end
-      end
-    end
   end
+
+  // A queue push is written into the RAM one rising edge after ram_write,
+  // while staged names its word, so the error goes in at the first falling
+  // edge after that write. An error placed earlier would be overwritten.
+  function automatic bit queue_staged();
+    return (dut.u_rob.u_queue.staged && int'(dut.u_rob.u_queue.staged_address) == queue_address) ||
+        (dut.u_rob.u_queue_tag.staged && int'(dut.u_rob.u_queue_tag.staged_address) == queue_address);
+  endfunction
 
   always @(negedge clk) begin
     int unsigned bits = 2;
@@ -511,35 +510,71 @@ module tb_pmt_top #(
     end
 
     if (queue_address >= 0) begin
-      int unsigned read_pointer = int'(dut.u_rob.u_queue.read_pointer);
-      int unsigned behind = (queue_address + POOL_BUFFERS - read_pointer) % POOL_BUFFERS;
-      int unsigned stored = (int'(dut.u_rob.u_queue.write_pointer) + POOL_BUFFERS - read_pointer) %
-          POOL_BUFFERS;
-      if (behind >= stored) begin
+      queue_wait++;
+      if (queue_staged()) begin
+        queue_staged_seen = 1'b1;
+      end else if (queue_staged_seen) begin
+        flip_queue_entry();
+        queue_address = -1;
+      end else if (queue_wait > QUEUE_STAGE_LIMIT) begin
         pmt_tb_log::error("inject", $sformatf(
-                          "queue entry of beam %0d seq %0d left the RAM before its error was written",
+                          "queue entry %0d of beam %0d seq %0d was never staged for its RAM write",
+                          queue_address,
                           queue_hit.beam,
                           queue_hit.seq
                           ));
-      end else begin
-        if (queue_hit.main_copy) begin
-          `PMT_TB_FLIP_WORD(dut.u_rob.u_queue.u_ram.u_ram.storage, queue_address)
-        end
-        if (queue_hit.second_copy) begin
-          `PMT_TB_FLIP_WORD(dut.u_rob.u_queue_tag.u_ram.u_ram.storage, queue_address)
-        end
-        pmt_tb_log::note("inject", $sformatf(
-                         "double-bit error in queue entry %0d (%s), beam %0d seq %0d",
-                         queue_address,
-                         queue_hit.main_copy ? (queue_hit.second_copy ? "both copies" : "main copy") :
-                             "second copy",
-                         queue_hit.beam,
-                         queue_hit.seq
-                         ));
+        queue_address = -1;
       end
-      queue_address = -1;
+    end
+
+    if (reset_n && dut.u_rob.u_queue.ram_write) begin
+      foreach (queue_watches[index]) begin
+        if (dut.u_rob.u_queue.push_data[QUEUE_W-1-:BEAM_W] == queue_watches[index].beam &&
+            dut.u_rob.u_queue.push_data[QUEUE_W-1-BEAM_W-:SEQ_W] == queue_watches[index].seq) begin
+          if (queue_address >= 0) begin
+            pmt_tb_log::error("inject", "two watched queue entries pushed within their staging");
+          end
+          queue_hit         = queue_watches[index];
+          queue_address     = int'(dut.u_rob.u_queue.write_pointer);
+          queue_staged_seen = 1'b0;
+          queue_wait        = 0;
+          queue_watches.delete(index);
+          break;
+        end
+      end
     end
   end
+
+  task automatic flip_queue_entry();
+    int unsigned bits = 2;
+    int unsigned read_pointer = int'(dut.u_rob.u_queue.read_pointer);
+    int unsigned behind = (queue_address + POOL_BUFFERS - read_pointer) % POOL_BUFFERS;
+    int unsigned stored = (int'(dut.u_rob.u_queue.write_pointer) + POOL_BUFFERS - read_pointer) %
+        POOL_BUFFERS;
+
+    if (behind >= stored) begin
+      pmt_tb_log::error("inject", $sformatf(
+                        "queue entry of beam %0d seq %0d left the RAM before its error was written",
+                        queue_hit.beam,
+                        queue_hit.seq
+                        ));
+      return;
+    end
+    if (queue_hit.main_copy) begin
+      `PMT_TB_FLIP_WORD(dut.u_rob.u_queue.u_ram.u_ram.storage, queue_address)
+    end
+    if (queue_hit.second_copy) begin
+      `PMT_TB_FLIP_WORD(dut.u_rob.u_queue_tag.u_ram.u_ram.storage, queue_address)
+    end
+    pmt_tb_log::note("inject", $sformatf(
+                     "double-bit error in queue entry %0d (%s), beam %0d seq %0d",
+                     queue_address,
+                     queue_hit.main_copy ? (queue_hit.second_copy ? "both copies" : "main copy") :
+                         "second copy",
+                     queue_hit.beam,
+                     queue_hit.seq
+                     ));
+  endtask
 
   // Every armed watch must have fired by the end of the run
   function void check_watches();
