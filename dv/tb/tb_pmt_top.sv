@@ -547,6 +547,7 @@ module tb_pmt_top #(
 
   task automatic flip_queue_entry();
     int unsigned bits = 2;
+    string copies;
     int unsigned read_pointer = int'(dut.u_rob.u_queue.read_pointer);
     int unsigned behind = (queue_address + POOL_BUFFERS - read_pointer) % POOL_BUFFERS;
     int unsigned stored = (int'(dut.u_rob.u_queue.write_pointer) + POOL_BUFFERS - read_pointer) %
@@ -562,15 +563,16 @@ module tb_pmt_top #(
     end
     if (queue_hit.main_copy) begin
       `PMT_TB_FLIP_WORD(dut.u_rob.u_queue.u_ram.u_ram.storage, queue_address)
+      copies = "main copy";
     end
     if (queue_hit.second_copy) begin
       `PMT_TB_FLIP_WORD(dut.u_rob.u_queue_tag.u_ram.u_ram.storage, queue_address)
+      copies = queue_hit.main_copy ? "both copies" : "second copy";
     end
     pmt_tb_log::note("inject", $sformatf(
                      "double-bit error in queue entry %0d (%s), beam %0d seq %0d",
                      queue_address,
-                     queue_hit.main_copy ? (queue_hit.second_copy ? "both copies" : "main copy") :
-                         "second copy",
+                     copies,
                      queue_hit.beam,
                      queue_hit.seq
                      ));
