@@ -528,12 +528,6 @@ top_queue_both_PRE   := $(TB_CASES) dv/tests/cases/top_queue_both/case.json $(ca
 top_queue_both_ARGS  := +test=stream +case=$(call TB_DIR,top_queue_both) +truncated_count=0 +seed=66 \
                         +lpddr5_seed=66 +lpddr5_stall=20
 
-# Known issue: top_overrun was written for buffers quarantined until reset.
-# The reorder specification now returns them at a pool rebuild, which the
-# model of this case does not follow, so the design writes more spectra per
-# beam than the model expects (253 against 237) and sends one more trigger.
-KNOWN_ISSUES += top_overrun
-
 # Known issue: in top_ecc_reorder the queue-entry fault of beam 2 counts one
 # quarantine where the model counts two, no pool rebuild where the model
 # counts one, and beam 2's records 1 and 2 differ in snr, min_valid_fraction
