@@ -978,9 +978,13 @@ module tb_pmt_top #(
 
   always @(posedge clk) begin
     if (ring_watch_on && reset_n && dram_arvalid && dram_arready && dram_arid == WINDOW_ID) begin
-      longint unsigned first = longint'(dram_araddr);
-      longint unsigned last = first + (longint'(dram_arlen) + 1) * (DRAM_DATA_W / 8) - 1;
-      bit              watched = 1'b0;
+      longint unsigned first;
+      longint unsigned last;
+      bit              watched;
+
+      first   = longint'(dram_araddr);
+      last    = first + (longint'(dram_arlen) + 1) * (DRAM_DATA_W / 8) - 1;
+      watched = 1'b0;
 
       foreach (watched_words[index]) begin
         if (series_of(watched_words[index].address) == series_of(first)) watched = 1'b1;
