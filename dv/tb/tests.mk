@@ -528,15 +528,6 @@ top_queue_both_PRE   := $(TB_CASES) dv/tests/cases/top_queue_both/case.json $(ca
 top_queue_both_ARGS  := +test=stream +case=$(call TB_DIR,top_queue_both) +truncated_count=0 +seed=66 \
                         +lpddr5_seed=66 +lpddr5_stall=20
 
-# Known issue: in top_ecc_reorder the queue-entry fault of beam 2 counts one
-# quarantine where the model counts two, no pool rebuild where the model
-# counts one, and beam 2's records 1 and 2 differ in snr, min_valid_fraction
-# and member_count. The test passed before the pool rebuild, the queue count
-# reset and the staged queue writes joined pmt_rob; which side follows the
-# specification is not settled, so it may hide corrupted data of the touched
-# beam. Beams 0, 1 and 3 match.
-KNOWN_ISSUES += top_ecc_reorder
-
 # -----------------------------------------------------------------------------
 # Host ring full
 # -----------------------------------------------------------------------------
