@@ -22,25 +22,37 @@ module pmt_box_snr
     output logic          [FRACTION_W-1:0] out_fraction
 );
 
-  localparam int FRACTION_SHIFT = WIDTH_INDEX + $clog2(NUM_CHANNELS) - FRACTION_W;
-  localparam int DQ_W = 25;
-  localparam int PRODUCT_W = 42;
+  localparam int CHANNEL_BITS = $clog2(NUM_CHANNELS);
+  localparam int FRACTION_SHIFT = WIDTH_INDEX + CHANNEL_BITS - FRACTION_W;
+
+  // Lane widths from the box bounds N <= w NC and |S| <= w 2^14
+  localparam int COUNT_W = WIDTH_INDEX + CHANNEL_BITS + 1;
+  localparam int SUM_W = 15 + WIDTH_INDEX;
+  localparam int MEAN_COUNT_W = 16 + COUNT_W;
+  localparam int SCALE_W = (16 + COUNT_W - 1 > 32) ? 32 : 16 + COUNT_W - 1;
+  localparam int DEVIATION_W = ((SUM_W + 11 > MEAN_COUNT_W) ? SUM_W + 11 : MEAN_COUNT_W) + 1;
+  localparam int DQ_W = DEVIATION_W - 9;
+  localparam int HIGH_W = DQ_W - 12;
+  localparam int HIGH_PRODUCT_W = HIGH_W + 17;
+  localparam int PRODUCT_W = DQ_W + 17;
   localparam int ALIGN = 3;
 
   // ---------------------------------------------------------------------------
   // Stage 1: validity, fraction, mu N and v N
   // ---------------------------------------------------------------------------
-  logic        [BOX_COUNT_W-1:0] fraction_full;
-  logic        [ FRACTION_W-1:0] fraction;
-  logic                          c_valid;
-  logic                          c_box_valid;
-  logic        [ FRACTION_W-1:0] c_fraction;
-  box_sum_t                      c_sum;
-  logic signed [           33:0] c_mean_count;
-  logic        [           31:0] c_scale;
+  logic        [     COUNT_W-1:0] count;
+  logic        [     COUNT_W-1:0] fraction_full;
+  logic        [  FRACTION_W-1:0] fraction;
+  logic                           c_valid;
+  logic                           c_box_valid;
+  logic        [  FRACTION_W-1:0] c_fraction;
+  logic signed [       SUM_W-1:0] c_sum;
+  logic signed [MEAN_COUNT_W-1:0] c_mean_count;
+  logic        [     SCALE_W-1:0] c_scale;
 
-  assign fraction_full = box_count >> FRACTION_SHIFT;
-  assign fraction = (fraction_full > BOX_COUNT_W'(8'd255)) ? 8'd255 : fraction_full[FRACTION_W-1:0];
+  assign count = box_count[COUNT_W-1:0];
+  assign fraction_full = count >> FRACTION_SHIFT;
+  assign fraction = (fraction_full > COUNT_W'(8'd255)) ? 8'd255 : fraction_full[FRACTION_W-1:0];
 
   always_ff @(posedge clk) begin
     if (reset) begin
@@ -51,23 +63,23 @@ module pmt_box_snr
   end
 
   always_ff @(posedge clk) begin
-    c_box_valid  <= box_bad == '0 && box_count != '0 && fraction >= min_fraction;
+    c_box_valid  <= box_bad == '0 && count != '0 && fraction >= min_fraction;
     c_fraction   <= fraction;
-    c_sum        <= box_sum;
-    c_mean_count <= 34'(mean) * 34'($signed({1'b0, box_count}));
-    c_scale      <= 32'(variance) * 32'(box_count);
+    c_sum        <= box_sum[SUM_W-1:0];
+    c_mean_count <= MEAN_COUNT_W'(mean) * MEAN_COUNT_W'($signed({1'b0, count}));
+    c_scale      <= SCALE_W'(variance) * SCALE_W'(count);
   end
 
   // ---------------------------------------------------------------------------
   // Stage 2: D = S 2^11 - mu N, rounded to two fraction bits
   // ---------------------------------------------------------------------------
-  logic signed [          33:0] deviation;
-  logic signed [      DQ_W-1:0] d_quarter  [ALIGN+1];
-  logic                         d_box_valid[ALIGN+1];
-  logic        [FRACTION_W-1:0] d_fraction [ALIGN+1];
+  logic signed [DEVIATION_W-1:0] deviation;
+  logic signed [       DQ_W-1:0] d_quarter  [ALIGN+1];
+  logic                          d_box_valid[ALIGN+1];
+  logic        [ FRACTION_W-1:0] d_fraction [ALIGN+1];
 
   // The +256 rounding term fills the zero bits below S, so no extra adder is needed
-  assign deviation = 34'($signed({c_sum, 11'h100})) - c_mean_count;
+  assign deviation = DEVIATION_W'($signed({c_sum, 11'h100})) - DEVIATION_W'(c_mean_count);
 
   always_ff @(posedge clk) begin
     d_quarter[0]   <= DQ_W'(deviation >>> 9);
@@ -91,7 +103,7 @@ module pmt_box_snr
       .clk         (clk),
       .reset       (reset),
       .in_valid    (c_valid),
-      .in_value    (c_scale),
+      .in_value    (32'(c_scale)),
       .out_valid   (root_valid),
       .out_mantissa(root_mantissa),
       .out_shift   (root_shift)
@@ -100,12 +112,17 @@ module pmt_box_snr
   // ---------------------------------------------------------------------------
   // Stage 3: Dq times the mantissa in two halves
   // ---------------------------------------------------------------------------
-  logic                         e_valid;
-  logic signed [          29:0] e_high;
-  logic        [          27:0] e_low;
-  logic        [           4:0] e_shift;
-  logic                         e_box_valid;
-  logic        [FRACTION_W-1:0] e_fraction;
+  logic                             e_valid;
+  logic signed [HIGH_PRODUCT_W-1:0] e_high;
+  logic        [              27:0] e_low;
+  logic        [               4:0] e_shift;
+  logic                             e_box_valid;
+  logic        [    FRACTION_W-1:0] e_fraction;
+  logic signed [        HIGH_W-1:0] d_high;
+  logic signed [              16:0] mantissa_signed;
+
+  assign d_high = d_quarter[ALIGN][DQ_W-1:12];
+  assign mantissa_signed = {1'b0, root_mantissa};
 
   always_ff @(posedge clk) begin
     if (reset) begin
@@ -116,7 +133,7 @@ module pmt_box_snr
   end
 
   always_ff @(posedge clk) begin
-    e_high      <= 30'($signed(d_quarter[ALIGN][DQ_W-1:12])) * 30'($signed({1'b0, root_mantissa}));
+    e_high      <= HIGH_PRODUCT_W'(d_high) * HIGH_PRODUCT_W'(mantissa_signed);
     e_low       <= 28'(d_quarter[ALIGN][11:0]) * 28'(root_mantissa);
     e_shift     <= root_shift;
     e_box_valid <= d_box_valid[ALIGN];
@@ -141,7 +158,7 @@ module pmt_box_snr
   end
 
   always_ff @(posedge clk) begin
-    f_product   <= (PRODUCT_W'(e_high) <<< 12) + $signed({14'b0, e_low});
+    f_product   <= (PRODUCT_W'(e_high) <<< 12) + $signed(PRODUCT_W'(e_low));
     f_shift     <= e_shift;
     f_box_valid <= e_box_valid;
     f_fraction  <= e_fraction;

@@ -51,20 +51,27 @@ module pmt_inv_sqrt (
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: seed and its square
+  // Stage 2: seed and its square from the table
   // ---------------------------------------------------------------------------
+  // x y0^2 is split as (i 2^10 + low) y0^2, where i is the table index, so
+  // the table supplies i y0^2 and only the low ten bits are multiplied.
   logic [15:0] seed;
+  logic [16:0] seed_square;
+  logic [22:0] index_square;
 
   pmt_inv_sqrt_table u_table (
-      .index(s1_normalized[15:10]),
-      .seed (seed)
+      .index       (s1_normalized[15:10]),
+      .seed        (seed),
+      .seed_square (seed_square),
+      .index_square(index_square)
   );
 
   logic        s2_valid;
   logic        s2_zero;
   logic [15:0] s2_seed;
-  logic [15:0] s2_mantissa_in;
+  logic [ 9:0] s2_mantissa_low;
   logic [16:0] s2_seed_square;
+  logic [22:0] s2_index_square;
   logic [ 3:0] s2_exponent;
 
   always_ff @(posedge clk) begin
@@ -76,11 +83,12 @@ module pmt_inv_sqrt (
   end
 
   always_ff @(posedge clk) begin
-    s2_zero        <= s1_zero;
-    s2_seed        <= seed;
-    s2_mantissa_in <= s1_normalized;
-    s2_seed_square <= 17'((32'(seed) * 32'(seed)) >> 15);
-    s2_exponent    <= s1_exponent;
+    s2_zero         <= s1_zero;
+    s2_seed         <= seed;
+    s2_mantissa_low <= s1_normalized[9:0];
+    s2_seed_square  <= seed_square;
+    s2_index_square <= index_square;
+    s2_exponent     <= s1_exponent;
   end
 
   // ---------------------------------------------------------------------------
@@ -94,7 +102,7 @@ module pmt_inv_sqrt (
   logic [18:0] s3_residual;
   logic [ 3:0] s3_exponent;
 
-  assign product  = s2_mantissa_in * s2_seed_square;
+  assign product  = {s2_index_square, 10'd0} + 33'(s2_mantissa_low * s2_seed_square);
 
   assign residual = 19'(product >> 14);
 
