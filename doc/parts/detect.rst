@@ -200,6 +200,45 @@ snr             snr of the best box                0
 valid_fraction  F of the best box                  0
 ==============  =================================  ===================
 
+3.8 S/N lanes and storage
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each box width has its own S/N lane, because a sample can need all seven results in one cycle.
+The lanes share only what is fixed for the trial (mu, v, the bank and the input sample fields).
+Lane i is sized to its own box, whose counts are bounded by the rules of section 3.3, as given
+in the next table. The results are the same as with 17-bit N and 21-bit S everywhere, because no
+value of the box exceeds these bounds.
+
+=========  ==========================  ==================================================
+Quantity   Bound                       Bits in lane i
+=========  ==========================  ==================================================
+N          w(i) * NC                   i + LC + 1, unsigned
+S          w(i) * 2^14 in magnitude    15 + i, signed
+X = v N    (2^16 - 1) * w(i) * NC      i + LC + 16, at most 32, unsigned
+=========  ==========================  ==================================================
+
+The inverse square root takes the square of its seed and the product of the seed square with the
+table index from the seed table, so each lane multiplies only the low ten bits of the normalized
+X. The steps and results are those of the section "Inverse square root".
+
+The three arrays of pmt_box outside its RAMs stay in flops. They are listed in the next table at
+the full size.
+
+====================  ===============  ======  ===========================================
+Array                 Entries          Bits    Reason for flops
+====================  ===============  ======  ===========================================
+prefetched history    64 samples       1,728   filled four samples per cycle during the
+                                               prefetch and copied whole at a trial start
+window history        64 samples       1,728   loaded whole at a trial start and read at
+                                               seven taps in every cycle
+output queue          24 results       1,896   79-bit results (73 at the reduced size),
+                                               one written and one read per cycle
+====================  ===============  ======  ===========================================
+
+Each array is below the 4,096 bits from which the RAM wrapper places a macro, so a wrapper would
+keep it in flops and add check bits and a decoder. The two history arrays also need a whole-array
+load in one cycle, which no RAM offers.
+
 4. Clustering (pmt_cnd)
 -----------------------
 

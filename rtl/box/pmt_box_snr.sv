@@ -5,13 +5,18 @@
 module pmt_box_snr
   import pmt_pkg::*;
 #(
-    parameter int WIDTH_INDEX = 0
+    parameter int WIDTH_INDEX = 0,
+
+    // Lane widths from the box bounds N <= w NC and |S| <= w 2^14
+    localparam int CHANNEL_BITS = $clog2(NUM_CHANNELS),
+    localparam int COUNT_W      = WIDTH_INDEX + CHANNEL_BITS + 1,
+    localparam int SUM_W        = 15 + WIDTH_INDEX
 ) (
     input  logic                           clk,
     input  logic                           reset,
     input  logic                           in_valid,
-    input  box_sum_t                       box_sum,
-    input  box_count_t                     box_count,
+    input  logic signed   [     SUM_W-1:0] box_sum,
+    input  logic          [   COUNT_W-1:0] box_count,
     input  box_bad_t                       box_bad,
     input  box_mean_t                      mean,
     input  box_variance_t                  variance,
@@ -22,12 +27,7 @@ module pmt_box_snr
     output logic          [FRACTION_W-1:0] out_fraction
 );
 
-  localparam int CHANNEL_BITS = $clog2(NUM_CHANNELS);
   localparam int FRACTION_SHIFT = WIDTH_INDEX + CHANNEL_BITS - FRACTION_W;
-
-  // Lane widths from the box bounds N <= w NC and |S| <= w 2^14
-  localparam int COUNT_W = WIDTH_INDEX + CHANNEL_BITS + 1;
-  localparam int SUM_W = 15 + WIDTH_INDEX;
   localparam int MEAN_COUNT_W = 16 + COUNT_W;
   localparam int SCALE_W = (16 + COUNT_W - 1 > 32) ? 32 : 16 + COUNT_W - 1;
   localparam int DEVIATION_W = ((SUM_W + 11 > MEAN_COUNT_W) ? SUM_W + 11 : MEAN_COUNT_W) + 1;
@@ -40,7 +40,6 @@ module pmt_box_snr
   // ---------------------------------------------------------------------------
   // Stage 1: validity, fraction, mu N and v N
   // ---------------------------------------------------------------------------
-  logic        [     COUNT_W-1:0] count;
   logic        [     COUNT_W-1:0] fraction_full;
   logic        [  FRACTION_W-1:0] fraction;
   logic                           c_valid;
@@ -50,8 +49,7 @@ module pmt_box_snr
   logic signed [MEAN_COUNT_W-1:0] c_mean_count;
   logic        [     SCALE_W-1:0] c_scale;
 
-  assign count = box_count[COUNT_W-1:0];
-  assign fraction_full = count >> FRACTION_SHIFT;
+  assign fraction_full = box_count >> FRACTION_SHIFT;
   assign fraction = (fraction_full > COUNT_W'(8'd255)) ? 8'd255 : fraction_full[FRACTION_W-1:0];
 
   always_ff @(posedge clk) begin
@@ -63,11 +61,11 @@ module pmt_box_snr
   end
 
   always_ff @(posedge clk) begin
-    c_box_valid  <= box_bad == '0 && count != '0 && fraction >= min_fraction;
+    c_box_valid  <= box_bad == '0 && box_count != '0 && fraction >= min_fraction;
     c_fraction   <= fraction;
-    c_sum        <= box_sum[SUM_W-1:0];
-    c_mean_count <= MEAN_COUNT_W'(mean) * MEAN_COUNT_W'($signed({1'b0, count}));
-    c_scale      <= SCALE_W'(variance) * SCALE_W'(count);
+    c_sum        <= box_sum;
+    c_mean_count <= MEAN_COUNT_W'(mean) * MEAN_COUNT_W'($signed({1'b0, box_count}));
+    c_scale      <= SCALE_W'(variance) * SCALE_W'(box_count);
   end
 
   // ---------------------------------------------------------------------------

@@ -53,3 +53,24 @@ bind pmt_mem pmt_mem_checker u_checker (
     .grant2_active(grant2_active),
     .grant2_block(grant2_block)
 );
+
+// FIFOs whose in_ready is left open rely on their producer's own room check
+bind pmt_mem_id_timer pmt_mem_push_checker #(
+    .DEPTH  (4),
+    .COUNT_W(3)
+) u_event_push_checker (
+    .clk  (clk),
+    .reset(reset),
+    .push (push),
+    .count(fifo_count)
+);
+
+bind pmt_mem_input_writer pmt_mem_push_checker #(
+    .DEPTH  (pmt_mem_pkg::MAX_OUTSTANDING),
+    .COUNT_W($clog2(pmt_mem_pkg::MAX_OUTSTANDING + 1))
+) u_tracking_push_checker (
+    .clk  (clk),
+    .reset(reset),
+    .push (track_push),
+    .count(track_count)
+);

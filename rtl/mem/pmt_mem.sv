@@ -421,6 +421,7 @@ module pmt_mem
       .rsp_valid        (tile_read.rsp_valid),
       .rsp_last         (tile_read.rsp_last),
       .rsp_invalid      (tile_read.rsp_invalid),
+      // Tile responses carry no tag
       .rsp_tag          (),
       .rsp_data         (tile_read.rsp_data),
       .event_valid      (source_valid[9]),
@@ -725,6 +726,7 @@ module pmt_mem
       .out_valid(source_valid[14]),
       .out_ready(source_ready[14]),
       .out_data (source_event[14]),
+      // Room is checked by in_ready
       .count    ()
   );
 

@@ -113,6 +113,7 @@ module pmt_mem_events
       .out_valid(log.valid),
       .out_ready(log.ready),
       .out_data (log.event_entry),
+      // Room is checked by in_ready
       .count    ()
   );
 

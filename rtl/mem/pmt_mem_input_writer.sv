@@ -353,6 +353,7 @@ module pmt_mem_input_writer
       .clk      (clk),
       .reset    (reset),
       .in_valid (track_push),
+      // Issue waits for track_count below MAX_OUTSTANDING
       .in_ready (),
       .in_data  ((state == STATE_DECIDE) ? entry : held_entry),
       .out_valid(track_valid),
@@ -433,6 +434,7 @@ module pmt_mem_input_writer
       .out_valid(tracker_event_valid),
       .out_ready(tracker_event_ready),
       .out_data (tracker_event_data),
+      // Room is checked by in_ready
       .count    ()
   );
 

@@ -139,6 +139,7 @@ module pmt_mem_read_port
       .out_valid(head_valid),
       .out_ready(head_pop),
       .out_data (head),
+      // Room is checked by in_ready
       .count    ()
   );
 
@@ -154,6 +155,7 @@ module pmt_mem_read_port
       .out_valid(address_valid),
       .out_ready(address_pop),
       .out_data (address_head),
+      // Room is checked by in_ready
       .count    ()
   );
 
@@ -316,6 +318,7 @@ module pmt_mem_read_port
       .out_valid(event_valid),
       .out_ready(event_ready),
       .out_data (event_data),
+      // Room is checked by in_ready
       .count    ()
   );
 

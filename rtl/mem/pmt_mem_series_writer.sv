@@ -348,6 +348,7 @@ module pmt_mem_series_writer
       .out_valid(command_valid),
       .out_ready(command_pop),
       .out_data (command),
+      // Room is checked by in_ready
       .count    ()
   );
 
@@ -389,6 +390,7 @@ module pmt_mem_series_writer
       .out_valid(writer_event_valid),
       .out_ready(writer_event_ready),
       .out_data (writer_event_data),
+      // Room is checked by in_ready
       .count    ()
   );
 
@@ -409,6 +411,7 @@ module pmt_mem_series_writer
       .out_valid(data_valid),
       .out_ready(data_pop),
       .out_data (data_head),
+      // Room is checked by in_ready
       .count    ()
   );
 
@@ -424,6 +427,7 @@ module pmt_mem_series_writer
       .out_valid(owed_valid),
       .out_ready(owed_pop),
       .out_data (owed_head_drop),
+      // Room is checked by in_ready
       .count    ()
   );
 
@@ -469,6 +473,7 @@ module pmt_mem_series_writer
       .out_valid(track_valid),
       .out_ready(track_pop),
       .out_data (track_head),
+      // Room is checked by in_ready
       .count    ()
   );
 
@@ -559,6 +564,7 @@ module pmt_mem_series_writer
       .out_valid(tracker_event_valid),
       .out_ready(tracker_event_ready),
       .out_data (tracker_event_data),
+      // Room is checked by in_ready
       .count    ()
   );
 

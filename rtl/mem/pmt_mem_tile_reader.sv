@@ -177,6 +177,7 @@ module pmt_mem_tile_reader
       .out_valid(event_valid),
       .out_ready(event_ready),
       .out_data (event_data),
+      // Room is checked by in_ready
       .count    ()
   );
 

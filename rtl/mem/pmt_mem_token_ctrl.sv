@@ -139,6 +139,7 @@ module pmt_mem_token_ctrl
       .out_valid(stage1_head_valid),
       .out_ready(stage1_head_pop),
       .out_data (stage1_head),
+      // Room is checked by in_ready
       .count    ()
   );
 
@@ -195,6 +196,7 @@ module pmt_mem_token_ctrl
       .out_valid(stage2_head_valid),
       .out_ready(stage2_head_pop),
       .out_data (stage2_head),
+      // Room is checked by in_ready
       .count    ()
   );
 
@@ -265,6 +267,7 @@ module pmt_mem_token_ctrl
       .out_valid(event1_valid),
       .out_ready(event1_ready),
       .out_data (event1_data),
+      // Room is checked by in_ready
       .count    ()
   );
 
@@ -282,6 +285,7 @@ module pmt_mem_token_ctrl
       .out_valid(event2_valid),
       .out_ready(event2_ready),
       .out_data(event2_data),
+      // Room is checked by in_ready
       .count()
   );
 

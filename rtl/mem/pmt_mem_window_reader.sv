@@ -392,6 +392,7 @@ module pmt_mem_window_reader
       .out_valid(event_valid),
       .out_ready(event_ready),
       .out_data (event_data),
+      // Room is checked by in_ready
       .count    ()
   );
 
