@@ -180,6 +180,26 @@ cycle and holds while the queue is full, and req_ready is low while it holds.
 Responses leave at one beat per cycle. Each write ID holds at most 16 bursts
 whose response is outstanding.
 
+The queues of pmt_mem are kept in flops. Each is below the 4,096 bits from
+which the RAM wrapper places a macro, so a wrapper would keep it in flops and
+add check bits and a decoder. The next table gives their sizes at the full size.
+
+=========================  =======  =====  ======================================
+Queue                      Entries  Bits   Entry
+=========================  =======  =====  ======================================
+read response, per ID      32       1,472  kind, beats, last, tag, beam, block
+read address, per ID       32       1,536  address and burst length
+series write data          8        2,056  one beat and its last flag
+series write tracking      48       2,064  burst or block marker and its block
+=========================  =======  =====  ======================================
+
+Two FIFOs have no full check at their input, because their producer keeps them
+from filling. The input writer issues a burst only while fewer than 16 entries
+wait in its tracking queue. An ID in quarantine takes a late response only
+while two of the four places of its timer's event queue are free, which keeps
+room for its one timeout and one fatal event. A bound checker asserts for both
+FIFOs that no entry is pushed while the FIFO is full.
+
 6. Rings, guards and pacing
 ---------------------------
 

@@ -106,7 +106,7 @@ module pmt_mem_id_timer
       .clk      (clk),
       .reset    (reset),
       .in_valid (push),
-      // event_room keeps two entries free
+      // Late responses wait for event_room, which keeps two entries free
       .in_ready (),
       .in_data  (push_event),
       .out_valid(event_valid),
