@@ -235,9 +235,10 @@ output queue          24 results       1,896   79-bit results (73 at the reduced
                                                one written and one read per cycle
 ====================  ===============  ======  ===========================================
 
-Each array is below the 4,096 bits from which the RAM wrapper places a macro, so a wrapper would
-keep it in flops and add check bits and a decoder. The two history arrays also need a whole-array
-load in one cycle, which no RAM offers.
+Each array is below the 4,096 bits from which the RAM wrapper places a macro. Behind a wrapper it
+would therefore still be flops, with the same write enables and read multiplexer, and would gain
+check bits and a decoder. The two history arrays also need a whole-array load in one cycle, which
+no RAM offers.
 
 4. Clustering (pmt_cnd)
 -----------------------

@@ -128,6 +128,7 @@ module pmt_box_stats
   box_mean_t            held_mean;
   box_variance_t        held_variance;
   box_hold_t            held_hold;
+  logic          [ 4:0] held_shift;
 
   always_ff @(posedge clk) begin
     if (r_valid && r_last) begin
@@ -139,6 +140,7 @@ module pmt_box_stats
       held_mean        <= r_mean;
       held_variance    <= r_variance;
       held_hold        <= r_hold;
+      held_shift       <= 5'(unsigned'(BLOCK_SHIFT)) + 5'(cfg_search[r_bank].detect.baseline_shift);
     end
   end
 
@@ -202,7 +204,9 @@ module pmt_box_stats
   logic signed [32:0] mean_bias;
   logic signed [45:0] variance_bias;
 
-  assign shift = 5'(unsigned'(BLOCK_SHIFT)) + 5'(cfg_search[held_bank].detect.baseline_shift);
+  // The shift is taken with the trial totals, so the configuration port does not reach the
+  // bias and shifter of the update in the same cycle
+  assign shift = held_shift;
   assign mean_bias = 33'sd1 <<< (shift - 5'd1);
   assign variance_bias = 46'sd1 <<< (shift - 5'd1);
 
