@@ -120,6 +120,10 @@ on the final beat. beam, seq, epoch_start and bank are taken from the first
 beat and ``invalid`` from the last. The spectrum is written as one burst of
 SPECTRUM_BEATS beats (32 at full size) with ID 0 into the slot of the beam's
 current block. Section 6.1 gives the slot and when a spectrum waits.
+The beats of a granted burst pass a two-entry register stage on their way to
+W, so that ``m_axi_dram_wready`` does not reach ``spectrum.ready`` and the
+spectrum data does not reach ``m_axi_dram_wdata`` in the same cycle. A beat
+therefore leaves on W at the earliest one cycle after it was accepted.
 
 5.2 Subband ring writes
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -138,12 +138,22 @@ module pmt_mem_input_writer
 
   // Spectrum events
   logic                              last_beat;
-  logic                              writer_push;
-  mem_event_t                        writer_push_event;
-  logic          [EVENT_COUNT_W-1:0] writer_event_count;
-  logic                              writer_in_ready;
-  logic          [              1:0] pending_events;
-  logic                              spectrum_invalid;
+
+  // Write data stage
+  typedef struct packed {
+    logic                   last;
+    logic [DRAM_DATA_W-1:0] data;
+  } w_beat_t;
+
+  w_beat_t                        stream_beat;
+  w_beat_t                        w_beat;
+  logic                           stream_ready;
+  logic                           writer_push;
+  mem_event_t                     writer_push_event;
+  logic       [EVENT_COUNT_W-1:0] writer_event_count;
+  logic                           writer_in_ready;
+  logic       [              1:0] pending_events;
+  logic                           spectrum_invalid;
 
   // ---------------------------------------------------------------------------
   // Decision
@@ -180,19 +190,36 @@ module pmt_mem_input_writer
 
   always_comb begin
     spectrum.ready = 1'b0;
-    w_valid        = 1'b0;
     case (state)
-      STATE_STREAM: begin
-        spectrum.ready = w_ready;
-        w_valid        = spectrum.valid;
-      end
+      STATE_STREAM: spectrum.ready = stream_ready;
       STATE_DROP: spectrum.ready = 1'b1;
       default: ;
     endcase
   end
 
-  assign w_data = spectrum.data;
-  assign w_last = spectrum.last;
+  // Beats pass a two-entry stage on their way to W, so that neither wready
+  // nor the spectrum stream reaches the other port in the same cycle
+  assign stream_beat.last = spectrum.last;
+  assign stream_beat.data = spectrum.data;
+
+  pmt_sync_fifo #(
+      .WIDTH($bits(w_beat_t)),
+      .DEPTH(2)
+  ) u_w_stage (
+      .clk      (clk),
+      .reset    (reset),
+      .in_valid (state == STATE_STREAM && spectrum.valid),
+      .in_ready (stream_ready),
+      .in_data  (stream_beat),
+      .out_valid(w_valid),
+      .out_ready(w_ready),
+      .out_data (w_beat),
+      // Room is checked by in_ready
+      .count    ()
+  );
+
+  assign w_data = w_beat.data;
+  assign w_last = w_beat.last;
   assign burst_valid = state == STATE_REQUEST && !fatal;
   assign burst_len = 8'(SPECTRUM_BEATS - 1);
   assign burst_address = {input_ring_base, 12'd0} +
