@@ -204,7 +204,7 @@ valid_fraction  F of the best box                  0
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each box width has its own S/N lane, because a sample can need all seven results in one cycle.
-The lanes share only what is fixed for the trial (mu, v, the bank and the input sample fields).
+The lanes share only the values fixed for the beam-block of a trial (mu, v and min_valid_fraction).
 Lane i is sized to its own box, whose counts are bounded by the rules of section 3.3, as given
 in the next table. The results are the same as with 17-bit N and 21-bit S everywhere, because no
 value of the box exceeds these bounds.
