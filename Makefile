@@ -92,9 +92,18 @@ test_size   = $(SIZE_$(or $($(1)_SIZE),reduced))
 test_rtl    = $(or $($(1)_RTL),rtl/pmt_common.f rtl/pmt_common_checkers.f)
 test_opt    = $(or $($(1)_OPT),-Os)
 test_inputs = "$($(1)_TOP)" "$(call test_size,$(1))" "$(call test_rtl,$(1))" "$($(1)_FILES)" "$($(1)_PARAMS)" \
-              "$(call test_opt,$(1))"
+              "$(call test_opt,$(1))" "$(COVERAGE)"
 
 # NAME_OPT sets the optimization of a test's C++ (-Os by default)
+
+# COVERAGE=1 builds every test with line, branch and covergroup coverage. The
+# coverage target sets it, so that one instrumented run of the list gives both
+# the verdicts and the coverage.
+COVERAGE ?= 0
+ifneq ($(filter coverage,$(MAKECMDGOALS)),)
+COVERAGE := 1
+endif
+export COVERAGE
 
 define test_build
 ifeq ($(filter python:%,$($(1)_TOP)),)
@@ -117,6 +126,21 @@ test-%:
 # summary can depend on every test directly, in the same job pool as the builds
 test: $(addprefix test-,$(TESTS))
 	@dv/summarize.sh "$(TESTS)" "$(KNOWN_ISSUES)"
+
+# -----------------------------------------------------------------------------
+# Coverage
+# -----------------------------------------------------------------------------
+# The instrumented run of the test list gives the verdicts, and the coverage
+# files of the passing tests are merged and held to 90 % of lines and branches
+# per unit and to every cover point, less the listed exclusions.
+COVERAGE_EXCLUSIONS := dv/coverage/exclusions.tsv
+SIM_TESTS = $(foreach test,$(TESTS),$(if $(filter python:%,$($(test)_TOP)),,$(test)))
+
+.PHONY: coverage
+coverage: $(addprefix test-,$(TESTS))
+	@dv/summarize.sh "$(TESTS)" "$(KNOWN_ISSUES)"; tests=$$?; \
+	python3 dv/coverage/report.py --exclusions $(COVERAGE_EXCLUSIONS) $(SIM_TESTS); covered=$$?; \
+	[ $$tests -eq 0 ] && [ $$covered -eq 0 ]
 
 # -----------------------------------------------------------------------------
 # Mutants

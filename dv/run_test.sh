@@ -7,8 +7,11 @@
 # make builds it once with --build ahead of the tests that use it, and a test
 # run on its own builds it first. A run leaves PASS or FAIL in
 # build/test/NAME/result, the kind of failure in reason and the input, build
-# and run seconds in time. TEST_TIMEOUT sets the wall-clock limit of a run, and
-# SIM_OPT the optimization of the model's C++ (-Os unless given).
+# and run seconds in time. The build leaves its CPU time in build/obj/KEY/cpu
+# (second line, user and system). TEST_TIMEOUT sets the wall-clock limit of a
+# run, SIM_OPT the optimization of the model's C++ (-Os unless given), and
+# COVERAGE=1 builds with line, branch and covergroup coverage, which the run
+# writes to build/test/NAME/coverage.dat.
 set -u
 build_only=0
 if [ "$1" = --build ]; then
@@ -19,9 +22,13 @@ name=$1 key=$2 top=$3 defines=$4 lists=$5 files=$6 pre=$7 args=$8 params=${9:-}
 run=${RUN_ID:-$$}
 timeout=${TEST_TIMEOUT:-600}
 opt=${SIM_OPT:--Os}
+coverage=${COVERAGE:-0}
+
+coverage_flags=
+[ "$coverage" = 1 ] && coverage_flags="--coverage-line --coverage-user"
 
 if [ -z "$key" ]; then
-  key=$(printf '%s|' "$top" "$defines" "$lists" "$files" "$params" "$opt" | md5sum | cut -c1-16)
+  key=$(printf '%s|' "$top" "$defines" "$lists" "$files" "$params" "$opt" "$coverage" | md5sum | cut -c1-16)
 fi
 obj=build/obj/$key
 
@@ -47,7 +54,7 @@ build() {
     start=$SECONDS
     if verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
         --x-assign unique --x-initial unique --verilate-jobs 2 --unroll-count 4096 --unroll-stmts 100000 \
-        $defines $params -Irtl/pkg --top-module "$top" "${flist[@]}" $files \
+        $coverage_flags $defines $params -Irtl/pkg --top-module "$top" "${flist[@]}" $files \
         --Mdir "$obj" -o sim > "$obj/build.log" 2>&1 &&
       make -C "$obj" -f "V$top.mk" "${options[@]}" sim >> "$obj/build.log" 2>&1; then
       touch "$obj/built.$run"
@@ -55,6 +62,7 @@ build() {
       touch "$obj/failed.$run"
     fi
     echo $((SECONDS - start)) > "$obj/seconds"
+    times > "$obj/cpu"
   ) 9> "$obj.lock"
 }
 
@@ -115,7 +123,8 @@ if [ ! -f "$obj/built.$run" ]; then
 fi
 
 run_started=$SECONDS
-timeout "$timeout" "$obj/sim" +verilator+rand+reset+2 +verilator+seed+7 $args > "$dir/run.log" 2>&1
+timeout "$timeout" "$obj/sim" +verilator+rand+reset+2 +verilator+seed+7 +verilator+coverage+file+"$dir/coverage.dat" \
+  $args > "$dir/run.log" 2>&1
 status=$?
 [ $status -eq 0 ] || run_failure $status
 if grep -q "TEST FAILED" "$dir/run.log" || ! grep -q "TEST PASSED" "$dir/run.log"; then

@@ -267,6 +267,8 @@ module tb_pmt_top #(
     end
   end
 
+  `include "pmt_tb_coverage.svh"
+
   // ---------------------------------------------------------------------------
   // Trigger latency, measured when the latency test names its packets
   // ---------------------------------------------------------------------------
