@@ -90,11 +90,14 @@ export RUN_ID
 # because theirs are the longest builds and runs.
 test_size   = $(SIZE_$(or $($(1)_SIZE),reduced))
 test_rtl    = $(or $($(1)_RTL),rtl/pmt_common.f rtl/pmt_common_checkers.f)
-test_opt    = $(or $($(1)_OPT),-Os)
+test_opt    = $(or $($(1)_OPT),$(if $(filter $(OPTIMIZED_TOPS),$($(1)_TOP)),-Os,-O0))
 test_inputs = "$($(1)_TOP)" "$(call test_size,$(1))" "$(call test_rtl,$(1))" "$($(1)_FILES)" "$($(1)_PARAMS)" \
               "$(call test_opt,$(1))" "$(COVERAGE)"
 
-# NAME_OPT sets the optimization of a test's C++ (-Os by default)
+# NAME_OPT sets the optimization of a test's C++. Unit testbenches run for
+# seconds, so -O0 by default, which roughly halves their compile. The pmt_top
+# and throughput testbenches run for minutes to hours and keep -Os.
+OPTIMIZED_TOPS := tb_pmt_top tb_throughput
 
 # COVERAGE=1 builds every test with line, branch and covergroup coverage. The
 # coverage target sets it, so that one instrumented run of the list gives both

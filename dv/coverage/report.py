@@ -32,16 +32,17 @@ def fail(message):
 # Exclusions
 # -----------------------------------------------------------------------------
 # Rows of KIND, WHERE, TEXT and REASON, separated by tabs:
-#   path    rtl/DIR/     -            every point of the files under DIR
-#   line    FILE         SOURCE TEXT  every line of FILE whose text (stripped) is TEXT
-#   cover   GROUP.POINT.BIN  -        one cover bin
+#   path      rtl/DIR/   -            every point of the files under DIR
+#   line      FILE       SOURCE TEXT  every line of FILE whose text (stripped) is TEXT
+#   function  FILE       SOURCE TEXT  from each such line to its endfunction
+#   cover     GROUP.POINT.BIN  -      one cover bin
 def read_exclusions(path):
     rows = []
     for number, text in enumerate(Path(path).read_text().splitlines(), 1):
         if not text.strip() or text.startswith("#"):
             continue
         fields = text.split("\t")
-        if len(fields) != 4 or fields[0] not in ("path", "line", "cover") or not fields[3].strip():
+        if len(fields) != 4 or fields[0] not in ("path", "line", "function", "cover") or not fields[3].strip():
             fail(f"{path}:{number}: unparsed exclusion row (kind, where, text, reason)")
         rows.append({"kind": fields[0], "where": fields[1], "text": fields[2].strip(),
                      "reason": fields[3].strip(), "row": number, "used": 0})
@@ -51,15 +52,20 @@ def read_exclusions(path):
 def excluded_lines(rows):
     lines = collections.defaultdict(set)
     for row in rows:
-        if row["kind"] != "line":
+        if row["kind"] not in ("line", "function"):
             continue
         source = Path(row["where"])
         if not source.is_file():
             fail(f"exclusion row {row['row']}: no file {row['where']}")
+        inside = False
         for number, text in enumerate(source.read_text().splitlines(), 1):
             if text.strip() == row["text"]:
+                inside = row["kind"] == "function"
                 lines[row["where"]].add(number)
                 row["used"] += 1
+            elif inside:
+                lines[row["where"]].add(number)
+                inside = text.strip() != "endfunction"
     return lines
 
 
