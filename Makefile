@@ -90,14 +90,15 @@ export RUN_ID
 # because theirs are the longest builds and runs.
 test_size   = $(SIZE_$(or $($(1)_SIZE),reduced))
 test_rtl    = $(or $($(1)_RTL),rtl/pmt_common.f rtl/pmt_common_checkers.f)
-test_opt    = $(or $($(1)_OPT),$(if $(filter $(OPTIMIZED_TOPS),$($(1)_TOP)),-Os,-O0))
+test_opt    = $(or $($(1)_OPT),$(if $(filter $(UNOPTIMIZED_TOPS),$($(1)_TOP)),-O0,-Os))
 test_inputs = "$($(1)_TOP)" "$(call test_size,$(1))" "$(call test_rtl,$(1))" "$($(1)_FILES)" "$($(1)_PARAMS)" \
               "$(call test_opt,$(1))" "$(COVERAGE)"
 
-# NAME_OPT sets the optimization of a test's C++. Unit testbenches run for
-# seconds, so -O0 by default, which roughly halves their compile. The pmt_top
-# and throughput testbenches run for minutes to hours and keep -Os.
-OPTIMIZED_TOPS := tb_pmt_top tb_throughput
+# NAME_OPT sets the optimization of a test's C++ (-Os by default). The
+# testbenches below compile at -O0, which takes a third of the compile time of
+# -Os, while their runs stay within seconds. The pmt_sb1 testbench is not one
+# of them, because at -O0 a run takes thirty times as long.
+UNOPTIMIZED_TOPS := tb_nrm tb_nrm_no_zero_dm
 
 # COVERAGE=1 builds every test with line, branch and covergroup coverage. The
 # coverage target sets it, so that one instrumented run of the list gives both
