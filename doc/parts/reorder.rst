@@ -628,6 +628,7 @@ reset      reset in the middle of a packet, a packet in the first cycle after it
 ecc        double-bit errors in five queue entries in turn and in the queue copy alone, then a
            pool exhausted by a stalled consumer
 ecc_both   double-bit errors in both copies of a queue entry, then its beam silent
+log_stall  the outage scenario with the log port stalled until its end
 =========  ===================================================================================
 
 The ecc scenario flips two bits of a queue RAM word while the consumer is
@@ -639,7 +640,9 @@ POOL_BUFFERS buffers are in use again. The
 ecc_both scenario also flips the word of the queue copy, so the beam and
 buffer of the entry are unknown, and then silences that beam, so that only
 the repair lets its slots leave. It checks that the pool is whole again
-afterwards. The testbench waits for the pool clear
+afterwards. The log_stall scenario checks that the entries written and the
+LOG_DROPPED counts add up to the BEAM_LOST and STREAM_RESYNC events of the
+model, with at least one drop. The testbench waits for the pool clear
 after reset before its first packet in every scenario, because the model does
 not follow the clear.
 

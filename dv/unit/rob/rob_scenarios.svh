@@ -279,6 +279,13 @@ task automatic run_scenario(string name);
     "reset":    scenario_reset(32'd192);
     "ecc":      scenario_ecc(32'd1280);
     "ecc_both": scenario_ecc_both(32'd1536);
+    "log_stall": begin
+      log.ready = 0;
+      scenario_outage(32'd100_000_000);
+      drain();
+      log.ready = 1;
+      idle(100);
+    end
     default:    fail({"unknown test ", name});
   endcase
 endtask

@@ -329,6 +329,23 @@ module tb_rob;
     end
   endtask
 
+  // With the log stalled, every event is either written or counted as dropped.
+  // The scenario has no rejoin and no beam ahead, so its events are exactly the
+  // losses and resynchronizations of the model.
+  task automatic check_log_drops(string phase);
+    int events = 0;
+    int written = 0;
+    int dropped = 0;
+    for (int b = 0; b < NUM_BEAMS; b++) begin
+      events += model.counts[BEAM_LOST][b] + model.counts[STREAM_RESYNC][b];
+      dropped += actual_counts[LOG_DROPPED][b];
+    end
+    foreach (logs_seen[i]) written += logs_seen[i];
+    $display("%s: %0d log events, %0d written, %0d dropped", phase, events, written, dropped);
+    if (written + dropped != events) fail("log events neither written nor counted as dropped");
+    if (dropped == 0) fail("log_stall dropped no event");
+  endtask
+
   task automatic check_all(string phase);
     drain();
     model.queue_drained();
@@ -342,9 +359,11 @@ module tb_rob;
              model.expected[b][0].seq
              ));
     end
+    if (test_name == "log_stall") check_log_drops(phase);
     for (int c = 0; c < NUM_COUNTERS; c++) begin
       counter_e id;
       id = counter_e'(c);
+      if (test_name == "log_stall" && id == LOG_DROPPED) continue;
       for (int b = 0; b < NUM_BEAMS; b++) begin
         if (actual_counts[c][b] != model.counts[c][b])
           fail($sformatf(
