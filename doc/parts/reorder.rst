@@ -75,9 +75,10 @@ scrub                responder  pmt_scrub_if, scrub pacing of the three ECC RAMs
 3. Configuration
 ----------------
 
-The fields of cfg_reorder are given in the next table. They are read at every
-use and may change at any time, but a change takes effect cleanly only while
-no packets arrive.
+The fields of cfg_reorder are given in the next table. pmt_rob registers them
+and reads the copy at every use, so a change applies one cycle later. They
+may change at any time, but a change takes effect cleanly only while no
+packets arrive.
 
 =============  =====  ===================================================================
 Field          Bits   Meaning

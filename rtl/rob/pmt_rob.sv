@@ -43,6 +43,14 @@ module pmt_rob
   // ---------------------------------------------------------------------------
   // Window and decisions
   // ---------------------------------------------------------------------------
+  // The settings are registered here, so their port arrives with a whole
+  // period. The copy is loaded in every cycle, reset included.
+  cfg_reorder_t settings;
+
+  always_ff @(posedge clk) begin
+    settings <= cfg_reorder;
+  end
+
   logic                         candidate_valid;
   buffer_t                      candidate;
   logic    [        BUFFER_W:0] pool_cleared;
@@ -82,7 +90,7 @@ module pmt_rob
   pmt_rob_window u_window (
       .clk               (clk),
       .reset             (reset),
-      .cfg_reorder       (cfg_reorder),
+      .cfg_reorder       (settings),
       .pkt_start         (pkt.start),
       .pkt_beam          (pkt.beam),
       .pkt_block         (pkt.channel_block),
