@@ -236,11 +236,11 @@ every slot between them leaves flagged.
 7.5 Commit
 ~~~~~~~~~~
 
-commit_passed pulses for one cycle, once per rising commit_pending, when every
-beam has sent its slot commit_block x 32, so that its next slot to leave lies
-after it. Tokens of commit_block and later carry the new bank both before and
+commit_passed pulses for one cycle, once per rising commit_pending, in the
+cycle after every beam has sent its slot commit_block x 32, so that its next
+slot to leave lies after it. Tokens of commit_block and later carry the new bank both before and
 after the register block switches current_bank. Before
-the first resynchronization it pulses in the cycle after commit_pending
+the first resynchronization it pulses two cycles after commit_pending
 rises.
 
 8. Lost beam and rejoin

@@ -167,7 +167,11 @@ module pmt_rob_emit
     end
   end
 
-  assign commit_passed = commit_pending && !passed_sent && all_passed;
+  // The pulse leaves from a flop, a cycle after the last beam passed, so that
+  // no path runs from the commit ports straight to commit_passed
+  logic passed_now;
+
+  assign passed_now = commit_pending && !passed_sent && all_passed;
 
   // ---------------------------------------------------------------------------
   // Registers
@@ -180,6 +184,7 @@ module pmt_rob_emit
       flagged_beam  <= '0;
       next_start    <= '0;
       passed_sent   <= 1'b0;
+      commit_passed <= 1'b0;
       for (int c = 0; c < NUM_BEAMS; c++) begin
         emit[c]         <= '0;
         jump[c]         <= 1'b0;
@@ -191,7 +196,8 @@ module pmt_rob_emit
         noted[c]        <= '0;
       end
     end else begin
-      passed_sent <= commit_pending && (passed_sent || all_passed);
+      passed_sent   <= commit_pending && (passed_sent || all_passed);
+      commit_passed <= passed_now;
 
       if (flagged_taken) begin
         flagged_valid <= 1'b0;
