@@ -75,9 +75,10 @@ scrub                responder  pmt_scrub_if, scrub pacing of the three ECC RAMs
 3. Configuration
 ----------------
 
-The fields of cfg_reorder are given in the next table. They are read at every
-use and may change at any time, but a change takes effect cleanly only while
-no packets arrive.
+The fields of cfg_reorder are given in the next table. pmt_rob registers them
+and reads the copy at every use, so a change applies one cycle later. They
+may change at any time, but a change takes effect cleanly only while no
+packets arrive.
 
 =============  =====  ===================================================================
 Field          Bits   Meaning
@@ -235,11 +236,11 @@ every slot between them leaves flagged.
 7.5 Commit
 ~~~~~~~~~~
 
-commit_passed pulses for one cycle, once per rising commit_pending, when every
-beam has sent its slot commit_block x 32, so that its next slot to leave lies
-after it. Tokens of commit_block and later carry the new bank both before and
+commit_passed pulses for one cycle, once per rising commit_pending, in the
+cycle after every beam has sent its slot commit_block x 32, so that its next
+slot to leave lies after it. Tokens of commit_block and later carry the new bank both before and
 after the register block switches current_bank. Before
-the first resynchronization it pulses in the cycle after commit_pending
+the first resynchronization it pulses two cycles after commit_pending
 rises.
 
 8. Lost beam and rejoin
@@ -628,6 +629,7 @@ reset      reset in the middle of a packet, a packet in the first cycle after it
 ecc        double-bit errors in five queue entries in turn and in the queue copy alone, then a
            pool exhausted by a stalled consumer
 ecc_both   double-bit errors in both copies of a queue entry, then its beam silent
+log_stall  the outage scenario with the log port stalled until its end
 =========  ===================================================================================
 
 The ecc scenario flips two bits of a queue RAM word while the consumer is
@@ -639,7 +641,9 @@ POOL_BUFFERS buffers are in use again. The
 ecc_both scenario also flips the word of the queue copy, so the beam and
 buffer of the entry are unknown, and then silences that beam, so that only
 the repair lets its slots leave. It checks that the pool is whole again
-afterwards. The testbench waits for the pool clear
+afterwards. The log_stall scenario checks that the entries written and the
+LOG_DROPPED counts add up to the BEAM_LOST and STREAM_RESYNC events of the
+model, with at least one drop. The testbench waits for the pool clear
 after reset before its first packet in every scenario, because the model does
 not follow the clear.
 
