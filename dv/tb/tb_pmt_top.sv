@@ -576,7 +576,8 @@ module tb_pmt_top #(
   //   dut.u_sb2.u_table.u_first.g_copy[0..1].u_copy.u_ram.storage
   //   dut.u_sb2.u_table.u_second.g_copy[0..1].u_copy.u_ram.storage
   //   dut.u_sb2.u_sum.g_cache[0..31].u_cache (write port) and .u_ram.storage
-  //   dut.u_sb1.u_lanes.g_bank[0..15].u_tile_a and u_tile_b (write port) and .u_ram.storage
+  //   dut.u_sb1.u_lanes.g_bank[0..15].u_tile_a and u_tile_b (write port) and
+  //   .g_granule[0..7].u_ram.storage
   //   dut.window_read and dut.tile_read (request and response signals)
   `define PMT_TB_FLIP_ONE(STORAGE) \
     if (word >= $size(STORAGE)) begin \
@@ -633,6 +634,7 @@ module tb_pmt_top #(
   // flipped at the falling edge after the write has landed.
   localparam int unsigned CACHE_LANES = 32;
   localparam int unsigned TILE_BANKS = 16;
+  localparam int unsigned TILE_GRANULES = 8;
 
   typedef struct packed {
     int unsigned beam;
@@ -663,7 +665,7 @@ module tb_pmt_top #(
   for (genvar bank = 0; bank < TILE_BANKS; bank++) begin : g_tile_port
     assign tile_write_enable[bank]  = dut.u_sb1.u_lanes.g_bank[bank].u_tile_a.write_enable;
     assign tile_write_address[bank] = int'(dut.u_sb1.u_lanes.g_bank[bank].u_tile_a.write_address);
-    assign tile_write_data[bank]    = dut.u_sb1.u_lanes.g_bank[bank].u_tile_a.write_data;
+    assign tile_write_data[bank]    = dut.u_sb1.u_lanes.tile_write_data;
   end
 
   // Targets from +window_fault and +tile_fault
@@ -844,14 +846,22 @@ module tb_pmt_top #(
   end
 
   // Copies a and b of a bank hold the same words for the two read ports, so
-  // both are corrupted
+  // both are corrupted. Every granule of the word gets the double-bit error,
+  // so that any read of the word finds it.
   for (genvar bank = 0; bank < TILE_BANKS; bank++) begin : g_tile_flip
+    for (genvar granule = 0; granule < TILE_GRANULES; granule++) begin : g_granule
+      always @(negedge clk) begin
+        if (tile_flip_cycle != 0 && tile_flip_cycle == cycles && tile_flip_bank == bank) begin
+          dut.u_sb1.u_lanes.g_bank[bank].u_tile_a.g_granule[granule].u_ram.storage[tile_flip_address][1:0] =
+              ~dut.u_sb1.u_lanes.g_bank[bank].u_tile_a.g_granule[granule].u_ram.storage[tile_flip_address][1:0];
+          dut.u_sb1.u_lanes.g_bank[bank].u_tile_b.g_granule[granule].u_ram.storage[tile_flip_address][1:0] =
+              ~dut.u_sb1.u_lanes.g_bank[bank].u_tile_b.g_granule[granule].u_ram.storage[tile_flip_address][1:0];
+        end
+      end
+    end
+
     always @(negedge clk) begin
       if (tile_flip_cycle != 0 && tile_flip_cycle == cycles && tile_flip_bank == bank) begin
-        dut.u_sb1.u_lanes.g_bank[bank].u_tile_a.u_ram.storage[tile_flip_address][1:0] =
-            ~dut.u_sb1.u_lanes.g_bank[bank].u_tile_a.u_ram.storage[tile_flip_address][1:0];
-        dut.u_sb1.u_lanes.g_bank[bank].u_tile_b.u_ram.storage[tile_flip_address][1:0] =
-            ~dut.u_sb1.u_lanes.g_bank[bank].u_tile_b.u_ram.storage[tile_flip_address][1:0];
         tile_faults_hit++;
         $display("tile fault: bank %0d address %0d corrupted at cycle %0d", bank,
                  tile_flip_address, cycles);

@@ -27,5 +27,10 @@ bind pmt_sb1 pmt_sb1_checker u_checker (
     .done_taken      (done_taken),
     .done_bank       (done.token.bank),
     .slot_release    (slot_release),
-    .release_loaded  (slot_loaded[release_slot])
+    .release_loaded  (slot_loaded[release_slot]),
+    .writer_ready    (u_writer.push_ready),
+    .descriptor_push (u_engine.push_valid),
+    .descriptor_ready(u_engine.push_ready),
+    .expect_push     (u_fetch.expect_push),
+    .expect_ready    (u_fetch.expect_ready)
 );

@@ -27,7 +27,12 @@ module pmt_sb1_checker (
     input logic                                             done_taken,
     input logic                                             done_bank,
     input logic                                             slot_release,
-    input logic                                             release_loaded
+    input logic                                             release_loaded,
+    input logic                                             writer_ready,
+    input logic                                             descriptor_push,
+    input logic                                             descriptor_ready,
+    input logic                                             expect_push,
+    input logic                                             expect_ready
 );
 
   tile_request_held :
@@ -59,6 +64,16 @@ module pmt_sb1_checker (
 
   writer_never_overflows :
   assert property (@(posedge clk) disable iff (reset) writer_push |-> writer_count < 5'd16);
+
+  // Queues whose in_ready the design leaves unused
+  writer_queue_never_full :
+  assert property (@(posedge clk) disable iff (reset) writer_push |-> writer_ready);
+
+  descriptor_queue_never_full :
+  assert property (@(posedge clk) disable iff (reset) descriptor_push |-> descriptor_ready);
+
+  expect_queue_never_full :
+  assert property (@(posedge clk) disable iff (reset) expect_push |-> expect_ready);
 
   bank_use_never_underflows :
   assert property (@(posedge clk) disable iff (reset)

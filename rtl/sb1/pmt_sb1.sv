@@ -19,6 +19,9 @@ module pmt_sb1 (
   import pmt_pkg::*;
   import pmt_sb_pkg::*;
 
+  // Plan table, two directory copies and four RAMs per lane bank
+  localparam int SCRUB_SOURCES = 3 + 4 * LANES1;
+
   // ---------------------------------------------------------------------------
   // RAM sweep after reset, so the scrubber never meets an unwritten word
   // ---------------------------------------------------------------------------
@@ -45,26 +48,26 @@ module pmt_sb1 (
   // ---------------------------------------------------------------------------
   // Plan table
   // ---------------------------------------------------------------------------
-  logic            [            1:0] in_use;
-  logic                              accept_valid;
-  logic                              accept_bank;
-  logic                              bank_valid          [2];
-  logic            [            7:0] tile_history        [2] [       TILES];
-  subband_header_t                   subband_header      [2] [NUM_SUBBANDS];
-  logic                              entry_read;
-  logic                              entry_bank;
-  logic            [PLAN_ADDR_W-1:0] entry_address;
-  plan_entry_t                       entry_data;
-  logic                              entry_uncorrectable;
-  logic                              entry_corrected;
-  logic                              repair_pulse;
-  logic            [           31:0] repair_info;
-  logic                              reject_pulse;
-  logic            [           31:0] reject_info;
-  logic                              load_error_pulse;
-  logic            [           31:0] load_error_info;
-  logic            [            2:0] scrub_fixed;
-  logic            [            2:0] scrub_double;
+  logic            [              1:0] in_use;
+  logic                                accept_valid;
+  logic                                accept_bank;
+  logic                                bank_valid          [2];
+  logic            [              7:0] tile_history        [2] [       TILES];
+  subband_header_t                     subband_header      [2] [NUM_SUBBANDS];
+  logic                                entry_read;
+  logic                                entry_bank;
+  logic            [  PLAN_ADDR_W-1:0] entry_address;
+  plan_entry_t                         entry_data;
+  logic                                entry_uncorrectable;
+  logic                                entry_corrected;
+  logic                                repair_pulse;
+  logic            [             31:0] repair_info;
+  logic                                reject_pulse;
+  logic            [             31:0] reject_info;
+  logic                                load_error_pulse;
+  logic            [             31:0] load_error_info;
+  logic            [SCRUB_SOURCES-1:0] scrub_fixed;
+  logic            [SCRUB_SOURCES-1:0] scrub_double;
 
   pmt_sb1_table u_table (
       .clk                (clk),
@@ -193,8 +196,8 @@ module pmt_sb1 (
       .directory_error_pulse(directory_error_pulse),
       .directory_corrected  (directory_corrected),
       .scrub_tick           (scrub.tick),
-      .scrub_corrected      (scrub_fixed[1]),
-      .scrub_uncorrectable  (scrub_double[1])
+      .scrub_corrected      (scrub_fixed[2:1]),
+      .scrub_uncorrectable  (scrub_double[2:1])
   );
 
   pmt_sb1_lanes u_lanes (
@@ -214,8 +217,8 @@ module pmt_sb1 (
       .work_error_pulse   (work_error_pulse),
       .read_corrected     (lanes_corrected),
       .scrub_tick         (scrub.tick),
-      .scrub_corrected    (scrub_fixed[2]),
-      .scrub_uncorrectable(scrub_double[2])
+      .scrub_corrected    (scrub_fixed[SCRUB_SOURCES-1:3]),
+      .scrub_uncorrectable(scrub_double[SCRUB_SOURCES-1:3])
   );
 
   pmt_sb1_writer u_writer (
@@ -280,11 +283,26 @@ module pmt_sb1 (
   // ---------------------------------------------------------------------------
   // Scrub and error reports
   // ---------------------------------------------------------------------------
-  logic double_error;
-  logic tile_no_plan;
+  localparam int REPORT_W = $bits(scrub.corrected);
 
-  assign scrub.corrected = |scrub_fixed;
-  assign scrub.uncorrectable = |scrub_double;
+  logic [SCRUB_SUM_W-1:0] corrected_sum;
+  logic [SCRUB_SUM_W-1:0] uncorrectable_sum;
+  logic                   double_error;
+  logic                   tile_no_plan;
+
+  // Every report of a cycle counts, so the sums are registered, not queued
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      corrected_sum     <= '0;
+      uncorrectable_sum <= '0;
+    end else begin
+      corrected_sum     <= report_sum(REPORTS_MAX'(scrub_fixed));
+      uncorrectable_sum <= report_sum(REPORTS_MAX'(scrub_double));
+    end
+  end
+
+  assign scrub.corrected = REPORT_W'(report_limit(corrected_sum, REPORT_W));
+  assign scrub.uncorrectable = REPORT_W'(report_limit(uncorrectable_sum, REPORT_W));
   assign double_error = table_error_pulse || directory_error_pulse || tile_error_pulse || work_error_pulse;
   assign tile_no_plan = slot_no_plan[release_slot];
 

@@ -42,9 +42,9 @@ module pmt_sb1_engine (
     output logic                                           directory_error_pulse,
     output logic                                           directory_corrected,
 
-    input  logic scrub_tick,
-    output logic scrub_corrected,
-    output logic scrub_uncorrectable
+    input logic scrub_tick,
+    output logic [1:0] scrub_corrected,
+    output logic [1:0] scrub_uncorrectable
 );
   import pmt_pkg::*;
   import pmt_sb_pkg::*;
@@ -181,8 +181,6 @@ module pmt_sb1_engine (
   logic        directory_write;
   logic [ 8:0] directory_write_address;
   logic [12:0] directory_write_data;
-  logic [ 1:0] directory_scrub_corrected;
-  logic [ 1:0] directory_scrub_uncorrectable;
   logic        region_previous;
 
   assign region_previous = !fetch_level[0];
@@ -202,8 +200,8 @@ module pmt_sb1_engine (
       .read_corrected(directory_a_corrected),
       .read_uncorrectable(directory_a_error),
       .scrub_tick(scrub_tick),
-      .scrub_corrected(directory_scrub_corrected[0]),
-      .scrub_uncorrectable(directory_scrub_uncorrectable[0])
+      .scrub_corrected(scrub_corrected[0]),
+      .scrub_uncorrectable(scrub_uncorrectable[0])
   );
 
   pmt_ecc_ram #(
@@ -221,8 +219,8 @@ module pmt_sb1_engine (
       .read_corrected(directory_b_corrected),
       .read_uncorrectable(directory_b_error),
       .scrub_tick(scrub_tick),
-      .scrub_corrected(directory_scrub_corrected[1]),
-      .scrub_uncorrectable(directory_scrub_uncorrectable[1])
+      .scrub_corrected(scrub_corrected[1]),
+      .scrub_uncorrectable(scrub_uncorrectable[1])
   );
 
   assign push_valid = decode_valid;
@@ -246,8 +244,6 @@ module pmt_sb1_engine (
   assign directory_error_pulse = decode_valid && ((decode_read_a && directory_a_error)
                                                   || (decode_read_b && directory_b_error));
   assign directory_corrected = directory_a_corrected || directory_b_corrected;
-  assign scrub_corrected = |directory_scrub_corrected;
-  assign scrub_uncorrectable = |directory_scrub_uncorrectable;
 
   // ---------------------------------------------------------------------------
   // Descriptor queue

@@ -29,9 +29,9 @@ module pmt_sb1_lanes (
     output logic work_error_pulse,
     output logic read_corrected,
 
-    input  logic scrub_tick,
-    output logic scrub_corrected,
-    output logic scrub_uncorrectable
+    input logic scrub_tick,
+    output logic [4*pmt_sb_pkg::LANES1-1:0] scrub_corrected,
+    output logic [4*pmt_sb_pkg::LANES1-1:0] scrub_uncorrectable
 );
   import pmt_pkg::*;
   import pmt_sb_pkg::*;
@@ -92,71 +92,129 @@ module pmt_sb1_lanes (
   assign work_address_a = {row.region_in, row.base_a + 9'(row.row)};
 
   // ---------------------------------------------------------------------------
+  // Tile write bus, coded once for every bank and copy
+  // ---------------------------------------------------------------------------
+  localparam int GRANULE_W = 32;
+  localparam int GRANULES = DRAM_DATA_W / GRANULE_W;
+  localparam int PIECE_W = pmt_secded_pkg::code_width(GRANULE_W);
+  localparam int TILE_CODE_W = GRANULES * PIECE_W;
+  localparam int COPIES = 2 * LANES;
+
+  logic [TILE_CODE_W-1:0] tile_code;
+  logic [TILE_CODE_W-1:0] write_code;
+  logic [  GRANULE_W-1:0] fix_data;
+  logic [    PIECE_W-1:0] fix_code;
+  logic [     COPIES-1:0] fix_request;
+  logic [     COPIES-1:0] fix_grant;
+  logic [  GRANULE_W-1:0] copy_data   [COPIES];
+  logic                   bus_busy;
+
+  for (genvar granule = 0; granule < GRANULES; granule++) begin : g_encode
+    pmt_secded_enc #(
+        .DATA_W(GRANULE_W)
+    ) u_encoder (
+        .data    (tile_write_data[granule*GRANULE_W+:GRANULE_W]),
+        .codeword(tile_code[granule*PIECE_W+:PIECE_W])
+    );
+  end
+
+  // Scrub write-back, one copy per free cycle of the bus
+  always_comb begin
+    fix_grant = '0;
+    fix_data  = '0;
+    for (int copy = COPIES - 1; copy >= 0; copy--) begin
+      if (fix_request[copy]) begin
+        fix_grant = COPIES'(1) << copy;
+        fix_data  = copy_data[copy];
+      end
+    end
+    if (bus_busy) begin
+      fix_grant = '0;
+    end
+  end
+
+  pmt_secded_enc #(
+      .DATA_W(GRANULE_W)
+  ) u_fix_encoder (
+      .data    (fix_data),
+      .codeword(fix_code)
+  );
+
+  // The sweep after reset writes code zero, which is the code of data zero
+  assign bus_busy   = tile_write || init_write;
+  assign write_code = init_write ? '0 : (tile_write ? tile_code : {GRANULES{fix_code}});
+
+  // ---------------------------------------------------------------------------
   // Buffers, one bank per lane, one copy per source
   // ---------------------------------------------------------------------------
-  logic  [DRAM_DATA_W-1:0] tile_data_a        [LANES];
-  logic  [DRAM_DATA_W-1:0] tile_data_b        [LANES];
-  part_t                   work_data_a        [LANES];
-  part_t                   work_data_b        [LANES];
-  logic  [      LANES-1:0] tile_error_a;
-  logic  [      LANES-1:0] tile_error_b;
-  logic  [      LANES-1:0] work_error_a;
-  logic  [      LANES-1:0] work_error_b;
-  logic  [      LANES-1:0] corrected_tile_a;
-  logic  [      LANES-1:0] corrected_tile_b;
-  logic  [      LANES-1:0] corrected_work_a;
-  logic  [      LANES-1:0] corrected_work_b;
-  logic  [    4*LANES-1:0] scrub_fixed;
-  logic  [    4*LANES-1:0] scrub_double;
+  logic  [GRANULE_W-1:0] tile_data_a        [LANES];
+  logic  [GRANULE_W-1:0] tile_data_b        [LANES];
+  part_t                 work_data_a        [LANES];
+  part_t                 work_data_b        [LANES];
+  logic  [    LANES-1:0] tile_error_a;
+  logic  [    LANES-1:0] tile_error_b;
+  logic  [    LANES-1:0] work_error_a;
+  logic  [    LANES-1:0] work_error_b;
+  logic  [    LANES-1:0] corrected_tile_a;
+  logic  [    LANES-1:0] corrected_tile_b;
+  logic  [    LANES-1:0] corrected_work_a;
+  logic  [    LANES-1:0] corrected_work_b;
 
-  logic                    work_write;
-  logic  [            9:0] work_write_address;
-  part_t                   work_write_data    [LANES];
+  logic                  work_write;
+  logic  [          9:0] work_write_address;
+  part_t                 work_write_data    [LANES];
 
   for (genvar bank = 0; bank < LANES; bank++) begin : g_bank
-    logic                   tile_bank_write;
-    logic [DRAM_DATA_W-1:0] tile_bank_data;
+    logic tile_bank_write;
 
-    // Banks not written see zero, so their encoders stay quiet
     assign tile_bank_write = (tile_write && tile_write_bank == 4'(bank)) || init_write;
-    assign tile_bank_data  = tile_write_data & {DRAM_DATA_W{tile_bank_write && !init_write}};
+    assign copy_data[2*bank] = tile_data_a[bank];
+    assign copy_data[2*bank+1] = tile_data_b[bank];
 
-    pmt_ecc_ram #(
-        .DATA_W(DRAM_DATA_W),
-        .DEPTH (128)
+    pmt_ecc_ram_granule #(
+        .GRANULE_W(GRANULE_W),
+        .GRANULES (GRANULES),
+        .DEPTH    (128)
     ) u_tile_a (
         .clk                (clk),
         .reset              (reset),
         .write_enable       (tile_bank_write),
         .write_address      (init_write ? init_address[6:0] : tile_write_address),
-        .write_data         (tile_bank_data),
+        .write_code         (write_code),
         .read_enable        (read_a[bank] && row.leaf),
         .read_address       (tile_address_a),
+        .read_granule       (row.a[4:2]),
         .read_data          (tile_data_a[bank]),
         .read_corrected     (corrected_tile_a[bank]),
         .read_uncorrectable (tile_error_a[bank]),
+        .fix_request        (fix_request[2*bank]),
+        .fix_grant          (fix_grant[2*bank]),
         .scrub_tick         (scrub_tick),
-        .scrub_corrected    (scrub_fixed[4*bank]),
-        .scrub_uncorrectable(scrub_double[4*bank])
+        .scrub_corrected    (scrub_corrected[4*bank]),
+        .scrub_uncorrectable(scrub_uncorrectable[4*bank])
     );
 
-    pmt_ecc_ram #(
-        .DATA_W(DRAM_DATA_W),
-        .DEPTH (128)
+    pmt_ecc_ram_granule #(
+        .GRANULE_W(GRANULE_W),
+        .GRANULES (GRANULES),
+        .DEPTH    (128)
     ) u_tile_b (
         .clk                (clk),
         .reset              (reset),
         .write_enable       (tile_bank_write),
         .write_address      (init_write ? init_address[6:0] : tile_write_address),
-        .write_data         (tile_bank_data),
+        .write_code         (write_code),
         .read_enable        (read_b[bank] && row.leaf),
         .read_address       (tile_address_b[bank]),
+        .read_granule       (row.b[4:2]),
         .read_data          (tile_data_b[bank]),
         .read_corrected     (corrected_tile_b[bank]),
         .read_uncorrectable (tile_error_b[bank]),
+        .fix_request        (fix_request[2*bank+1]),
+        .fix_grant          (fix_grant[2*bank+1]),
         .scrub_tick         (scrub_tick),
-        .scrub_corrected    (scrub_fixed[4*bank+1]),
-        .scrub_uncorrectable(scrub_double[4*bank+1])
+        .scrub_corrected    (scrub_corrected[4*bank+1]),
+        .scrub_uncorrectable(scrub_uncorrectable[4*bank+1])
     );
 
     pmt_ecc_ram #(
@@ -174,8 +232,8 @@ module pmt_sb1_lanes (
         .read_corrected     (corrected_work_a[bank]),
         .read_uncorrectable (work_error_a[bank]),
         .scrub_tick         (scrub_tick),
-        .scrub_corrected    (scrub_fixed[4*bank+2]),
-        .scrub_uncorrectable(scrub_double[4*bank+2])
+        .scrub_corrected    (scrub_corrected[4*bank+2]),
+        .scrub_uncorrectable(scrub_uncorrectable[4*bank+2])
     );
 
     pmt_ecc_ram #(
@@ -193,13 +251,10 @@ module pmt_sb1_lanes (
         .read_corrected     (corrected_work_b[bank]),
         .read_uncorrectable (work_error_b[bank]),
         .scrub_tick         (scrub_tick),
-        .scrub_corrected    (scrub_fixed[4*bank+3]),
-        .scrub_uncorrectable(scrub_double[4*bank+3])
+        .scrub_corrected    (scrub_corrected[4*bank+3]),
+        .scrub_uncorrectable(scrub_uncorrectable[4*bank+3])
     );
   end
-
-  assign scrub_corrected     = |scrub_fixed;
-  assign scrub_uncorrectable = |scrub_double;
 
   // ---------------------------------------------------------------------------
   // Stage I1: read data and error flags
@@ -226,8 +281,7 @@ module pmt_sb1_lanes (
                             || (|corrected_work_a) || (|corrected_work_b);
 
   // Leaf bytes become pairs; the flag code counts as no sample
-  function automatic part_t leaf_part(input logic [DRAM_DATA_W-1:0] word,
-                                      input logic [4:0] channel);
+  function automatic part_t leaf_part(input logic [GRANULE_W-1:0] word, input logic [1:0] channel);
     logic  [7:0] value;
     part_t       part;
     value = word[8*channel+:8];
@@ -265,8 +319,8 @@ module pmt_sb1_lanes (
       mask_b2 <= mask_b1;
       for (int bank = 0; bank < LANES; bank++) begin
         if (row1.leaf) begin
-          bank_a2[bank] <= leaf_part(tile_data_a[bank], row1.a[4:0]);
-          bank_b2[bank] <= leaf_part(tile_data_b[bank], row1.b[4:0]);
+          bank_a2[bank] <= leaf_part(tile_data_a[bank], row1.a[1:0]);
+          bank_b2[bank] <= leaf_part(tile_data_b[bank], row1.b[1:0]);
         end else begin
           bank_a2[bank] <= work_data_a[bank];
           bank_b2[bank] <= work_data_b[bank];

@@ -127,6 +127,7 @@ package pmt_sb_pkg;
   localparam int DELAY_DEPTH = 2 * DELAY_ENTRIES;
   localparam int DELAY_ENTRY_W = $clog2(DELAY_ENTRIES);
   localparam int OFFSET_W = 11;
+  localparam int SUM_SCRUB_SOURCES = LANES2 + 3;
   localparam int DELTA_W = 4;
 
   typedef struct packed {
@@ -169,6 +170,29 @@ package pmt_sb_pkg;
   localparam logic [3:0] MEMORY_TABLE = 4'd0;
   localparam logic [3:0] MEMORY_TILE = 4'd1;
   localparam logic [3:0] MEMORY_WORK = 4'd2;
+
+  // ---------------------------------------------------------------------------
+  // ECC reports of one cycle
+  // ---------------------------------------------------------------------------
+  localparam int SCRUB_SUM_W = 8;
+  localparam int REPORTS_MAX = 128;
+
+  function automatic logic [SCRUB_SUM_W-1:0] report_sum(input logic [REPORTS_MAX-1:0] reports);
+    logic [SCRUB_SUM_W-1:0] sum;
+    sum = '0;
+    for (int i = 0; i < REPORTS_MAX; i++) begin
+      sum = sum + SCRUB_SUM_W'(reports[i]);
+    end
+    return sum;
+  endfunction
+
+  // A count wider than the scrub port saturates
+  function automatic logic [SCRUB_SUM_W-1:0] report_limit(input logic [SCRUB_SUM_W-1:0] sum,
+                                                          input int port_width);
+    logic [SCRUB_SUM_W-1:0] largest;
+    largest = (port_width >= SCRUB_SUM_W) ? '1 : SCRUB_SUM_W'((1 << port_width) - 1);
+    return (sum > largest) ? largest : sum;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Coarse sample rounding: floor((sum + 4) / 8) limited to 10 bits

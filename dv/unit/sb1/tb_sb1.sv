@@ -284,9 +284,10 @@ module tb_sb1;
 
   always @(negedge clk) begin
     series_write.ready = !reset && ($urandom_range(99) >= (scenario == "overrun" ? 99 : 20));
-    done_out.ready     = !reset && ($urandom_range(99) >= 30);
-    log.ready          = !reset && ($urandom_range(99) >= 50);
-    scrub.tick         = !reset && scrub_enable && ($urandom_range(99) < 2);
+    done_out.ready = !reset && ($urandom_range(99) >= 30);
+    log.ready = !reset && ($urandom_range(99) >= 50);
+    scrub.tick = !reset && scrub_enable &&
+        ($urandom_range(99) < (scenario == "tile_scrub" ? 50 : 2));
   end
 
   always @(posedge clk) begin
@@ -516,6 +517,14 @@ module tb_sb1;
       if (!tile_ecc_placed) fail("tile error never placed");
       if (double_errors == 0 || !log_events.exists(4)) fail("tile double-bit error not reported");
     end
+    if (scenario == "tile_scrub") begin
+      if (!tile_scrub_placed) fail("tile single-bit errors never placed");
+      if (tile_scrub_reports != 2 * LANES1) begin
+        fail($sformatf(
+             "%0d tile scrub corrections counted, expected %0d", tile_scrub_reports, 2 * LANES1));
+      end
+      if (tile_scrub_left != 0) fail($sformatf("%0d tile words not written back", tile_scrub_left));
+    end
     if (scenario != "ecc_both" && scenario != "tile_ecc" && double_errors != 0)
       fail("double-bit error reported without a fault");
     if (errors != 0) fail($sformatf("%0d mismatches", errors));
@@ -537,14 +546,56 @@ module tb_sb1;
         if (dut.u_fetch.slot_loaded[s] && int'(dut.u_fetch.slot_token[s].beam) == token_beam[tile_ecc_token]
             && dut.u_fetch.slot_token[s].block == token_block[tile_ecc_token]
             && int'(dut.u_fetch.slot_tile[s]) == tile_ecc_tile) begin
-          // Row 0, beat 0 of bank 3: sequence 32B + 19 of the first subband
-          dut.u_lanes.g_bank[3].u_tile_a.u_ram.storage[64*s][4] ^= 1'b1;
-          dut.u_lanes.g_bank[3].u_tile_a.u_ram.storage[64*s][40] ^= 1'b1;
+          // Row 0, beat 0 of bank 3: sequence 32B + 19 of the first subband,
+          // channels 0 to 3
+          dut.u_lanes.g_bank[3].u_tile_a.g_granule[0].u_ram.storage[64*s][4] ^= 1'b1;
+          dut.u_lanes.g_bank[3].u_tile_a.g_granule[0].u_ram.storage[64*s][20] ^= 1'b1;
           tile_ecc_placed = 1'b1;
           $display("double-bit error placed in tile slot %0d", s);
         end
       end
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Single-bit errors in every tile copy at once, found by the scrub
+  // ---------------------------------------------------------------------------
+  // Row 13 of slot 0 is never loaded, so only the scrub reads it. Every copy
+  // finds its error at about the same time, and each report must count.
+  localparam int SCRUB_WORD = 52;
+  localparam int SCRUB_GRANULE = 5;
+  localparam int SCRUB_BIT = 11;
+
+  bit tile_scrub_placed = 1'b0;
+  int tile_scrub_reports = 0;
+  int tile_scrub_left;
+  int copy_left[2*LANES1];
+
+  for (genvar bank = 0; bank < LANES1; bank++) begin : g_scrub_flip
+    always @(negedge clk) begin
+      if (scenario == "tile_scrub" && !tile_scrub_placed && !reset && dut.cleared) begin
+        dut.u_lanes.g_bank[bank].u_tile_a.g_granule[SCRUB_GRANULE].u_ram.storage[SCRUB_WORD][SCRUB_BIT] ^= 1'b1;
+        dut.u_lanes.g_bank[bank].u_tile_b.g_granule[SCRUB_GRANULE].u_ram.storage[SCRUB_WORD][SCRUB_BIT] ^= 1'b1;
+      end
+    end
+
+    always_comb begin
+      copy_left[2*bank] = int'(dut.u_lanes.g_bank[bank].u_tile_a.g_granule[SCRUB_GRANULE].u_ram.storage[SCRUB_WORD] != '0);
+      copy_left[2*bank+1] = int'(dut.u_lanes.g_bank[bank].u_tile_b.g_granule[SCRUB_GRANULE].u_ram.storage[SCRUB_WORD] != '0);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!reset && tile_scrub_placed) tile_scrub_reports += int'(dut.corrected_sum);
+    if (scenario == "tile_scrub" && !tile_scrub_placed && !reset && dut.cleared) begin
+      tile_scrub_placed <= 1'b1;
+      $display("single-bit errors placed in %0d tile copies", 2 * LANES1);
+    end
+  end
+
+  always_comb begin
+    tile_scrub_left = 0;
+    for (int copy = 0; copy < 2 * LANES1; copy++) tile_scrub_left += copy_left[copy];
   end
 
   initial begin

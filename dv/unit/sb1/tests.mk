@@ -73,3 +73,12 @@ sb1_edges_FILES   := $(SB1_FILES)
 sb1_edges_RTL     := $(SB1_RTL)
 sb1_edges_PRE     := python3 dv/unit/sb1/sb1_cases.py edges $(BUILD)/test/sb1_edges
 sb1_edges_ARGS    := +dir=build/test/sb1_edges +scenario=edges
+
+# Single-bit errors in all 32 tile copies, corrected and counted by the scrub
+UNIT_TESTS += sb1_tile_scrub
+
+sb1_tile_scrub_TOP   := tb_sb1
+sb1_tile_scrub_FILES := $(SB1_FILES)
+sb1_tile_scrub_RTL   := $(SB1_RTL)
+sb1_tile_scrub_PRE   := python3 dv/unit/sb1/sb1_cases.py basic $(BUILD)/test/sb1_tile_scrub
+sb1_tile_scrub_ARGS  := +dir=build/test/sb1_tile_scrub +scenario=tile_scrub
