@@ -24,6 +24,9 @@ module pmt_sb2 (
   import pmt_pkg::*;
   import pmt_sb_pkg::*;
 
+  // Delay table, then the RAMs of the summation
+  localparam int SCRUB_SOURCES = 1 + SUM_SCRUB_SOURCES;
+
   // ---------------------------------------------------------------------------
   // RAM sweep after reset, so the scrubber never meets an unwritten word
   // ---------------------------------------------------------------------------
@@ -72,8 +75,8 @@ module pmt_sb2 (
   logic [             31:0] reject_info;
   logic                     load_error_pulse;
   logic [             31:0] load_error_info;
-  logic [              1:0] scrub_fixed;
-  logic [              1:0] scrub_double;
+  logic [SCRUB_SOURCES-1:0] scrub_fixed;
+  logic [SCRUB_SOURCES-1:0] scrub_double;
 
   pmt_sb2_table u_table (
       .clk                (clk),
@@ -184,7 +187,11 @@ module pmt_sb2 (
   logic         [GROUP_W-1:0] group_index;
   logic                       block_finished;
   logic                       finished_bank;
-  logic                       cache_error_pulse;
+  // Bank and epoch of the error token are not reported
+  /* verilator lint_off UNUSEDSIGNAL */
+  block_token_t               error_token;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                       sum_error_pulse;
   logic                       sum_corrected;
 
   pmt_sb2_sum u_sum (
@@ -207,18 +214,20 @@ module pmt_sb2 (
       .init_write         (init_cache),
       .init_address       ((SUBBAND_W + 3)'(init_address)),
       .fine               (fine),
+      // Lane activity is not reported, because busy at the port spans a token
       .busy               (),
       .group_done         (group_done),
       .group_bad          (group_bad),
       .group_token        (group_token),
       .group_index        (group_index),
+      .error_token        (error_token),
       .block_finished     (block_finished),
       .finished_bank      (finished_bank),
-      .cache_error_pulse  (cache_error_pulse),
+      .error_pulse        (sum_error_pulse),
       .read_corrected     (sum_corrected),
       .scrub_tick         (scrub.tick),
-      .scrub_corrected    (scrub_fixed[1]),
-      .scrub_uncorrectable(scrub_double[1])
+      .scrub_corrected    (scrub_fixed[SCRUB_SOURCES-1:1]),
+      .scrub_uncorrectable(scrub_double[SCRUB_SOURCES-1:1])
   );
 
   logic [2:0] use_count[2];
@@ -251,11 +260,26 @@ module pmt_sb2 (
   // ---------------------------------------------------------------------------
   // Scrub, counters and log
   // ---------------------------------------------------------------------------
-  logic double_error;
+  localparam int REPORT_W = $bits(scrub.corrected);
 
-  assign scrub.corrected     = |scrub_fixed;
-  assign scrub.uncorrectable = |scrub_double;
-  assign double_error        = table_error_pulse || cache_error_pulse;
+  logic [SCRUB_SUM_W-1:0] corrected_sum;
+  logic [SCRUB_SUM_W-1:0] uncorrectable_sum;
+  logic                   double_error;
+
+  // Every report of a cycle counts, so the sums are registered, not queued
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      corrected_sum     <= '0;
+      uncorrectable_sum <= '0;
+    end else begin
+      corrected_sum     <= report_sum(REPORTS_MAX'(scrub_fixed));
+      uncorrectable_sum <= report_sum(REPORTS_MAX'(scrub_double));
+    end
+  end
+
+  assign scrub.corrected     = REPORT_W'(report_limit(corrected_sum, REPORT_W));
+  assign scrub.uncorrectable = REPORT_W'(report_limit(uncorrectable_sum, REPORT_W));
+  assign double_error        = table_error_pulse || sum_error_pulse;
 
   logic  [ COUNTERS-1:0] count_pulse;
   beam_t                 count_beam  [ COUNTERS];
@@ -294,11 +318,11 @@ module pmt_sb2 (
     log_pulse[LOG_LOAD_ERROR] = load_error_pulse;
     log_info[LOG_LOAD_ERROR] = load_error_info;
     log_pulse[LOG_DOUBLE_ERROR] = double_error;
-    log_beam[LOG_DOUBLE_ERROR] = table_error_pulse ? issue_token.beam : group_token.beam;
+    log_beam[LOG_DOUBLE_ERROR] = table_error_pulse ? issue_token.beam : error_token.beam;
     if (table_error_pulse) begin
       log_info[LOG_DOUBLE_ERROR] = {MEMORY_TABLE, 1'b0, issue_token.block[26:0]};
     end else begin
-      log_info[LOG_DOUBLE_ERROR] = {MEMORY_TILE, 1'b0, group_token.block[26:0]};
+      log_info[LOG_DOUBLE_ERROR] = {MEMORY_TILE, 1'b0, error_token.block[26:0]};
     end
     log_pulse[LOG_NO_TABLE] = no_table_pulse;
     log_beam[LOG_NO_TABLE] = no_table_beam;

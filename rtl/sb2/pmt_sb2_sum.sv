@@ -38,14 +38,15 @@ module pmt_sb2_sum (
     output logic                                         group_bad,
     output pmt_pkg::block_token_t                        group_token,
     output logic                  [pmt_pkg::GROUP_W-1:0] group_index,
+    output pmt_pkg::block_token_t                        error_token,
     output logic                                         block_finished,
     output logic                                         finished_bank,
-    output logic                                         cache_error_pulse,
+    output logic                                         error_pulse,
     output logic                                         read_corrected,
 
-    input  logic scrub_tick,
-    output logic scrub_corrected,
-    output logic scrub_uncorrectable
+    input  logic                                     scrub_tick,
+    output logic [pmt_sb_pkg::SUM_SCRUB_SOURCES-1:0] scrub_corrected,
+    output logic [pmt_sb_pkg::SUM_SCRUB_SOURCES-1:0] scrub_uncorrectable
 );
   import pmt_pkg::*;
   import pmt_sb_pkg::*;
@@ -58,13 +59,11 @@ module pmt_sb2_sum (
   // ---------------------------------------------------------------------------
   // Window cache: bank b holds window positions b and b + 32
   // ---------------------------------------------------------------------------
-  logic           [CACHE_ADDR_W-1:0] read_address [LANES];
+  logic           [CACHE_ADDR_W-1:0] read_address[LANES];
   logic           [       LANES-1:0] read_enable;
-  coarse_sample_t                    bank_data    [LANES];
+  coarse_sample_t                    bank_data   [LANES];
   logic           [       LANES-1:0] bank_error;
   logic           [       LANES-1:0] bank_fixed;
-  logic           [       LANES-1:0] scrub_fixed;
-  logic           [       LANES-1:0] scrub_double;
 
   for (genvar bank = 0; bank < LANES; bank++) begin : g_cache
     logic                    bank_write;
@@ -90,8 +89,8 @@ module pmt_sb2_sum (
         .read_corrected     (bank_fixed[bank]),
         .read_uncorrectable (bank_error[bank]),
         .scrub_tick         (scrub_tick),
-        .scrub_corrected    (scrub_fixed[bank]),
-        .scrub_uncorrectable(scrub_double[bank])
+        .scrub_corrected    (scrub_corrected[bank]),
+        .scrub_uncorrectable(scrub_uncorrectable[bank])
     );
   end
 
@@ -103,8 +102,6 @@ module pmt_sb2_sum (
   logic [         35:0] params_out;
   logic                 params_error;
   logic                 params_fixed;
-  logic                 params_scrub_fixed;
-  logic                 params_scrub_double;
 
   pmt_ecc_ram #(
       .DATA_W(36),
@@ -121,12 +118,9 @@ module pmt_sb2_sum (
       .read_corrected     (params_fixed),
       .read_uncorrectable (params_error),
       .scrub_tick         (scrub_tick),
-      .scrub_corrected    (params_scrub_fixed),
-      .scrub_uncorrectable(params_scrub_double)
+      .scrub_corrected    (scrub_corrected[LANES]),
+      .scrub_uncorrectable(scrub_uncorrectable[LANES])
   );
-
-  assign scrub_corrected     = (|scrub_fixed) || params_scrub_fixed;
-  assign scrub_uncorrectable = (|scrub_double) || params_scrub_double;
 
   // ---------------------------------------------------------------------------
   // Group sequencing, one trial of one subband per cycle
@@ -300,126 +294,50 @@ module pmt_sb2_sum (
     end
   end
 
-  assign cache_error_pulse = stage1.valid && (|bank_error);
-  assign read_corrected    = (stage1.valid && (|bank_fixed)) || (just_read && params_fixed);
+  logic accumulator_corrected;
+  logic accumulator_error;
+
+  assign error_pulse = (stage1.valid && (|bank_error)) || accumulator_error;
+  assign read_corrected = (stage1.valid && (|bank_fixed)) || (just_read && params_fixed)
+                          || accumulator_corrected;
 
   // ---------------------------------------------------------------------------
-  // Accumulators, two buffers of eight trials by 32 samples
+  // Accumulators and output
   // ---------------------------------------------------------------------------
-  fine_part_t                 accumulator   [2] [TRIALS_PER_GROUP][LANES];
-  logic                       buffer_invalid[2];
-  block_token_t               buffer_token  [2];
-  logic         [GROUP_W-1:0] buffer_group  [2];
-  logic                       output_buffer;
-  logic         [        2:0] output_trial;
-  logic         [        4:0] output_sample;
-  logic                       output_load;
-  logic                       output_end;
-
-  always_ff @(posedge clk) begin
-    if (stage2.valid) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        fine_part_t previous;
-        fine_part_t next;
-        previous   = stage2.first ? '0 : accumulator[stage2.buffer][stage2.trial][lane];
-        next.total = previous.total + 15'($signed(lane_value[lane][15:6]));
-        next.count = previous.count + 11'(lane_value[lane][5:0]);
-        accumulator[stage2.buffer][stage2.trial][lane] <= next;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (reset) begin
-      for (int b = 0; b < 2; b++) begin
-        buffer_full[b]    <= 1'b0;
-        buffer_invalid[b] <= 1'b0;
-        buffer_token[b]   <= '0;
-        buffer_group[b]   <= '0;
-      end
-    end else begin
-      if (start) begin
-        buffer_invalid[buffer] <= 1'b0;
-        buffer_token[buffer]   <= slot_token[slot];
-        buffer_group[buffer]   <= slot_group[slot];
-      end
-      if (stage2.valid && (stage2.invalid || lane_invalid)) begin
-        buffer_invalid[stage2.buffer] <= 1'b1;
-      end
-      if (stage2.valid && stage2.last) begin
-        buffer_full[stage2.buffer] <= 1'b1;
-      end
-      if (output_load && output_end) begin
-        buffer_full[output_buffer] <= 1'b0;
-      end
-    end
-  end
-
-  assign group_done  = stage2.valid && stage2.last;
-  assign group_bad   = buffer_invalid[stage2.buffer] || stage2.invalid || lane_invalid;
-  assign group_token = buffer_token[stage2.buffer];
-  assign group_index = buffer_group[stage2.buffer];
-
-  // ---------------------------------------------------------------------------
-  // Output: trial by trial, sample by sample
-  // ---------------------------------------------------------------------------
-  logic                       fine_valid;
-  fine_part_t                 output_part;
-  block_token_t               output_token;
-  logic         [GROUP_W-1:0] output_group;
-
-  assign output_load  = buffer_full[output_buffer] && (!fine_valid || fine.ready);
-  assign output_end   = output_trial == 3'd7 && output_sample == 5'd31;
-  assign output_part  = accumulator[output_buffer][output_trial][output_sample];
-  assign output_token = buffer_token[output_buffer];
-  assign output_group = buffer_group[output_buffer];
-
-  always_ff @(posedge clk) begin
-    if (reset) begin
-      output_buffer    <= 1'b0;
-      output_trial     <= '0;
-      output_sample    <= '0;
-      fine_valid       <= 1'b0;
-      fine.beam        <= '0;
-      fine.block       <= '0;
-      fine.bank        <= 1'b0;
-      fine.epoch_start <= 1'b0;
-      fine.trial       <= '0;
-      fine.sample      <= '0;
-      fine.value       <= '0;
-      fine.first       <= 1'b0;
-      fine.last        <= 1'b0;
-    end else begin
-      if (output_load) begin
-        fine_valid       <= 1'b1;
-        fine.beam        <= output_token.beam;
-        fine.block       <= output_token.block;
-        fine.bank        <= output_token.bank;
-        fine.epoch_start <= output_token.epoch_start;
-        fine.trial       <= {output_group, output_trial};
-        fine.sample      <= output_sample;
-        fine.first       <= output_group == '0 && output_trial == '0 && output_sample == '0;
-        fine.last        <= output_group == GROUP_W'(NUM_GROUPS - 1) && output_end;
-        if (buffer_invalid[output_buffer]) begin
-          fine.value <= {1'b1, 26'd0};
-        end else begin
-          fine.value <= {1'b0, output_part.count, output_part.total};
-        end
-        output_sample <= output_sample + 1'b1;
-        if (output_sample == 5'd31) begin
-          output_trial <= output_trial + 1'b1;
-        end
-        if (output_end) begin
-          output_buffer <= !output_buffer;
-        end
-      end else if (fine.ready) begin
-        fine_valid <= 1'b0;
-      end
-    end
-  end
-
-  assign fine.valid     = !reset && fine_valid;
-  assign block_finished = fine.valid && fine.ready && fine.last;
-  assign finished_bank  = fine.bank;
+  pmt_sb2_accumulators u_accumulators (
+      .clk                (clk),
+      .reset              (reset),
+      .start              (start),
+      .start_buffer       (buffer),
+      .start_token        (slot_token[slot]),
+      .start_group        (slot_group[slot]),
+      .buffer_full        (buffer_full),
+      .read_valid         (stage1.valid),
+      .read_buffer        (stage1.buffer),
+      .read_trial         (stage1.trial),
+      .read_first         (stage1.first),
+      .add_valid          (stage2.valid),
+      .add_buffer         (stage2.buffer),
+      .add_trial          (stage2.trial),
+      .add_first          (stage2.first),
+      .add_last           (stage2.last),
+      .add_invalid        (stage2.invalid || lane_invalid),
+      .lane_value         (lane_value),
+      .init_write         (init_write),
+      .init_address       (init_address[2:0]),
+      .fine               (fine),
+      .group_done         (group_done),
+      .group_bad          (group_bad),
+      .group_token        (group_token),
+      .error_token        (error_token),
+      .group_index        (group_index),
+      .block_finished     (block_finished),
+      .finished_bank      (finished_bank),
+      .read_corrected     (accumulator_corrected),
+      .read_uncorrectable (accumulator_error),
+      .scrub_tick         (scrub_tick),
+      .scrub_corrected    (scrub_corrected[LANES+2:LANES+1]),
+      .scrub_uncorrectable(scrub_uncorrectable[LANES+2:LANES+1])
+  );
 
 endmodule

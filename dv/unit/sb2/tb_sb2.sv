@@ -313,7 +313,7 @@ module tb_sb2;
   bit ecc_placed = 1'b0;
 
   always @(negedge clk) begin
-    if (ecc_enable && !ecc_placed && !reset) begin
+    if (ecc_enable && scenario == "ecc" && !ecc_placed && !reset) begin
       for (int q = 0; q < 3; q++) begin
         if (dut.u_issue.slot_started[q] && int'(dut.u_issue.slot_token[q].beam) == ecc_beam
             && dut.u_issue.slot_token[q].block == ecc_block
@@ -331,6 +331,53 @@ module tb_sb2;
         end
       end
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Double-bit error placed in an accumulator word between two of its adds
+  // ---------------------------------------------------------------------------
+  // When subband 3 starts, the row of trial 3 was last written five operations
+  // earlier and is read again three operations later.
+  localparam int ACCUMULATOR_TRIAL = 3;
+
+  always @(negedge clk) begin
+    if (ecc_enable && scenario == "accumulator_ecc" && !ecc_placed && !reset
+        && dut.u_sum.operate && dut.u_sum.subband == SUBBAND_W'(3) && dut.u_sum.trial == '0
+        && int'(dut.u_sum.slot_token[dut.u_sum.slot].beam) == ecc_beam
+        && dut.u_sum.slot_token[dut.u_sum.slot].block == ecc_block
+        && int'(dut.u_sum.slot_group[dut.u_sum.slot]) == ecc_group) begin
+      if (dut.u_sum.buffer) begin
+        dut.u_sum.u_accumulators.g_buffer[1].u_ram.storage[ACCUMULATOR_TRIAL][2] ^= 1'b1;
+        dut.u_sum.u_accumulators.g_buffer[1].u_ram.storage[ACCUMULATOR_TRIAL][7] ^= 1'b1;
+      end else begin
+        dut.u_sum.u_accumulators.g_buffer[0].u_ram.storage[ACCUMULATOR_TRIAL][2] ^= 1'b1;
+        dut.u_sum.u_accumulators.g_buffer[0].u_ram.storage[ACCUMULATOR_TRIAL][7] ^= 1'b1;
+      end
+      ecc_placed = 1'b1;
+      $display("double-bit error placed in accumulator buffer %0d", dut.u_sum.buffer);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Single-bit errors in every word of the second accumulator buffer
+  // ---------------------------------------------------------------------------
+  // The second buffer stays idle until the second group starts, so the scrub
+  // reaches its eight words first.
+  bit accumulator_scrub_placed = 1'b0;
+  int accumulator_scrub_reports = 0;
+
+  always @(negedge clk) begin
+    if (scenario == "accumulator_scrub" && !accumulator_scrub_placed && !reset && cleared) begin
+      for (int word = 0; word < TRIALS_PER_GROUP; word++) begin
+        dut.u_sum.u_accumulators.g_buffer[1].u_ram.storage[word][32*word+5] ^= 1'b1;
+      end
+      accumulator_scrub_placed = 1'b1;
+      $display("single-bit errors placed in accumulator buffer 1");
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!reset && accumulator_scrub_placed) accumulator_scrub_reports += int'(dut.corrected_sum);
   end
 
   // ---------------------------------------------------------------------------
@@ -353,7 +400,7 @@ module tb_sb2;
     fine.ready     = !reset && (throughput || $urandom_range(99) >= 10);
     done_out.ready = !reset && ($urandom_range(99) >= 30);
     log.ready      = !reset && ($urandom_range(99) >= 50);
-    scrub.tick     = !reset && ($urandom_range(99) < 2);
+    scrub.tick     = !reset && ($urandom_range(99) < (scenario == "accumulator_scrub" ? 50 : 2));
   end
 
   always @(posedge clk) begin
@@ -554,7 +601,17 @@ module tb_sb2;
     if (scenario != "reset" && invalid_groups != expected_invalid) begin
       fail($sformatf("%0d invalid groups counted, expected %0d", invalid_groups, expected_invalid));
     end
-    if (scenario == "ecc" && (!ecc_placed || double_errors == 0 || !log_events.exists(4))) begin
+    if (scenario == "accumulator_scrub" && accumulator_scrub_reports != TRIALS_PER_GROUP) begin
+      fail($sformatf(
+           "%0d accumulator scrub corrections counted, expected %0d",
+           accumulator_scrub_reports,
+           TRIALS_PER_GROUP
+           ));
+    end
+    if ((scenario == "ecc" || scenario == "accumulator_ecc")
+        && (!ecc_placed || double_errors == 0 || !log_events.exists(
+            4
+        ))) begin
       fail("double-bit error not placed or not reported");
     end
     if (scenario == "table_ecc") begin
@@ -569,7 +626,8 @@ module tb_sb2;
       if (double_errors == 0 || !log_events.exists(4)) fail("double-bit error not reported");
       if (repairs != 0) fail("word repaired although both copies are bad");
     end
-    if (scenario != "ecc" && scenario != "table_ecc_both" && double_errors != 0) begin
+    if (scenario != "ecc" && scenario != "accumulator_ecc" && scenario != "table_ecc_both"
+        && double_errors != 0) begin
       fail("double-bit error reported without a fault");
     end
     if (!cleared) fail("sweep flag low after the run");

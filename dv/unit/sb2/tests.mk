@@ -62,3 +62,21 @@ sb2_table_ecc_both_FILES := $(SB2_FILES)
 sb2_table_ecc_both_RTL   := $(SB2_RTL)
 sb2_table_ecc_both_PRE   := python3 dv/unit/sb2/sb2_cases.py table_ecc_both $(BUILD)/test/sb2_table_ecc_both
 sb2_table_ecc_both_ARGS  := +dir=build/test/sb2_table_ecc_both +scenario=table_ecc_both
+
+# Double-bit error in an accumulator word while its group sums
+UNIT_TESTS += sb2_accumulator_ecc
+
+sb2_accumulator_ecc_TOP   := tb_sb2
+sb2_accumulator_ecc_FILES := $(SB2_FILES)
+sb2_accumulator_ecc_RTL   := $(SB2_RTL)
+sb2_accumulator_ecc_PRE   := python3 dv/unit/sb2/sb2_cases.py ecc $(BUILD)/test/sb2_accumulator_ecc
+sb2_accumulator_ecc_ARGS  := +dir=build/test/sb2_accumulator_ecc +scenario=accumulator_ecc
+
+# Single-bit errors in the idle accumulator buffer, corrected by the scrub
+UNIT_TESTS += sb2_accumulator_scrub
+
+sb2_accumulator_scrub_TOP   := tb_sb2
+sb2_accumulator_scrub_FILES := $(SB2_FILES)
+sb2_accumulator_scrub_RTL   := $(SB2_RTL)
+sb2_accumulator_scrub_PRE   := python3 dv/unit/sb2/sb2_cases.py basic $(BUILD)/test/sb2_accumulator_scrub
+sb2_accumulator_scrub_ARGS  := +dir=build/test/sb2_accumulator_scrub +scenario=accumulator_scrub
