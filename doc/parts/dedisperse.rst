@@ -82,6 +82,15 @@ The tile buffer is double-buffered, so the reads of the next tile (of the same
 or the next beam-block) are issued while the current tile computes. A tile is
 invalid as a whole when any response beat of its reads has rsp_invalid set.
 
+The tile buffer has 16 banks, one per adder lane, and each bank keeps two
+copies of the tile, because every row reads its two sources at different times
+in one cycle. A response beat is coded once, as eight granules of four channels
+with their own check bits, and the code is written into both copies of its
+bank. A lane decodes only the granule of the channel it reads, so a double-bit
+error is found only by a read of a channel in its granule (Interface
+Specification, section 11). Each copy scrubs one granule per
+step and writes a corrected granule back in a cycle without a tile write.
+
 A double-bit error found in a read of the tile buffer, the work buffers, the
 level directory or the plan while a tile computes makes invalid every series
 of the tile that is written after the error is found, including the series
@@ -317,8 +326,8 @@ samples are (0, 0, invalid), when any of the following holds:
 
 * a window response beat of the group has rsp_invalid set,
 * a coarse sample used in the sum has a count above 32,
-* a double-bit error is found in a window cache read, a window parameter read
-  or a delay table read of the group,
+* a double-bit error is found in a window cache read, a window parameter read,
+  a delay table read or an accumulator read of the group,
 * the block's bank holds no valid delay table (then no requests are issued).
 
 5.3 Output order
@@ -334,14 +343,26 @@ once every window response of the block has arrived.
 ~~~~~~~~~~~~~~~~
 
 The fine sums of a group are formed in two buffers of eight trials by 32
-samples, each a 15-bit sum and an 11-bit count, 13,312 bits at every size. They
-are kept in flops. In every summing cycle the 32 lanes read and write one trial
-row of 832 bits, while the output side reads one sample of the other buffer.
-A one-read one-write RAM would need the read one cycle ahead of each add, 19
-register-file macros per buffer for the row width, and an output path sharing
-the read port. A row lives only from the first subband of its group to its
-output, about 512 cycles, so it is not protected by SECDED. The cost is 13,312
-flops with their adders and read multiplexers.
+samples, each a 15-bit sum and an 11-bit count. Each buffer is a RAM of eight
+words, one per trial, and a word holds the 32 samples as granules with their
+own check bits. The operation of a trial reads its word one cycle before the
+add, decodes all 32 granules, and writes the coded sums two cycles after the
+read. The first subband of a group writes without reading. The next read of
+the same word comes eight operations later, so no read meets a pending write.
+
+The output side reads the other buffer, one word per fine sample, and decodes
+only the granule of that sample. The RAM output is held while the sample
+waits for the fine port. A buffer is released to the next group when its last
+sample has moved to the fine port. A double-bit error found by an add makes
+the trial group invalid. One found by an output read makes that fine sample
+(0, 0, invalid) and is reported, and the other samples of the group keep their
+values.
+
+A buffer is scrubbed only while it neither sums nor drains, one word per step,
+in a cycle in which no operation reads. The step passes through the add stage
+with zero lane values, so a word whose granules are all correct or corrected
+is written back recoded, and a word with a double-bit error is left as it
+is.
 
 6. Ports, counters and log
 --------------------------
@@ -427,7 +448,10 @@ token is accepted and every table write that reaches the unit is rejected as
 in section 4. The output ``cleared`` is low in reset and during the sweep and
 high after it, and the register block shows it in STATUS.READY, refusing
 table window writes until then. The scrubber steps every ECC RAM of the unit
-on scrub.tick, in cycles in which that RAM is idle.
+on scrub.tick, in cycles in which that RAM is idle. The scrub port carries, one
+cycle later, the number of corrections and the number of double-bit detections
+that the scrub steps found in the cycle (one per word, or per granule in the
+tile buffer), limited to the largest value of the port.
 
 7. Table generator
 ------------------

@@ -1,6 +1,7 @@
 Every working memory of the block is a SECDED RAM behind the ECC wrapper
-(pmt_ecc_ram), or behind the mirrored wrapper (pmt_ecc_ram_mirror) for the two
-search tables. This section gives the word layout of each memory, when its
+(pmt_ecc_ram), behind the mirrored wrapper (pmt_ecc_ram_mirror) for the two
+search tables, or coded by granule for the stage-1 tile buffer and the stage-2
+accumulators. This section gives the word layout of each memory, when its
 words are read, and what a double-bit error in one word damages, so that an
 error placed in one word of one beam has a known effect.
 
@@ -14,6 +15,16 @@ The check bits sit at the positions that are powers of two, the data bits at
 the other positions in ascending order, and the top codeword bit is the parity
 of all the others. One inverted codeword bit is corrected, and any two
 inverted bits are detected as a double-bit error.
+
+The tile buffer and the accumulators are coded by granule. Each granule of a
+word (32 data bits in the tile buffer, one 26-bit sample in the accumulators)
+is its own codeword as above, so a word of n granules holds n independent
+codewords. A read decodes only the granules it uses, and an error is found only
+by a read or a scrub step that decodes its granule. In the tile buffer every
+granule is a separate RAM (pmt_ecc_ram_granule), a scrub step checks one
+granule, and a corrected granule is written back alone. In the accumulators a
+scrub step checks every granule of a word and writes the word back when each
+granule is correct or corrected.
 
 A double-bit error is handled by the unit that reads the word, as given in
 section 3. The word keeps its error until it is written again. A scrub step
@@ -38,9 +49,10 @@ pool                  pmt_rob   reorder section 10         69,632     2,176     
 free list             pmt_rob   FIFO position              544        68        10, 7
 queue                 pmt_rob   FIFO position              544        68        51, 42
 queue beams           pmt_rob   FIFO position              544        68        5, 2
-tile buffer           pmt_sb1   64 x slot + 4 x row + m    128        128       256
+tile buffer           pmt_sb1   64 x slot + 4 x row + m    128        128       8 x 32
 window cache          pmt_sb2   2 x (S x q + s) + h        256        64        16
 window parameters     pmt_sb2   S x q + s                  128        32        36
+accumulators          pmt_sb2   trial                      8          8         32 x 26
 history               pmt_box   16 x (NT x beam + trial)   524,288    8,192     108
                                 + 8 x half + word
 box statistics        pmt_box   NT x beam + trial          32,768     512       32
@@ -49,8 +61,9 @@ counters              pmt_csr   NB x id + beam             1,024      128       
 ====================  ========  =========================  =========  ========  ========
 
 Where two data widths are given, the first is for the full size and the
-second for the reduced size. The tile buffer has 16 banks of two copies each
-and the window cache 32 banks, and their depths are per bank. The counters have one RAM per unit. The
+second for the reduced size, and n x w is n granules of w bits. The tile buffer
+has 16 banks of two copies each, the window cache 32 banks and the accumulators
+one RAM per buffer, and their depths are per bank or buffer. The counters have one RAM per unit. The
 coincidence map, record queue and beam-block queue are described in sections 2, 3.1 and 7 of
 the coincidence part. The plan table
 and the delay table keep every word in two copies (section 4 of the
@@ -74,10 +87,13 @@ free list           buffer number
 queue               channel blocks present (CHANNEL_BLOCKS bits), buffer
                     number, sequence (32 bits), beam, from the low end
 queue beams         beam of the queue entry at the same FIFO position
-tile buffer         channel 128T + 32m + i of the tile in bits 8i+7:8i
+tile buffer         channel 128T + 32m + 4g + i of the tile in bits 8i+7:8i of
+                    granule g
 window cache        coarse sample: count in bits 5:0, sum in bits 15:6
 window parameters   eight 4-bit offsets, trial 8g + i of the group in bits
                     4i+3:4i, and the window phase a in bits 35:32
+accumulators        sample i of the trial in granule i, as sum (15 bits) and
+                    count (11 bits) from the low end
 history             sample 4 x word + i of one beam-block in bits 27i+26:27i,
                     as sum (15 bits), count (11 bits) and invalid (1 bit) from
                     the low end
@@ -132,10 +148,15 @@ free list, queue    when the entry reaches the     the buffer is quarantined unt
                                                    10.4), and a queue entry's slot leaves
                                                    flagged
 tile buffer         by the FDMT of the tile,       series of the tile written from then on
-                    after the tile is loaded       are invalid (dedispersion section 3.1)
+                    after the tile is loaded,      are invalid (dedispersion section 3.1)
+                    granule g by reads of
+                    channels 4g to 4g + 3
 window cache,       by the summation of the        the trial group of that beam-block is
 window parameters   group, after the window has    invalid (dedispersion section 5.2)
                     arrived
+accumulators        by the add of every subband    in an add, the trial group is invalid,
+                    after the first, and by the    and in the output read, that fine
+                    output read of the sample      sample is invalid (section 5.4)
 history             at the start of each trial of  the trial history is invalid for that
                     a beam-block of age 1 or 2     beam-block (detection section 5)
 box statistics      at the start of each trial of  reset values for that trial and
@@ -160,10 +181,14 @@ is read at all.
   subband is first seen high. The FDMT reads a slot only after it is loaded,
   and summation reads a window only after it has arrived.
 - Every level-1 entry of subband 4T + m reads rows 0 and 1 of beat m in copy
-  a, and subband 4T computes before any series of the tile is written, so an
-  error in one of those words of beat 0 makes every series of the tile
-  invalid. Window position 31 is read by every trial of the group, so an
+  a at its channel a, and subband 4T computes before any series of the tile is
+  written. An error in granule g of one of those words of beat 0 therefore
+  makes every series of the tile invalid when a level-1 entry of subband 4T has
+  a in 4g to 4g + 3 (every plan from the table generator has one for each g). Window position 31 is read by every trial of the group, so an
   error there always makes the group invalid.
+- An accumulator word is written by the first subband of its group before any
+  read, so an error placed while the group sums is read by the next subband.
+  Once the group has been summed, every sample is read once for output.
 - A statistics word is read by the next spectrum of its beam that has a
   buffer. A channel of the word that is valid in that spectrum (present and
   not masked) is seeded by it, so its normalized sample there is 0, and a
@@ -187,7 +212,8 @@ is read at all.
 ---------------------
 
 In simulation the codewords lie in the behavioural array of the RAM wrapper
-(pmt_ram_1r1w, array ``storage``, one codeword per address). The paths inside
+(pmt_ram_1r1w, array ``storage``, one codeword per address, or one word of
+granule codewords for the accumulators). The paths inside
 pmt_top are listed in the next table. A path with [b] names one of the banks,
 and the two copies of a mirrored RAM are g_copy[0] and g_copy[1].
 
@@ -200,7 +226,10 @@ pool                u_rob.u_pool.u_ram.u_ram.storage
 free list           u_rob.u_free_list.u_ram.u_ram.storage
 queue               u_rob.u_queue.u_ram.u_ram.storage
 queue beams         u_rob.u_queue_tag.u_ram.u_ram.storage
-tile buffer         u_sb1.u_lanes.g_bank[b].u_tile_a.u_ram.storage and u_tile_b
+tile buffer         u_sb1.u_lanes.g_bank[b].u_tile_a.g_granule[g].u_ram.storage and
+                    u_tile_b
+accumulators        u_sb2.u_sum.u_accumulators.g_buffer[b].u_ram.storage, codeword
+                    of granule i in bits 32i+31:32i
 plan table          u_sb1.u_table.u_entries.g_copy[c].u_copy.u_ram.storage
 window cache        u_sb2.u_sum.g_cache[b].u_cache.u_ram.storage
 window parameters   u_sb2.u_sum.u_params.u_ram.storage
