@@ -118,18 +118,12 @@ module pmt_sb1_lanes (
     );
   end
 
-  // Scrub write-back, one copy per free cycle of the bus
+  // Scrub write-back, the lowest requesting copy in a free cycle of the bus
   always_comb begin
-    fix_grant = '0;
+    fix_grant = bus_busy ? '0 : fix_request & (~fix_request + 1'b1);
     fix_data  = '0;
-    for (int copy = COPIES - 1; copy >= 0; copy--) begin
-      if (fix_request[copy]) begin
-        fix_grant = COPIES'(1) << copy;
-        fix_data  = copy_data[copy];
-      end
-    end
-    if (bus_busy) begin
-      fix_grant = '0;
+    for (int copy = 0; copy < COPIES; copy++) begin
+      fix_data = fix_data | (copy_data[copy] & {GRANULE_W{fix_grant[copy]}});
     end
   end
 
