@@ -330,6 +330,12 @@ samples are (0, 0, invalid), when any of the following holds:
   a delay table read or an accumulator read of the group,
 * the block's bank holds no valid delay table (then no requests are issued).
 
+The window cache has 32 banks, one per lane, and bank b holds window
+positions b and b + 32. Each position is one granule with its own check bits.
+RAM 2h + u keeps half h of banks 16u to 16u + 15, so a response beat is coded
+once and written as one word, and every operation reads the same word of the
+four RAMs. Each lane decodes the granule of its bank from the half it needs.
+
 5.3 Output order
 ~~~~~~~~~~~~~~~~
 
@@ -448,10 +454,10 @@ token is accepted and every table write that reaches the unit is rejected as
 in section 4. The output ``cleared`` is low in reset and during the sweep and
 high after it, and the register block shows it in STATUS.READY, refusing
 table window writes until then. The scrubber steps every ECC RAM of the unit
-on scrub.tick, in cycles in which that RAM is idle. The scrub port carries, one
-cycle later, the number of corrections and the number of double-bit detections
-that the scrub steps found in the cycle (one per word, or per granule in the
-tile buffer), limited to the largest value of the port.
+on scrub.tick, in cycles in which that RAM is idle. In every cycle the unit
+sums the corrections and the double-bit detections that its scrub steps found
+(one per word, or per granule in the tile buffer and the window cache), and
+the scrub port reports the two sums one cycle later.
 
 7. Table generator
 ------------------

@@ -16,15 +16,17 @@ the other positions in ascending order, and the top codeword bit is the parity
 of all the others. One inverted codeword bit is corrected, and any two
 inverted bits are detected as a double-bit error.
 
-The tile buffer and the accumulators are coded by granule. Each granule of a
-word (32 data bits in the tile buffer, one 26-bit sample in the accumulators)
-is its own codeword as above, so a word of n granules holds n independent
-codewords. A read decodes only the granules it uses, and an error is found only
-by a read or a scrub step that decodes its granule. In the tile buffer every
-granule is a separate RAM (pmt_ecc_ram_granule), a scrub step checks one
-granule, and a corrected granule is written back alone. In the accumulators a
-scrub step checks every granule of a word and writes the word back when each
-granule is correct or corrected.
+The tile buffer, the window cache and the accumulators are coded by granule.
+Each granule of a word (32 data bits in the tile buffer, one sample in the
+window cache and the accumulators) is its own codeword as above, so a word of n
+granules holds n independent codewords. A read decodes only the granules it
+uses, and an error is found only by a read or a scrub step that decodes its
+granule. In the tile buffer every granule is a separate RAM
+(pmt_ecc_ram_granule), a scrub step checks one granule, and a corrected granule
+is written back alone. In the window cache (pmt_ecc_ram_wide) a scrub step
+checks one granule and writes the word back with that granule corrected. In
+the accumulators a scrub step checks every granule of a word and writes the
+word back when each granule is correct or corrected.
 
 A double-bit error is handled by the unit that reads the word, as given in
 section 3. The word keeps its error until it is written again. A scrub step
@@ -50,7 +52,7 @@ free list             pmt_rob   FIFO position              544        68        
 queue                 pmt_rob   FIFO position              544        68        51, 42
 queue beams           pmt_rob   FIFO position              544        68        5, 2
 tile buffer           pmt_sb1   64 x slot + 4 x row + m    128        128       8 x 32
-window cache          pmt_sb2   2 x (S x q + s) + h        256        64        16
+window cache          pmt_sb2   S x q + s                  128        32        16 x 16
 window parameters     pmt_sb2   S x q + s                  128        32        36
 accumulators          pmt_sb2   trial                      8          8         32 x 26
 history               pmt_box   16 x (NT x beam + trial)   524,288    8,192     108
@@ -62,8 +64,8 @@ counters              pmt_csr   NB x id + beam             1,024      128       
 
 Where two data widths are given, the first is for the full size and the
 second for the reduced size, and n x w is n granules of w bits. The tile buffer
-has 16 banks of two copies each, the window cache 32 banks and the accumulators
-one RAM per buffer, and their depths are per bank or buffer. The counters have one RAM per unit. The
+has 16 banks of two copies each, the window cache four RAMs and the
+accumulators one RAM per buffer, and their depths are per bank or RAM. The counters have one RAM per unit. The
 coincidence map, record queue and beam-block queue are described in sections 2, 3.1 and 7 of
 the coincidence part. The plan table
 and the delay table keep every word in two copies (section 4 of the
@@ -89,7 +91,8 @@ queue               channel blocks present (CHANNEL_BLOCKS bits), buffer
 queue beams         beam of the queue entry at the same FIFO position
 tile buffer         channel 128T + 32m + 4g + i of the tile in bits 8i+7:8i of
                     granule g
-window cache        coarse sample: count in bits 5:0, sum in bits 15:6
+window cache        coarse sample of bank 16u + i in granule i of RAM 2h + u:
+                    count in bits 5:0, sum in bits 15:6
 window parameters   eight 4-bit offsets, trial 8g + i of the group in bits
                     4i+3:4i, and the window phase a in bits 35:32
 accumulators        sample i of the trial in granule i, as sum (15 bits) and
@@ -117,7 +120,7 @@ The indices that place a beam or a block in a word are defined as follows.
 - Window cache: q is the cache slot of the group (dedispersion section 5.2),
   s the subband and h = p div 32 for window position p. Position p of the
   window lies in bank p mod 32 and holds the coarse sample of sequence X - a +
-  p.
+  p. Bank 16u + i keeps half h in granule i of RAM 2h + u.
 - History: half is the half that the beam-block wrote. The n-th beam-block of
   a beam after reset (n = 0, 1, ...) writes half (n + 1) mod 2, and it reads
   the other half for the beam-block before it and its own half for the one
@@ -231,7 +234,8 @@ tile buffer         u_sb1.u_lanes.g_bank[b].u_tile_a.g_granule[g].u_ram.storage 
 accumulators        u_sb2.u_sum.u_accumulators.g_buffer[b].u_ram.storage, codeword
                     of granule i in bits 32i+31:32i
 plan table          u_sb1.u_table.u_entries.g_copy[c].u_copy.u_ram.storage
-window cache        u_sb2.u_sum.g_cache[b].u_cache.u_ram.storage
+window cache        u_sb2.u_sum.g_cache[r].u_cache.u_ram.storage, codeword of
+                    granule i in bits 22i+21:22i
 window parameters   u_sb2.u_sum.u_params.u_ram.storage
 delay table         u_sb2.u_table.u_first.g_copy[c].u_copy.u_ram.storage and u_second
 history             u_box.u_history.u_history_ram.u_ram.storage

@@ -575,7 +575,8 @@ module tb_pmt_top #(
   //   dut.u_sb1.u_table.u_entries.g_copy[0..1].u_copy.u_ram.storage
   //   dut.u_sb2.u_table.u_first.g_copy[0..1].u_copy.u_ram.storage
   //   dut.u_sb2.u_table.u_second.g_copy[0..1].u_copy.u_ram.storage
-  //   dut.u_sb2.u_sum.g_cache[0..31].u_cache (write port) and .u_ram.storage
+  //   dut.u_sb2.u_sum.g_cache[0..3].u_cache.u_ram.storage, granule per lane, and
+  //   the cache write port of dut.u_sb2.u_sum
   //   dut.u_sb1.u_lanes.g_bank[0..15].u_tile_a and u_tile_b (write port) and
   //   .g_granule[0..7].u_ram.storage
   //   dut.window_read and dut.tile_read (request and response signals)
@@ -633,6 +634,7 @@ module tb_pmt_top #(
   // edge, where they hold what the next rising edge takes, and the bits are
   // flipped at the falling edge after the write has landed.
   localparam int unsigned CACHE_LANES = 32;
+  localparam int unsigned CACHE_PIECE_W = 22;
   localparam int unsigned TILE_BANKS = 16;
   localparam int unsigned TILE_GRANULES = 8;
 
@@ -658,8 +660,10 @@ module tb_pmt_top #(
   logic        [DRAM_DATA_W-1:0] tile_write_data    [ TILE_BANKS];
 
   for (genvar lane = 0; lane < CACHE_LANES; lane++) begin : g_cache_port
-    assign cache_write_enable[lane]  = dut.u_sb2.u_sum.g_cache[lane].u_cache.write_enable;
-    assign cache_write_address[lane] = int'(dut.u_sb2.u_sum.g_cache[lane].u_cache.write_address);
+    assign cache_write_enable[lane] = dut.u_sb2.u_sum.init_write ||
+        (dut.u_sb2.u_sum.cache_write && dut.u_sb2.u_sum.cache_upper == (lane >= 16));
+    assign cache_write_address[lane] = int'(dut.u_sb2.u_sum.init_write ?
+                                           dut.u_sb2.u_sum.init_address : dut.u_sb2.u_sum.cache_address);
   end
 
   for (genvar bank = 0; bank < TILE_BANKS; bank++) begin : g_tile_port
@@ -832,15 +836,22 @@ module tb_pmt_top #(
     end
   end
 
-  // Flips, one falling edge after the write
+  // Flips, one falling edge after the write. Half h of lane l is granule
+  // l mod 16 of cache RAM 2h + l / 16, at the cache address without h.
   for (genvar lane = 0; lane < CACHE_LANES; lane++) begin : g_window_flip
-    always @(negedge clk) begin
-      if (window_flip_cycle != 0 && window_flip_cycle == cycles && window_target_lane == lane) begin
-        dut.u_sb2.u_sum.g_cache[lane].u_cache.u_ram.storage[window_target_address][1:0] =
-            ~dut.u_sb2.u_sum.g_cache[lane].u_cache.u_ram.storage[window_target_address][1:0];
-        window_faults_hit++;
-        $display("window fault: lane %0d address %0d corrupted at cycle %0d", lane,
-                 window_target_address, cycles);
+    for (genvar half = 0; half < 2; half++) begin : g_half
+      localparam int unsigned RAM = 2 * half + lane / 16;
+      localparam int unsigned BIT = CACHE_PIECE_W * (lane % 16);
+
+      always @(negedge clk) begin
+        if (window_flip_cycle != 0 && window_flip_cycle == cycles && window_target_lane == lane
+            && window_target_address % 2 == half) begin
+          dut.u_sb2.u_sum.g_cache[RAM].u_cache.u_ram.storage[window_target_address/2][BIT+:2] =
+              ~dut.u_sb2.u_sum.g_cache[RAM].u_cache.u_ram.storage[window_target_address/2][BIT+:2];
+          window_faults_hit++;
+          $display("window fault: lane %0d address %0d corrupted at cycle %0d", lane,
+                   window_target_address, cycles);
+        end
       end
     end
   end

@@ -66,3 +66,29 @@ bind pmt_ecc_ram_mirror pmt_ecc_ram_mirror_checker #(
     .fix_write    (fix_write),
     .fix_address  (fix_address)
 );
+
+bind pmt_ecc_ram_granule pmt_ecc_ram_granule_checker #(
+    .DEPTH(DEPTH)
+) u_checker (
+    .clk          (clk),
+    .reset        (reset),
+    .write_enable (write_enable),
+    .write_address(write_address),
+    .read_enable  (read_enable),
+    .read_address (read_address),
+    .scrub_read   (scrub_read),
+    .scrub_write  (fix_write)
+);
+
+bind pmt_ecc_ram_wide pmt_ecc_ram_granule_checker #(
+    .DEPTH(DEPTH)
+) u_checker (
+    .clk          (clk),
+    .reset        (reset),
+    .write_enable (write_enable),
+    .write_address(write_address),
+    .read_enable  (read_enable),
+    .read_address (read_address),
+    .scrub_read   (scrub_read),
+    .scrub_write  (scrub_write)
+);

@@ -283,8 +283,6 @@ module pmt_sb1 (
   // ---------------------------------------------------------------------------
   // Scrub and error reports
   // ---------------------------------------------------------------------------
-  localparam int REPORT_W = $bits(scrub.corrected);
-
   logic [SCRUB_SUM_W-1:0] corrected_sum;
   logic [SCRUB_SUM_W-1:0] uncorrectable_sum;
   logic                   double_error;
@@ -301,8 +299,9 @@ module pmt_sb1 (
     end
   end
 
-  assign scrub.corrected = REPORT_W'(report_limit(corrected_sum, REPORT_W));
-  assign scrub.uncorrectable = REPORT_W'(report_limit(uncorrectable_sum, REPORT_W));
+  // The scrub port carries one bit per cycle until it is widened to a count
+  assign scrub.corrected = corrected_sum != '0;
+  assign scrub.uncorrectable = uncorrectable_sum != '0;
   assign double_error = table_error_pulse || directory_error_pulse || tile_error_pulse || work_error_pulse;
   assign tile_no_plan = slot_no_plan[release_slot];
 

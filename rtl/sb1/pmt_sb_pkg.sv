@@ -127,7 +127,8 @@ package pmt_sb_pkg;
   localparam int DELAY_DEPTH = 2 * DELAY_ENTRIES;
   localparam int DELAY_ENTRY_W = $clog2(DELAY_ENTRIES);
   localparam int OFFSET_W = 11;
-  localparam int SUM_SCRUB_SOURCES = LANES2 + 3;
+  // Four window cache RAMs, the window parameters, two accumulator buffers
+  localparam int SUM_SCRUB_SOURCES = 7;
   localparam int DELTA_W = 4;
 
   typedef struct packed {
@@ -174,8 +175,8 @@ package pmt_sb_pkg;
   // ---------------------------------------------------------------------------
   // ECC reports of one cycle
   // ---------------------------------------------------------------------------
-  localparam int SCRUB_SUM_W = 8;
-  localparam int REPORTS_MAX = 128;
+  localparam int SCRUB_SUM_W = 7;
+  localparam int REPORTS_MAX = 127;
 
   function automatic logic [SCRUB_SUM_W-1:0] report_sum(input logic [REPORTS_MAX-1:0] reports);
     logic [SCRUB_SUM_W-1:0] sum;
@@ -184,14 +185,6 @@ package pmt_sb_pkg;
       sum = sum + SCRUB_SUM_W'(reports[i]);
     end
     return sum;
-  endfunction
-
-  // A count wider than the scrub port saturates
-  function automatic logic [SCRUB_SUM_W-1:0] report_limit(input logic [SCRUB_SUM_W-1:0] sum,
-                                                          input int port_width);
-    logic [SCRUB_SUM_W-1:0] largest;
-    largest = (port_width >= SCRUB_SUM_W) ? '1 : SCRUB_SUM_W'((1 << port_width) - 1);
-    return (sum > largest) ? largest : sum;
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -260,8 +260,6 @@ module pmt_sb2 (
   // ---------------------------------------------------------------------------
   // Scrub, counters and log
   // ---------------------------------------------------------------------------
-  localparam int REPORT_W = $bits(scrub.corrected);
-
   logic [SCRUB_SUM_W-1:0] corrected_sum;
   logic [SCRUB_SUM_W-1:0] uncorrectable_sum;
   logic                   double_error;
@@ -277,8 +275,9 @@ module pmt_sb2 (
     end
   end
 
-  assign scrub.corrected     = REPORT_W'(report_limit(corrected_sum, REPORT_W));
-  assign scrub.uncorrectable = REPORT_W'(report_limit(uncorrectable_sum, REPORT_W));
+  // The scrub port carries one bit per cycle until it is widened to a count
+  assign scrub.corrected     = corrected_sum != '0;
+  assign scrub.uncorrectable = uncorrectable_sum != '0;
   assign double_error        = table_error_pulse || sum_error_pulse;
 
   logic  [ COUNTERS-1:0] count_pulse;

@@ -59,38 +59,77 @@ module pmt_sb2_sum (
   // ---------------------------------------------------------------------------
   // Window cache: bank b holds window positions b and b + 32
   // ---------------------------------------------------------------------------
-  logic           [CACHE_ADDR_W-1:0] read_address[LANES];
-  logic           [       LANES-1:0] read_enable;
-  coarse_sample_t                    bank_data   [LANES];
+  // RAM 2h + u holds half h of banks 16u to 16u + 15, one granule per bank, so
+  // a response beat fills one word and every operation reads the same word of
+  // all four RAMs.
+  localparam int CACHE_RAMS = 4;
+  localparam int BEAT_BANKS = LANES / 2;
+  localparam int SAMPLE_W = $bits(coarse_sample_t);
+  localparam int PIECE_W = pmt_secded_pkg::code_width(SAMPLE_W);
+  localparam int WORD_W = BEAT_BANKS * PIECE_W;
+
+  logic           [      WORD_W-1:0] beat_code;
+  logic           [      WORD_W-1:0] cache_code         [CACHE_RAMS];
+  logic           [       LANES-1:0] read_upper;
+  logic           [       LANES-1:0] upper1;
+  coarse_sample_t                    bank_data          [     LANES];
   logic           [       LANES-1:0] bank_error;
   logic           [       LANES-1:0] bank_fixed;
+  logic           [CACHE_ADDR_W-2:0] cache_read_address;
+  logic                              operate;
 
-  for (genvar bank = 0; bank < LANES; bank++) begin : g_cache
-    logic                    bank_write;
-    logic [CACHE_ADDR_W-1:0] bank_write_address;
-    logic [            15:0] bank_write_data;
+  for (genvar bank = 0; bank < BEAT_BANKS; bank++) begin : g_encode
+    pmt_secded_enc #(
+        .DATA_W(SAMPLE_W)
+    ) u_encoder (
+        .data    (cache_data[SAMPLE_W*bank+:SAMPLE_W]),
+        .codeword(beat_code[PIECE_W*bank+:PIECE_W])
+    );
+  end
 
-    assign bank_write         = init_write || (cache_write && cache_upper == (bank >= 16));
-    assign bank_write_address = init_write ? init_address : cache_address;
-    assign bank_write_data    = init_write ? '0 : cache_data[16*(bank%16)+:16];
+  for (genvar ram = 0; ram < CACHE_RAMS; ram++) begin : g_cache
+    logic ram_write;
 
-    pmt_ecc_ram #(
-        .DATA_W(16),
-        .DEPTH (CACHE_DEPTH)
+    assign ram_write = init_write || (cache_write && cache_address[0] == 1'(ram / 2)
+                                      && cache_upper == 1'(ram % 2));
+
+    pmt_ecc_ram_wide #(
+        .GRANULE_W(SAMPLE_W),
+        .GRANULES (BEAT_BANKS),
+        .DEPTH    (CACHE_DEPTH / 2)
     ) u_cache (
-        .clk                (clk),
-        .reset              (reset),
-        .write_enable       (bank_write),
-        .write_address      (bank_write_address),
-        .write_data         (bank_write_data),
-        .read_enable        (read_enable[bank]),
-        .read_address       (read_address[bank]),
-        .read_data          (bank_data[bank]),
-        .read_corrected     (bank_fixed[bank]),
-        .read_uncorrectable (bank_error[bank]),
-        .scrub_tick         (scrub_tick),
-        .scrub_corrected    (scrub_corrected[bank]),
-        .scrub_uncorrectable(scrub_uncorrectable[bank])
+        .clk(clk),
+        .reset(reset),
+        .write_enable(ram_write),
+        .write_address      (init_write ? init_address[CACHE_ADDR_W-1:1] :
+                                          cache_address[CACHE_ADDR_W-1:1]),
+        .write_code(init_write ? '0 : beat_code),
+        .read_enable(operate),
+        .read_address(cache_read_address),
+        .read_code(cache_code[ram]),
+        .scrub_tick(scrub_tick),
+        .scrub_corrected(scrub_corrected[ram]),
+        .scrub_uncorrectable(scrub_uncorrectable[ram])
+    );
+  end
+
+  // Each bank decodes its granule from the half it reads
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      upper1 <= '0;
+    end else if (operate) begin
+      upper1 <= read_upper;
+    end
+  end
+
+  for (genvar bank = 0; bank < LANES; bank++) begin : g_bank
+    pmt_secded_dec #(
+        .DATA_W(SAMPLE_W)
+    ) u_decoder (
+        .codeword(cache_code[2*upper1[bank]+bank/BEAT_BANKS][PIECE_W*(bank%BEAT_BANKS)+:PIECE_W]),
+        .data(bank_data[bank]),
+        .corrected(bank_fixed[bank]),
+        .uncorrectable(bank_error[bank])
     );
   end
 
@@ -118,8 +157,8 @@ module pmt_sb2_sum (
       .read_corrected     (params_fixed),
       .read_uncorrectable (params_error),
       .scrub_tick         (scrub_tick),
-      .scrub_corrected    (scrub_corrected[LANES]),
-      .scrub_uncorrectable(scrub_uncorrectable[LANES])
+      .scrub_corrected    (scrub_corrected[CACHE_RAMS]),
+      .scrub_uncorrectable(scrub_uncorrectable[CACHE_RAMS])
   );
 
   // ---------------------------------------------------------------------------
@@ -142,7 +181,6 @@ module pmt_sb2_sum (
   logic                   current_error;
   logic     [SUBBAND_W:0] need_subband;
   logic                   start;
-  logic                   operate;
   logic                   last_operation;
   logic     [        3:0] phase;
   logic     [       31:0] deltas;
@@ -225,13 +263,12 @@ module pmt_sb2_sum (
     lane_start = 6'(phase) + 6'd15 - 6'(deltas[4*trial+:4]);
     for (int bank = 0; bank < LANES; bank++) begin
       logic [4:0] lane;
-      logic       upper;
-      lane               = 5'(bank) - lane_start[4:0];
-      upper              = lane_start + 6'(lane) >= 6'd32;
-      read_enable[bank]  = operate;
-      read_address[bank] = {slot, subband, upper};
+      lane             = 5'(bank) - lane_start[4:0];
+      read_upper[bank] = lane_start + 6'(lane) >= 6'd32;
     end
   end
+
+  assign cache_read_address = {slot, subband};
 
   // ---------------------------------------------------------------------------
   // Pipeline: cache read, rotate and check, accumulate
@@ -336,8 +373,8 @@ module pmt_sb2_sum (
       .read_corrected     (accumulator_corrected),
       .read_uncorrectable (accumulator_error),
       .scrub_tick         (scrub_tick),
-      .scrub_corrected    (scrub_corrected[LANES+2:LANES+1]),
-      .scrub_uncorrectable(scrub_uncorrectable[LANES+2:LANES+1])
+      .scrub_corrected    (scrub_corrected[CACHE_RAMS+2:CACHE_RAMS+1]),
+      .scrub_uncorrectable(scrub_uncorrectable[CACHE_RAMS+2:CACHE_RAMS+1])
   );
 
 endmodule

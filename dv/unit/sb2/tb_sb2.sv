@@ -319,13 +319,14 @@ module tb_sb2;
             && dut.u_issue.slot_token[q].block == ecc_block
             && int'(dut.u_issue.slot_group[q]) == ecc_group
             && dut.u_issue.slot_arrived[q][ecc_subband]) begin
-          // Bank 31 at half 0 holds window position 31, which every trial reads
-          dut.u_sum.g_cache[31].u_cache.u_ram.storage[{
-            2'(q), SUBBAND_W'(ecc_subband), 1'b0
-          }][2] ^= 1'b1;
-          dut.u_sum.g_cache[31].u_cache.u_ram.storage[{
-            2'(q), SUBBAND_W'(ecc_subband), 1'b0
-          }][7] ^= 1'b1;
+          // Bank 31 at half 0 holds window position 31, which every trial reads.
+          // It is granule 15 of cache RAM 1.
+          dut.u_sum.g_cache[1].u_cache.u_ram.storage[{
+            2'(q), SUBBAND_W'(ecc_subband)
+          }][22*15+2] ^= 1'b1;
+          dut.u_sum.g_cache[1].u_cache.u_ram.storage[{
+            2'(q), SUBBAND_W'(ecc_subband)
+          }][22*15+7] ^= 1'b1;
           ecc_placed = 1'b1;
           $display("double-bit error placed in cache slot %0d subband %0d", q, ecc_subband);
         end
@@ -381,6 +382,37 @@ module tb_sb2;
   end
 
   // ---------------------------------------------------------------------------
+  // Single-bit errors in the unused cache slot 3 of all four cache RAMs
+  // ---------------------------------------------------------------------------
+  localparam int CACHE_SCRUB_WORD = 3 * NUM_SUBBANDS;
+
+  bit cache_scrub_placed = 1'b0;
+  int cache_scrub_reports = 0;
+  int cache_scrub_left;
+
+  for (genvar ram = 0; ram < 4; ram++) begin : g_cache_scrub
+    always @(negedge clk) begin
+      if (scenario == "cache_scrub" && !cache_scrub_placed && !reset && cleared) begin
+        dut.u_sum.g_cache[ram].u_cache.u_ram.storage[CACHE_SCRUB_WORD][22*(4*ram+1)+3] ^= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!reset && cache_scrub_placed) cache_scrub_reports += int'(dut.corrected_sum);
+    if (scenario == "cache_scrub" && !cache_scrub_placed && !reset && cleared) begin
+      cache_scrub_placed <= 1'b1;
+      $display("single-bit errors placed in the four cache RAMs");
+    end
+  end
+
+  assign cache_scrub_left =
+      int'(dut.u_sum.g_cache[0].u_cache.u_ram.storage[CACHE_SCRUB_WORD] != '0)
+      + int'(dut.u_sum.g_cache[1].u_cache.u_ram.storage[CACHE_SCRUB_WORD] != '0)
+      + int'(dut.u_sum.g_cache[2].u_cache.u_ram.storage[CACHE_SCRUB_WORD] != '0)
+      + int'(dut.u_sum.g_cache[3].u_cache.u_ram.storage[CACHE_SCRUB_WORD] != '0);
+
+  // ---------------------------------------------------------------------------
   // Fine sample and done checks
   // ---------------------------------------------------------------------------
   int     received = 0;
@@ -397,10 +429,11 @@ module tb_sb2;
   int     done_base = 0;
 
   always @(negedge clk) begin
-    fine.ready     = !reset && (throughput || $urandom_range(99) >= 10);
+    fine.ready = !reset && (throughput || $urandom_range(99) >= 10);
     done_out.ready = !reset && ($urandom_range(99) >= 30);
-    log.ready      = !reset && ($urandom_range(99) >= 50);
-    scrub.tick     = !reset && ($urandom_range(99) < (scenario == "accumulator_scrub" ? 50 : 2));
+    log.ready = !reset && ($urandom_range(99) >= 50);
+    scrub.tick = !reset &&
+        ($urandom_range(99) < (scenario inside {"accumulator_scrub", "cache_scrub"} ? 50 : 2));
   end
 
   always @(posedge clk) begin
@@ -600,6 +633,13 @@ module tb_sb2;
     end
     if (scenario != "reset" && invalid_groups != expected_invalid) begin
       fail($sformatf("%0d invalid groups counted, expected %0d", invalid_groups, expected_invalid));
+    end
+    if (scenario == "cache_scrub" && (cache_scrub_reports != 4 || cache_scrub_left != 0)) begin
+      fail($sformatf(
+           "%0d cache scrub corrections counted, expected 4, %0d words left",
+           cache_scrub_reports,
+           cache_scrub_left
+           ));
     end
     if (scenario == "accumulator_scrub" && accumulator_scrub_reports != TRIALS_PER_GROUP) begin
       fail($sformatf(

@@ -80,3 +80,13 @@ sb2_accumulator_scrub_FILES := $(SB2_FILES)
 sb2_accumulator_scrub_RTL   := $(SB2_RTL)
 sb2_accumulator_scrub_PRE   := python3 dv/unit/sb2/sb2_cases.py basic $(BUILD)/test/sb2_accumulator_scrub
 sb2_accumulator_scrub_ARGS  := +dir=build/test/sb2_accumulator_scrub +scenario=accumulator_scrub
+
+# Single-bit errors in the unused cache slot of the four cache RAMs, corrected
+# and counted by the scrub
+UNIT_TESTS += sb2_cache_scrub
+
+sb2_cache_scrub_TOP   := tb_sb2
+sb2_cache_scrub_FILES := $(SB2_FILES)
+sb2_cache_scrub_RTL   := $(SB2_RTL)
+sb2_cache_scrub_PRE   := python3 dv/unit/sb2/sb2_cases.py basic $(BUILD)/test/sb2_cache_scrub
+sb2_cache_scrub_ARGS  := +dir=build/test/sb2_cache_scrub +scenario=cache_scrub
