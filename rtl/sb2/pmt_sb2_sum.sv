@@ -69,14 +69,19 @@ module pmt_sb2_sum (
   localparam int WORD_W = BEAT_BANKS * PIECE_W;
 
   logic           [      WORD_W-1:0] beat_code;
-  logic           [      WORD_W-1:0] cache_code         [CACHE_RAMS];
+  logic           [      WORD_W-1:0] cache_code          [CACHE_RAMS];
   logic           [       LANES-1:0] read_upper;
   logic           [       LANES-1:0] upper1;
-  coarse_sample_t                    bank_data          [     LANES];
+  coarse_sample_t                    bank_data           [     LANES];
   logic           [       LANES-1:0] bank_error;
   logic           [       LANES-1:0] bank_fixed;
   logic           [CACHE_ADDR_W-2:0] cache_read_address;
+  logic           [CACHE_ADDR_W-2:0] cache_write_address;
+  logic           [     PIECE_W-1:0] bank_code           [     LANES];
   logic                              operate;
+
+  assign cache_write_address = init_write ? init_address[CACHE_ADDR_W-1:1] :
+                                            cache_address[CACHE_ADDR_W-1:1];
 
   for (genvar bank = 0; bank < BEAT_BANKS; bank++) begin : g_encode
     pmt_secded_enc #(
@@ -98,17 +103,16 @@ module pmt_sb2_sum (
         .GRANULES (BEAT_BANKS),
         .DEPTH    (CACHE_DEPTH / 2)
     ) u_cache (
-        .clk(clk),
-        .reset(reset),
-        .write_enable(ram_write),
-        .write_address      (init_write ? init_address[CACHE_ADDR_W-1:1] :
-                                          cache_address[CACHE_ADDR_W-1:1]),
-        .write_code(init_write ? '0 : beat_code),
-        .read_enable(operate),
-        .read_address(cache_read_address),
-        .read_code(cache_code[ram]),
-        .scrub_tick(scrub_tick),
-        .scrub_corrected(scrub_corrected[ram]),
+        .clk                (clk),
+        .reset              (reset),
+        .write_enable       (ram_write),
+        .write_address      (cache_write_address),
+        .write_code         (init_write ? '0 : beat_code),
+        .read_enable        (operate),
+        .read_address       (cache_read_address),
+        .read_code          (cache_code[ram]),
+        .scrub_tick         (scrub_tick),
+        .scrub_corrected    (scrub_corrected[ram]),
         .scrub_uncorrectable(scrub_uncorrectable[ram])
     );
   end
@@ -123,12 +127,14 @@ module pmt_sb2_sum (
   end
 
   for (genvar bank = 0; bank < LANES; bank++) begin : g_bank
+    assign bank_code[bank] = cache_code[2*upper1[bank]+bank/BEAT_BANKS][PIECE_W*(bank%BEAT_BANKS)+:PIECE_W];
+
     pmt_secded_dec #(
         .DATA_W(SAMPLE_W)
     ) u_decoder (
-        .codeword(cache_code[2*upper1[bank]+bank/BEAT_BANKS][PIECE_W*(bank%BEAT_BANKS)+:PIECE_W]),
-        .data(bank_data[bank]),
-        .corrected(bank_fixed[bank]),
+        .codeword     (bank_code[bank]),
+        .data         (bank_data[bank]),
+        .corrected    (bank_fixed[bank]),
         .uncorrectable(bank_error[bank])
     );
   end
