@@ -326,6 +326,24 @@ module pmt_sb1_lanes (
   // ---------------------------------------------------------------------------
   // Stage I3: rotate the second source into lane order and mask
   // ---------------------------------------------------------------------------
+  // Lane l takes bank l - offset, in four shift stages
+  part_t rotated_b2[LANES];
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      rotated_b2[lane] = bank_b2[lane];
+    end
+    for (int stage = 0; stage < 4; stage++) begin
+      part_t shifted[LANES];
+      for (int lane = 0; lane < LANES; lane++) begin
+        shifted[lane] = rotated_b2[(lane+LANES-(1<<stage))%LANES];
+      end
+      if (row2.offset[stage]) begin
+        rotated_b2 = shifted;
+      end
+    end
+  end
+
   row_command_t row3;
   part_t        lane_a3[LANES];
   part_t        lane_b3[LANES];
@@ -341,7 +359,7 @@ module pmt_sb1_lanes (
       row3 <= row2;
       for (int lane = 0; lane < LANES; lane++) begin
         lane_a3[lane] <= mask_a2[lane] ? bank_a2[lane] : '0;
-        lane_b3[lane] <= mask_b2[lane] ? bank_b2[4'(lane)-row2.offset[3:0]] : '0;
+        lane_b3[lane] <= mask_b2[lane] ? rotated_b2[lane] : '0;
       end
     end
   end

@@ -312,6 +312,24 @@ module pmt_sb2_sum (
     end
   end
 
+  // Rotation of the banks into lane order in five shift stages
+  coarse_sample_t rotated[LANES];
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      rotated[lane] = bank_data[lane];
+    end
+    for (int stage = 0; stage < 5; stage++) begin
+      coarse_sample_t shifted[LANES];
+      for (int lane = 0; lane < LANES; lane++) begin
+        shifted[lane] = rotated[(lane+(1<<stage))%LANES];
+      end
+      if (stage1.lane_start[stage]) begin
+        rotated = shifted;
+      end
+    end
+  end
+
   // Counts above 32 are corrupt data, not flagged data
   always_ff @(posedge clk) begin
     if (reset) begin
@@ -324,10 +342,8 @@ module pmt_sb2_sum (
       stage2       <= stage1;
       lane_invalid <= 1'b0;
       for (int lane = 0; lane < LANES; lane++) begin
-        coarse_sample_t value;
-        value = bank_data[5'(lane)+stage1.lane_start];
-        lane_value[lane] <= value;
-        if (stage1.valid && value.count > 6'd32) begin
+        lane_value[lane] <= rotated[lane];
+        if (stage1.valid && rotated[lane].count > 6'd32) begin
           lane_invalid <= 1'b1;
         end
       end
