@@ -118,14 +118,25 @@ module pmt_sb1_lanes (
     );
   end
 
-  // Scrub write-back, the lowest requesting copy in a free cycle of the bus
+  // Scrub write-back, the lowest requesting copy in a free cycle of the bus.
+  // The pick does not wait for the bus, so a tile write selects the bus
+  // through one multiplexer only.
+  logic [COPIES-1:0] fix_pick;
+
   always_comb begin
-    fix_grant = bus_busy ? '0 : fix_request & (~fix_request + 1'b1);
-    fix_data  = '0;
+    logic [COPIES-1:0] below;
+    below = fix_request << 1;
+    for (int step = 1; step < COPIES; step = 2 * step) begin
+      below = below | (below << step);
+    end
+    fix_pick = fix_request & ~below;
+    fix_data = '0;
     for (int copy = 0; copy < COPIES; copy++) begin
-      fix_data = fix_data | (copy_data[copy] & {GRANULE_W{fix_grant[copy]}});
+      fix_data = fix_data | (copy_data[copy] & {GRANULE_W{fix_pick[copy]}});
     end
   end
+
+  assign fix_grant = bus_busy ? '0 : fix_pick;
 
   pmt_secded_enc #(
       .DATA_W(GRANULE_W)

@@ -227,6 +227,25 @@ module pmt_sb1_table (
 
   assign ram_write = header_write && is_entry;
   assign ram_write_address = bank ? RAM_ADDR_W'(PLAN_DEPTH) + RAM_ADDR_W'(address) : RAM_ADDR_W'(address);
+
+  // Words are stored one cycle after their checks, so that the RAM write does
+  // not wait for the token handshake of the same cycle. No read can reach the
+  // bank being loaded in between.
+  logic                  store;
+  logic [RAM_ADDR_W-1:0] store_address;
+  logic [          31:0] store_data;
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      store         <= 1'b0;
+      store_address <= '0;
+      store_data    <= '0;
+    end else begin
+      store         <= ram_write || init_write;
+      store_address <= init_write ? RAM_ADDR_W'(init_address) : ram_write_address;
+      store_data    <= init_write ? '0 : data;
+    end
+  end
   assign ram_read_address  = entry_bank ? RAM_ADDR_W'(PLAN_DEPTH) + RAM_ADDR_W'(entry_address) :
                                           RAM_ADDR_W'(entry_address);
 
@@ -236,9 +255,9 @@ module pmt_sb1_table (
   ) u_entries (
       .clk                (clk),
       .reset              (reset),
-      .write_enable       (ram_write || init_write),
-      .write_address      (init_write ? RAM_ADDR_W'(init_address) : ram_write_address),
-      .write_data         (init_write ? '0 : data),
+      .write_enable       (store),
+      .write_address      (store_address),
+      .write_data         (store_data),
       .read_enable        (entry_read),
       .read_address       (ram_read_address),
       .read_data          (ram_read_data),

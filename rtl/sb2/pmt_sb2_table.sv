@@ -156,11 +156,26 @@ module pmt_sb2_table (
   logic [           1:0] word_repaired;
   logic [RAM_ADDR_W-1:0] check_address [2];
   logic [          31:0] store_data;
+  logic [           1:0] store_word;
 
-  assign store         = init_write || (write_valid && !rejected && loading[bank] && is_word);
-  assign store_address = init_write ? init_address : {bank, address[DELAY_ENTRY_W:1]};
-  assign store_data    = init_write ? '0 : data;
-  assign read_address  = {read_bank, read_entry};
+  // Words are stored one cycle after their checks, so that the RAM write does
+  // not wait for the token handshake of the same cycle. No read can reach the
+  // bank being loaded in between.
+  assign store = init_write || (write_valid && !rejected && loading[bank] && is_word);
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      store_word    <= '0;
+      store_address <= '0;
+      store_data    <= '0;
+    end else begin
+      store_word    <= {store && (init_write || address[0]), store && (init_write || !address[0])};
+      store_address <= init_write ? init_address : {bank, address[DELAY_ENTRY_W:1]};
+      store_data    <= init_write ? '0 : data;
+    end
+  end
+
+  assign read_address = {read_bank, read_entry};
 
   pmt_ecc_ram_mirror #(
       .DATA_W(32),
@@ -168,7 +183,7 @@ module pmt_sb2_table (
   ) u_first (
       .clk                (clk),
       .reset              (reset),
-      .write_enable       (store && (init_write || !address[0])),
+      .write_enable       (store_word[0]),
       .write_address      (store_address),
       .write_data         (store_data),
       .read_enable        (read),
@@ -190,7 +205,7 @@ module pmt_sb2_table (
   ) u_second (
       .clk                (clk),
       .reset              (reset),
-      .write_enable       (store && (init_write || address[0])),
+      .write_enable       (store_word[1]),
       .write_address      (store_address),
       .write_data         (store_data),
       .read_enable        (read),
