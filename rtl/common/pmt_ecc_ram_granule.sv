@@ -63,11 +63,13 @@ module pmt_ecc_ram_granule #(
   assign scrub_check = scrub_state == SCRUB_CHECK;
   assign overwritten = write_enable && write_address == scrub_address;
 
-  // The owner grants only in a cycle in which its write bus is free
-  assign fix_request = scrub_check && decoded_corrected && !overwritten;
+  // The owner grants only in a cycle in which its write bus is free. The
+  // request does not look at the write of the same cycle, so that the owner's
+  // pick of a copy stays off its write path. A user write to the word wins.
+  assign fix_request = scrub_check && decoded_corrected;
   assign fix_write = fix_request && fix_grant && !write_enable;
 
-  assign scrub_advance = scrub_check && (!fix_request || fix_write);
+  assign scrub_advance = scrub_check && (!fix_request || fix_write || overwritten);
 
   always_ff @(posedge clk) begin
     if (reset) begin
