@@ -664,8 +664,10 @@ module tb_pmt_top #(
   //   dut.u_sb1.u_table.u_entries.g_copy[0..1].u_copy.u_ram.storage
   //   dut.u_sb2.u_table.u_first.g_copy[0..1].u_copy.u_ram.storage
   //   dut.u_sb2.u_table.u_second.g_copy[0..1].u_copy.u_ram.storage
-  //   dut.u_sb2.u_sum.g_cache[0..31].u_cache (write port) and .u_ram.storage
-  //   dut.u_sb1.u_lanes.g_bank[0..15].u_tile_a and u_tile_b (write port) and .u_ram.storage
+  //   dut.u_sb2.u_sum.g_cache[0..3].u_cache.u_ram.storage, granule per lane, and
+  //   the cache write port of dut.u_sb2.u_sum
+  //   dut.u_sb1.u_lanes.g_bank[0..15].u_tile_a and u_tile_b (write port) and
+  //   .g_granule[0..7].u_ram.storage
   //   dut.window_read and dut.tile_read (request and response signals)
   `define PMT_TB_FLIP_ONE(STORAGE) \
     if (word >= $size(STORAGE)) begin \
@@ -721,7 +723,9 @@ module tb_pmt_top #(
   // edge, where they hold what the next rising edge takes, and the bits are
   // flipped at the falling edge after the write has landed.
   localparam int unsigned CACHE_LANES = 32;
+  localparam int unsigned CACHE_PIECE_W = 22;
   localparam int unsigned TILE_BANKS = 16;
+  localparam int unsigned TILE_GRANULES = 8;
 
   typedef struct packed {
     int unsigned beam;
@@ -745,14 +749,16 @@ module tb_pmt_top #(
   logic        [DRAM_DATA_W-1:0] tile_write_data    [ TILE_BANKS];
 
   for (genvar lane = 0; lane < CACHE_LANES; lane++) begin : g_cache_port
-    assign cache_write_enable[lane]  = dut.u_sb2.u_sum.g_cache[lane].u_cache.write_enable;
-    assign cache_write_address[lane] = int'(dut.u_sb2.u_sum.g_cache[lane].u_cache.write_address);
+    assign cache_write_enable[lane] = dut.u_sb2.u_sum.init_write ||
+        (dut.u_sb2.u_sum.cache_write && dut.u_sb2.u_sum.cache_upper == (lane >= 16));
+    assign cache_write_address[lane] = int'(dut.u_sb2.u_sum.init_write ?
+                                           dut.u_sb2.u_sum.init_address : dut.u_sb2.u_sum.cache_address);
   end
 
   for (genvar bank = 0; bank < TILE_BANKS; bank++) begin : g_tile_port
     assign tile_write_enable[bank]  = dut.u_sb1.u_lanes.g_bank[bank].u_tile_a.write_enable;
     assign tile_write_address[bank] = int'(dut.u_sb1.u_lanes.g_bank[bank].u_tile_a.write_address);
-    assign tile_write_data[bank]    = dut.u_sb1.u_lanes.g_bank[bank].u_tile_a.write_data;
+    assign tile_write_data[bank]    = dut.u_sb1.u_lanes.tile_write_data;
   end
 
   // Targets from +window_fault and +tile_fault
@@ -919,28 +925,43 @@ module tb_pmt_top #(
     end
   end
 
-  // Flips, one falling edge after the write
+  // Flips, one falling edge after the write. Half h of lane l is granule
+  // l mod 16 of cache RAM 2h + l / 16, at the cache address without h.
   for (genvar lane = 0; lane < CACHE_LANES; lane++) begin : g_window_flip
-    always @(negedge clk) begin
-      if (window_flip_cycle != 0 && window_flip_cycle == cycles && window_target_lane == lane) begin
-        dut.u_sb2.u_sum.g_cache[lane].u_cache.u_ram.storage[window_target_address][1:0] =
-            ~dut.u_sb2.u_sum.g_cache[lane].u_cache.u_ram.storage[window_target_address][1:0];
-        window_faults_hit++;
-        $display("window fault: lane %0d address %0d corrupted at cycle %0d", lane,
-                 window_target_address, cycles);
+    for (genvar half = 0; half < 2; half++) begin : g_half
+      localparam int unsigned RAM = 2 * half + lane / 16;
+      localparam int unsigned BIT = CACHE_PIECE_W * (lane % 16);
+
+      always @(negedge clk) begin
+        if (window_flip_cycle != 0 && window_flip_cycle == cycles && window_target_lane == lane
+            && window_target_address % 2 == half) begin
+          dut.u_sb2.u_sum.g_cache[RAM].u_cache.u_ram.storage[window_target_address/2][BIT+:2] =
+              ~dut.u_sb2.u_sum.g_cache[RAM].u_cache.u_ram.storage[window_target_address/2][BIT+:2];
+          window_faults_hit++;
+          $display("window fault: lane %0d address %0d corrupted at cycle %0d", lane,
+                   window_target_address, cycles);
+        end
       end
     end
   end
 
   // Copies a and b of a bank hold the same words for the two read ports, so
-  // both are corrupted
+  // both are corrupted. Every granule of the word gets the double-bit error,
+  // so that any read of the word finds it.
   for (genvar bank = 0; bank < TILE_BANKS; bank++) begin : g_tile_flip
+    for (genvar granule = 0; granule < TILE_GRANULES; granule++) begin : g_granule
+      always @(negedge clk) begin
+        if (tile_flip_cycle != 0 && tile_flip_cycle == cycles && tile_flip_bank == bank) begin
+          dut.u_sb1.u_lanes.g_bank[bank].u_tile_a.g_granule[granule].u_ram.storage[tile_flip_address][1:0] =
+              ~dut.u_sb1.u_lanes.g_bank[bank].u_tile_a.g_granule[granule].u_ram.storage[tile_flip_address][1:0];
+          dut.u_sb1.u_lanes.g_bank[bank].u_tile_b.g_granule[granule].u_ram.storage[tile_flip_address][1:0] =
+              ~dut.u_sb1.u_lanes.g_bank[bank].u_tile_b.g_granule[granule].u_ram.storage[tile_flip_address][1:0];
+        end
+      end
+    end
+
     always @(negedge clk) begin
       if (tile_flip_cycle != 0 && tile_flip_cycle == cycles && tile_flip_bank == bank) begin
-        dut.u_sb1.u_lanes.g_bank[bank].u_tile_a.u_ram.storage[tile_flip_address][1:0] =
-            ~dut.u_sb1.u_lanes.g_bank[bank].u_tile_a.u_ram.storage[tile_flip_address][1:0];
-        dut.u_sb1.u_lanes.g_bank[bank].u_tile_b.u_ram.storage[tile_flip_address][1:0] =
-            ~dut.u_sb1.u_lanes.g_bank[bank].u_tile_b.u_ram.storage[tile_flip_address][1:0];
         tile_faults_hit++;
         $display("tile fault: bank %0d address %0d corrupted at cycle %0d", bank,
                  tile_flip_address, cycles);

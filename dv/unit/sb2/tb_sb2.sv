@@ -313,25 +313,104 @@ module tb_sb2;
   bit ecc_placed = 1'b0;
 
   always @(negedge clk) begin
-    if (ecc_enable && !ecc_placed && !reset) begin
+    if (ecc_enable && scenario == "ecc" && !ecc_placed && !reset) begin
       for (int q = 0; q < 3; q++) begin
         if (dut.u_issue.slot_started[q] && int'(dut.u_issue.slot_token[q].beam) == ecc_beam
             && dut.u_issue.slot_token[q].block == ecc_block
             && int'(dut.u_issue.slot_group[q]) == ecc_group
             && dut.u_issue.slot_arrived[q][ecc_subband]) begin
-          // Bank 31 at half 0 holds window position 31, which every trial reads
-          dut.u_sum.g_cache[31].u_cache.u_ram.storage[{
-            2'(q), SUBBAND_W'(ecc_subband), 1'b0
-          }][2] ^= 1'b1;
-          dut.u_sum.g_cache[31].u_cache.u_ram.storage[{
-            2'(q), SUBBAND_W'(ecc_subband), 1'b0
-          }][7] ^= 1'b1;
+          // Bank 31 at half 0 holds window position 31, which every trial reads.
+          // It is granule 15 of cache RAM 1.
+          dut.u_sum.g_cache[1].u_cache.u_ram.storage[{
+            2'(q), SUBBAND_W'(ecc_subband)
+          }][22*15+2] ^= 1'b1;
+          dut.u_sum.g_cache[1].u_cache.u_ram.storage[{
+            2'(q), SUBBAND_W'(ecc_subband)
+          }][22*15+7] ^= 1'b1;
           ecc_placed = 1'b1;
           $display("double-bit error placed in cache slot %0d subband %0d", q, ecc_subband);
         end
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Double-bit error placed in an accumulator word between two of its adds
+  // ---------------------------------------------------------------------------
+  // When subband 3 starts, the row of trial 3 was last written five operations
+  // earlier and is read again three operations later.
+  localparam int ACCUMULATOR_TRIAL = 3;
+
+  always @(negedge clk) begin
+    if (ecc_enable && scenario == "accumulator_ecc" && !ecc_placed && !reset
+        && dut.u_sum.operate && dut.u_sum.subband == SUBBAND_W'(3) && dut.u_sum.trial == '0
+        && int'(dut.u_sum.slot_token[dut.u_sum.slot].beam) == ecc_beam
+        && dut.u_sum.slot_token[dut.u_sum.slot].block == ecc_block
+        && int'(dut.u_sum.slot_group[dut.u_sum.slot]) == ecc_group) begin
+      if (dut.u_sum.buffer) begin
+        dut.u_sum.u_accumulators.g_buffer[1].u_ram.storage[ACCUMULATOR_TRIAL][2] ^= 1'b1;
+        dut.u_sum.u_accumulators.g_buffer[1].u_ram.storage[ACCUMULATOR_TRIAL][7] ^= 1'b1;
+      end else begin
+        dut.u_sum.u_accumulators.g_buffer[0].u_ram.storage[ACCUMULATOR_TRIAL][2] ^= 1'b1;
+        dut.u_sum.u_accumulators.g_buffer[0].u_ram.storage[ACCUMULATOR_TRIAL][7] ^= 1'b1;
+      end
+      ecc_placed = 1'b1;
+      $display("double-bit error placed in accumulator buffer %0d", dut.u_sum.buffer);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Single-bit errors in every word of the second accumulator buffer
+  // ---------------------------------------------------------------------------
+  // The second buffer stays idle until the second group starts, so the scrub
+  // reaches its eight words first.
+  bit accumulator_scrub_placed = 1'b0;
+  int accumulator_scrub_reports = 0;
+
+  always @(negedge clk) begin
+    if (scenario == "accumulator_scrub" && !accumulator_scrub_placed && !reset && cleared) begin
+      for (int word = 0; word < TRIALS_PER_GROUP; word++) begin
+        dut.u_sum.u_accumulators.g_buffer[1].u_ram.storage[word][32*word+5] ^= 1'b1;
+      end
+      accumulator_scrub_placed = 1'b1;
+      $display("single-bit errors placed in accumulator buffer 1");
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!reset && accumulator_scrub_placed) accumulator_scrub_reports += int'(dut.corrected_sum);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Single-bit errors in the unused cache slot 3 of all four cache RAMs
+  // ---------------------------------------------------------------------------
+  localparam int CACHE_SCRUB_WORD = 3 * NUM_SUBBANDS;
+
+  bit cache_scrub_placed = 1'b0;
+  int cache_scrub_reports = 0;
+  int cache_scrub_left;
+
+  for (genvar ram = 0; ram < 4; ram++) begin : g_cache_scrub
+    always @(negedge clk) begin
+      if (scenario == "cache_scrub" && !cache_scrub_placed && !reset && cleared) begin
+        dut.u_sum.g_cache[ram].u_cache.u_ram.storage[CACHE_SCRUB_WORD][22*(4*ram+1)+3] ^= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!reset && cache_scrub_placed) cache_scrub_reports += int'(dut.corrected_sum);
+    if (scenario == "cache_scrub" && !cache_scrub_placed && !reset && cleared) begin
+      cache_scrub_placed <= 1'b1;
+      $display("single-bit errors placed in the four cache RAMs");
+    end
+  end
+
+  assign cache_scrub_left =
+      int'(dut.u_sum.g_cache[0].u_cache.u_ram.storage[CACHE_SCRUB_WORD] != '0)
+      + int'(dut.u_sum.g_cache[1].u_cache.u_ram.storage[CACHE_SCRUB_WORD] != '0)
+      + int'(dut.u_sum.g_cache[2].u_cache.u_ram.storage[CACHE_SCRUB_WORD] != '0)
+      + int'(dut.u_sum.g_cache[3].u_cache.u_ram.storage[CACHE_SCRUB_WORD] != '0);
 
   // ---------------------------------------------------------------------------
   // Fine sample and done checks
@@ -350,10 +429,11 @@ module tb_sb2;
   int     done_base = 0;
 
   always @(negedge clk) begin
-    fine.ready     = !reset && (throughput || $urandom_range(99) >= 10);
+    fine.ready = !reset && (throughput || $urandom_range(99) >= 10);
     done_out.ready = !reset && ($urandom_range(99) >= 30);
-    log.ready      = !reset && ($urandom_range(99) >= 50);
-    scrub.tick     = !reset && ($urandom_range(99) < 2);
+    log.ready = !reset && ($urandom_range(99) >= 50);
+    scrub.tick = !reset &&
+        ($urandom_range(99) < (scenario inside {"accumulator_scrub", "cache_scrub"} ? 50 : 2));
   end
 
   always @(posedge clk) begin
@@ -554,7 +634,24 @@ module tb_sb2;
     if (scenario != "reset" && invalid_groups != expected_invalid) begin
       fail($sformatf("%0d invalid groups counted, expected %0d", invalid_groups, expected_invalid));
     end
-    if (scenario == "ecc" && (!ecc_placed || double_errors == 0 || !log_events.exists(4))) begin
+    if (scenario == "cache_scrub" && (cache_scrub_reports != 4 || cache_scrub_left != 0)) begin
+      fail($sformatf(
+           "%0d cache scrub corrections counted, expected 4, %0d words left",
+           cache_scrub_reports,
+           cache_scrub_left
+           ));
+    end
+    if (scenario == "accumulator_scrub" && accumulator_scrub_reports != TRIALS_PER_GROUP) begin
+      fail($sformatf(
+           "%0d accumulator scrub corrections counted, expected %0d",
+           accumulator_scrub_reports,
+           TRIALS_PER_GROUP
+           ));
+    end
+    if ((scenario == "ecc" || scenario == "accumulator_ecc")
+        && (!ecc_placed || double_errors == 0 || !log_events.exists(
+            4
+        ))) begin
       fail("double-bit error not placed or not reported");
     end
     if (scenario == "table_ecc") begin
@@ -569,7 +666,8 @@ module tb_sb2;
       if (double_errors == 0 || !log_events.exists(4)) fail("double-bit error not reported");
       if (repairs != 0) fail("word repaired although both copies are bad");
     end
-    if (scenario != "ecc" && scenario != "table_ecc_both" && double_errors != 0) begin
+    if (scenario != "ecc" && scenario != "accumulator_ecc" && scenario != "table_ecc_both"
+        && double_errors != 0) begin
       fail("double-bit error reported without a fault");
     end
     if (!cleared) fail("sweep flag low after the run");
