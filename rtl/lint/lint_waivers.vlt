@@ -6,10 +6,6 @@
 // Packages define whole maps and every size; each build uses only some
 lint_off -rule UNUSEDPARAM -file "*_pkg.sv"
 
-// Status outputs of wrappers (FIFO counts and the like) are left open where
-// a unit does not need them
-lint_off -rule PINCONNECTEMPTY
-
 // pmt_coi takes its trigger offers only to check them against the records,
 // and the build without it drops offers and marks and leaves the trigger
 // port idle

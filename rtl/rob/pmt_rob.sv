@@ -208,7 +208,9 @@ module pmt_rob
       .head_data          ({tag_beam, tag_buffer}),
       .head_error         (tag_head_error),
       // Pushed and popped with the queue, so its count is queue_count
+      /* verilator lint_off PINCONNECTEMPTY */
       .count              (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .corrected          (tag_corrected),
       .error              (tag_error),
       .scrub_tick         (scrub.tick),

@@ -215,7 +215,9 @@ module pmt_sb2 (
       .init_address       ((SUBBAND_W + 3)'(init_address)),
       .fine               (fine),
       // Lane activity is not reported, because busy at the port spans a token
+      /* verilator lint_off PINCONNECTEMPTY */
       .busy               (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .group_done         (group_done),
       .group_bad          (group_bad),
       .group_token        (group_token),
@@ -277,7 +279,7 @@ module pmt_sb2 (
 
   assign scrub.corrected     = SCRUB_COUNT_W'(corrected_sum);
   assign scrub.uncorrectable = SCRUB_COUNT_W'(uncorrectable_sum);
-  assign double_error        = table_error_pulse || cache_error_pulse;
+  assign double_error        = table_error_pulse || sum_error_pulse;
 
   logic  [ COUNTERS-1:0] count_pulse;
   beam_t                 count_beam  [ COUNTERS];
