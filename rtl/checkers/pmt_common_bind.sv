@@ -23,7 +23,9 @@ bind pmt_sync_fifo pmt_sync_fifo_checker #(
 ) u_checker (
     .clk      (clk),
     .reset    (reset),
+    .in_valid (in_valid),
     .in_ready (in_ready),
+    .in_data  (in_data),
     .out_valid(out_valid),
     .out_ready(out_ready),
     .out_data (out_data),
@@ -43,12 +45,23 @@ bind pmt_ecc_ram pmt_ecc_ram_checker #(
     .scrub_write  (scrub_write)
 );
 
+bind pmt_ecc_ram pmt_secded_checker #(
+    .DATA_W(DATA_W)
+) u_secded_checker (
+    .clk         (clk),
+    .reset       (reset),
+    .write_enable(write_enable),
+    .write_data  (write_data),
+    .write_code  (write_code)
+);
+
 bind pmt_rr_arb pmt_rr_arb_checker #(
     .N(N)
 ) u_checker (
     .clk    (clk),
     .reset  (reset),
     .request(request),
+    .accept (accept),
     .grant  (grant)
 );
 

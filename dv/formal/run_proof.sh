@@ -1,0 +1,45 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_proof.sh : runs one SymbiYosys proof and writes its verdict line
+# =============================================================================
+# Usage: run_proof.sh PROOF BUILD_DIR, where PROOF is FILE or FILE.TASK of a
+# .sby file in dv/formal. The script exits 0 and leaves the verdict in
+# BUILD_DIR/PROOF/verdict, so that make can run every proof before judging.
+set -u
+proof=$1
+build=$(realpath -m "$2")
+sby_file=${proof%%.*}.sby
+task=
+[[ $proof == *.* ]] && task=${proof#*.}
+
+work=$build/$proof
+mkdir -p "$build"
+rm -f "$work.verdict"
+cd "$(dirname "$0")"
+
+# Engine and depth as the .sby file gives them
+engine=$(awk '/^\[engines\]/ {found = 1; next} found && NF && $0 !~ /^#/ {print; exit}' "$sby_file")
+mode=$(awk '$1 == "mode" {print $2; exit}' "$sby_file")
+depth=$(awk '$1 == "depth" {print $2; exit}' "$sby_file")
+
+# A hung solver is stopped and counted as a failure
+limit=${FORMAL_TIMEOUT:-240}
+if ! command -v sby > /dev/null; then
+  result="ERROR (sby missing)"
+else
+  timeout "$limit" sby -f -d "$work" "$sby_file" $task > "$work.log" 2>&1
+  status=$?
+  result=$(sed -n 's/.*DONE (\([A-Z]*\), rc=.*/\1/p' "$work.log" | tail -n 1)
+  if [ "$status" -eq 124 ]; then
+    result="TIMEOUT (${limit} s)"
+  elif [ -z "$result" ]; then
+    result="ERROR (rc $status)"
+  fi
+fi
+
+if [ "$mode" = prove ]; then
+  reach=induction
+else
+  reach="depth $depth"
+fi
+printf '%-24s %-16s %-18s %s\n' "$proof" "$engine" "$result" "$reach" > "$work.verdict"
