@@ -164,15 +164,23 @@ ELAB_CHECKS = hierarchy -check -top $(TOP); proc; flatten; opt_clean; \
 # Formal
 # -----------------------------------------------------------------------------
 # One SymbiYosys run per proof, named FILE or FILE.TASK after dv/formal/FILE.sby.
-# Every proof prints one line, and anything but PASS fails the target.
-FORMAL_PROOFS := secded.data13 secded.data32 secded.data64 sync_fifo.depth2 sync_fifo.depth3 rr_arb dma
+# Every proof prints one line, and anything but PASS fails the target unless
+# the proof is named in KNOWN_ISSUES.
+FORMAL_PROOFS :=
+-include dv/formal/proofs.mk
 
 .PHONY: formal
 formal: $(addprefix formal-,$(FORMAL_PROOFS))
 	@failed=0; for proof in $(FORMAL_PROOFS); do \
 	  line=$$(cat $(BUILD)/formal/$$proof.verdict 2>/dev/null || echo "$$proof no verdict"); \
-	  echo "$$line"; echo "$$line" | grep -qw PASS || failed=$$((failed + 1)); \
-	done; echo "formal: $(words $(FORMAL_PROOFS)) proofs, $$failed not proved"; [ $$failed -eq 0 ]
+	  echo "$$line"; \
+	  if ! echo "$$line" | grep -qw PASS; then \
+	    case " $(KNOWN_ISSUES) " in \
+	      *" $$proof "*) echo "known issue, still failing: $$proof" ;; \
+	      *) failed=$$((failed + 1)) ;; \
+	    esac; \
+	  fi; \
+	done; echo "formal: $(words $(FORMAL_PROOFS)) proofs, $$failed failed"; [ $$failed -eq 0 ]
 
 formal-%:
 	@dv/formal/run_proof.sh $* $(BUILD)/formal

@@ -17,10 +17,13 @@ mkdir -p "$build"
 rm -f "$work.verdict"
 cd "$(dirname "$0")"
 
-# Engine and depth as the .sby file gives them
-engine=$(awk '/^\[engines\]/ {found = 1; next} found && NF && $0 !~ /^#/ {print; exit}' "$sby_file")
-mode=$(awk '$1 == "mode" {print $2; exit}' "$sby_file")
-depth=$(awk '$1 == "depth" {print $2; exit}' "$sby_file")
+# Engine and depth as the .sby file gives them, lines of other tasks skipped
+settings=$(awk -v task="$task" '
+  $1 ~ /:$/ { if ($1 != task ":") next; sub(/^[^:]*:[ \t]*/, "") }
+  { print }' "$sby_file")
+engine=$(awk '/^\[engines\]/ {found = 1; next} found && NF && $0 !~ /^#/ {print; exit}' <<< "$settings")
+mode=$(awk '$1 == "mode" {print $2; exit}' <<< "$settings")
+depth=$(awk '$1 == "depth" {print $2; exit}' <<< "$settings")
 
 # A hung solver is stopped and counted as a failure
 limit=${FORMAL_TIMEOUT:-240}

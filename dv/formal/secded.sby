@@ -6,7 +6,6 @@ data256
 
 [options]
 mode prove
-depth 1
 
 [engines]
 abc pdr

@@ -28,6 +28,10 @@ module pmt_mem_checker
     input logic [            1:0] arburst,
     input logic                   arvalid,
     input logic                   arready,
+    input logic [  DRAM_ID_W-1:0] rid,
+    input logic                   rlast,
+    input logic                   rvalid,
+    input logic                   rready,
     input logic                   fatal_error,
 
     // Issue and quarantine per ID
@@ -143,6 +147,40 @@ module pmt_mem_checker
   assert property (@(posedge clk) disable iff (reset)
                    granted && input_request && series_request && (input_grant || series_grant)
                    |-> series_grant != last_series);
+
+  // ---------------------------------------------------------------------------
+  // Outstanding reads per ID
+  // ---------------------------------------------------------------------------
+  // Counted from the port's take to the last beat accepted at the DRAM port,
+  // which comes before the port sees it, so the count never exceeds the port's.
+  logic [OUTSTANDING_W:0] tile_outstanding;
+  logic [OUTSTANDING_W:0] window_outstanding;
+  logic                   tile_complete;
+  logic                   window_complete;
+
+  assign tile_complete = rvalid && rready && rlast && rid == AXI_ID_TILE && tile_outstanding != '0;
+  assign window_complete = rvalid && rready && rlast && rid == AXI_ID_WINDOW &&
+                           window_outstanding != '0;
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      tile_outstanding   <= '0;
+      window_outstanding <= '0;
+    end else begin
+      tile_outstanding <= tile_outstanding + (OUTSTANDING_W + 1)'(tile_issue) -
+                          (OUTSTANDING_W + 1)'(tile_complete);
+      window_outstanding <= window_outstanding + (OUTSTANDING_W + 1)'(window_issue) -
+                            (OUTSTANDING_W + 1)'(window_complete);
+    end
+  end
+
+  tile_outstanding_limit :
+  assert property (@(posedge clk) disable iff (reset)
+                   tile_outstanding <= (OUTSTANDING_W + 1)'(MAX_OUTSTANDING));
+
+  window_outstanding_limit :
+  assert property (@(posedge clk) disable iff (reset)
+                   window_outstanding <= (OUTSTANDING_W + 1)'(MAX_OUTSTANDING));
 
   // ---------------------------------------------------------------------------
   // A quarantined ID and the fatal state issue nothing new
