@@ -3,11 +3,14 @@
 // =============================================================================
 
 bind pmt_async_fifo pmt_async_fifo_checker #(
-    .WIDTH(WIDTH)
+    .WIDTH     (WIDTH),
+    .DEPTH_LOG2(DEPTH_LOG2)
 ) u_checker (
     .wr_clk     (wr_clk),
     .wr_reset   (wr_reset),
+    .wr_valid   (wr_valid),
     .wr_ready   (wr_ready),
+    .wr_data    (wr_data),
     .wr_in_reset(wr_in_reset),
     .rd_clk     (rd_clk),
     .rd_reset   (rd_reset),
