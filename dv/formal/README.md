@@ -1,0 +1,54 @@
+# Formal proofs
+
+## 1. Design
+
+Each proof is one SymbiYosys run on a small harness module that instantiates the unit under proof and drives every input freely. Yosys reads the sources through `read_slang`, so every property in a harness is a clocked `assert property` of one expression or an immediate assertion. A harness starts the solver from reset and adds only the assumptions listed in section 3. Where a property needs history, the harness keeps it in a few registers (a watched word and the count of words ahead of it, or a count of grants taken by others).
+
+Every formal property has a concurrent twin in the bound checker of the same unit, which the unit tests run in Verilator. The twins use the same counters, with the free choices of the harness replaced by a rule (watch the next word, walk the flip positions).
+
+`make formal` runs every proof named in `dv/formal/proofs.mk` and prints one line per proof with its name, engine, result and reach. A proof that fails, errors, times out (240 s by default, `FORMAL_TIMEOUT`) or is undecided fails the target, unless it is named in `KNOWN_ISSUES` with its reason.
+
+## 2. Proofs
+
+The proofs below are run by `make formal`. "Induction" marks an unbounded proof (abc pdr); a bounded proof gives its depth in solver steps.
+
+| Proof | Unit | Size | Engine | Reach | Properties |
+|-------|------|------|--------|-------|------------|
+| secded.data13, .data32, .data64 | pmt_secded_enc, pmt_secded_dec | DATA_W 13, 32, 64 | abc pdr | induction | `clean_exact`, `single_fixed`, `double_flagged` |
+| sync_fifo.depth2, .depth3 | pmt_sync_fifo | WIDTH 2, DEPTH 2 and 3 | abc pdr | induction | `count_in_range`, `watched_held`, `watched_in_order` |
+| rr_arb | pmt_rr_arb | N 3 | abc pdr | induction | `grant_one_hot`, `grant_requested`, `grant_when_requested`, `served_in_turn` |
+| dma | pmt_dma | default | abc pdr | induction | `record_always_ready` |
+| mem_read_port | pmt_mem_read_port (window ID) | package size | abc pdr | induction | `outstanding_limit` |
+| async_fifo.lead1 | pmt_async_fifo | WIDTH 4, DEPTH_LOG2 2 | smtbmc yices | depth 40 | `write_blocked_in_reset`, `read_blocked_in_reset`, `read_in_order` |
+| async_fifo.lead2 | pmt_async_fifo | WIDTH 4, DEPTH_LOG2 2 | abc pdr | induction | as above, known issue |
+
+The flip positions of the SECDED proof are free and distinct, and the data word is free. DEPTH 3 is included for the FIFO because the pointer wrap differs from a power of two. The read port is proved at the package size because `MAX_OUTSTANDING` and the queue depth are package constants. Each of the two read IDs is limited to 16 bursts, which bounds the total at 32.
+
+## 3. Assumptions
+
+The harnesses assume the following about their free inputs.
+
+| Proof | Assumption |
+|-------|------------|
+| every proof | Reset is asserted in the first cycle. |
+| secded | The two flip positions lie inside the code word and differ. |
+| async_fifo | Each reset arrives through pmt_reset_sync, and both reset requests are held until each clock has ticked four times. |
+| async_fifo.lead1 | The edge counts of the two clocks never differ by more than one. |
+| async_fifo.lead2 | The edge counts of the two clocks never differ by more than two. |
+
+## 4. Checker twins
+
+Each property above has its concurrent twin in the bound checker that is listed below.
+
+| Properties | Checker |
+|------------|---------|
+| SECDED outcomes, on every written word with walking flips | pmt_secded_checker, bound into pmt_ecc_ram |
+| FIFO count and watched word | pmt_sync_fifo_checker |
+| Grant rules and fairness | pmt_rr_arb_checker |
+| Record input always ready | pmt_dma_checker (`record_ready` rule) |
+| Outstanding reads per ID | pmt_mem_checker (`tile_outstanding_limit`, `window_outstanding_limit`) |
+| Reset blocking and order across resets | pmt_async_fifo_checker |
+
+## 5. Known issue
+
+With the clocks allowed two edges apart, `async_fifo.lead2` fails `read_in_order` after 62 steps. An acknowledge still in the synchronizer from an earlier handshake releases the write side before the read side has cleared. A word is written, the write side is reset again, and the read side leaves its handshake with the stale write pointer and reads an entry that was never written.
