@@ -14,6 +14,9 @@ FORMAL_PROOFS += dma
 # Outstanding-read limit of one DRAM read ID
 FORMAL_PROOFS += mem_read_port
 
+# Reorder buffer ownership at the reduced size, the smallest the package has
+FORMAL_PROOFS += rob_owner
+
 # Async FIFO across its reset handshake, with the clocks one edge and two
 # edges apart at most
 FORMAL_PROOFS += async_fifo.lead1 async_fifo.lead2

@@ -49,3 +49,20 @@ bind pmt_rob pmt_rob_checker u_rob_checker (
     .window_has_buffer(u_window.has_buffer),
     .window_buffer(u_window.buffer)
 );
+
+bind pmt_rob_owner pmt_rob_owner_checker u_owner_checker (
+    .clk            (clk),
+    .reset          (reset),
+    .candidate_valid(candidate_valid),
+    .candidate      (candidate),
+    .take           (take),
+    .drop_release   (drop_release),
+    .drop_buffer    (drop_buffer),
+    .queue_discard  (queue_discard),
+    .tag_head_error (tag_head_error),
+    .tag_head_buffer(tag_head_buffer),
+    .free_accept    (free_accept),
+    .free_buffer    (free_buffer),
+    .repair         (repair),
+    .noted          (noted)
+);

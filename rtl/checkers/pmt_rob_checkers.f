@@ -1,2 +1,3 @@
 rtl/checkers/pmt_rob_checker.sv
+rtl/checkers/pmt_rob_owner_checker.sv
 rtl/checkers/pmt_rob_bind.sv

@@ -19,6 +19,7 @@ The proofs below are run by `make formal`. "Induction" marks an unbounded proof 
 | rr_arb | pmt_rr_arb | N 3 | abc pdr | induction | `grant_one_hot`, `grant_requested`, `grant_when_requested`, `served_in_turn` |
 | dma | pmt_dma | default | abc pdr | induction | `record_always_ready` |
 | mem_read_port | pmt_mem_read_port (window ID) | package size | abc pdr | induction | `outstanding_limit` |
+| rob_owner | pmt_rob_owner | reduced (68 buffers) | abc pdr | induction | `offered_in_range`, `taken_once` |
 | async_fifo.lead1 | pmt_async_fifo | WIDTH 4, DEPTH_LOG2 2 | smtbmc yices | depth 40 | `write_blocked_in_reset`, `read_blocked_in_reset`, `read_in_order` |
 | async_fifo.lead2 | pmt_async_fifo | WIDTH 4, DEPTH_LOG2 2 | abc pdr | induction | as above, known issue |
 
@@ -32,6 +33,7 @@ The harnesses assume the following about their free inputs.
 |-------|------------|
 | every proof | Reset is asserted in the first cycle. |
 | secded | The two flip positions lie inside the code word and differ. |
+| rob_owner | A take comes only with an offered candidate. No queue entry is lost in both copies, because the repair that follows releases buffers named only inside the owner. |
 | async_fifo | Each reset arrives through pmt_reset_sync, and both reset requests are held until each clock has ticked four times. |
 | async_fifo.lead1 | The edge counts of the two clocks never differ by more than one. |
 | async_fifo.lead2 | The edge counts of the two clocks never differ by more than two. |
@@ -48,6 +50,9 @@ Each property above has its concurrent twin in the bound checker that is listed 
 | Record input always ready | pmt_dma_checker (`record_ready` rule) |
 | Outstanding reads per ID | pmt_mem_checker (`tile_outstanding_limit`, `window_outstanding_limit`) |
 | Reset blocking and order across resets | pmt_async_fifo_checker |
+| Buffer offered in range and taken only when not held | pmt_rob_owner_checker, which also follows the repair of lost entries |
+
+The reorder checker also asserts that a buffer left free for three cycles with no take is offered (`free_offered`). Its proof (abc pdr) did not finish within 240 s, and k-induction to depth 8 was undecided, so it runs in simulation only.
 
 ## 5. Known issue
 
