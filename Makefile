@@ -189,6 +189,31 @@ ELAB_CHECKS = hierarchy -check -top $(TOP); proc; flatten; opt_clean; \
   select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr; check -assert
 
 # -----------------------------------------------------------------------------
+# Formal
+# -----------------------------------------------------------------------------
+# One SymbiYosys run per proof, named FILE or FILE.TASK after dv/formal/FILE.sby.
+# Every proof prints one line, and anything but PASS fails the target unless
+# the proof is named in KNOWN_ISSUES.
+FORMAL_PROOFS :=
+-include dv/formal/proofs.mk
+
+.PHONY: formal
+formal: $(addprefix formal-,$(FORMAL_PROOFS))
+	@failed=0; for proof in $(FORMAL_PROOFS); do \
+	  line=$$(cat $(BUILD)/formal/$$proof.verdict 2>/dev/null || echo "$$proof no verdict"); \
+	  echo "$$line"; \
+	  if ! echo "$$line" | grep -qw PASS; then \
+	    case " $(KNOWN_ISSUES) " in \
+	      *" $$proof "*) echo "known issue, still failing: $$proof" ;; \
+	      *) failed=$$((failed + 1)) ;; \
+	    esac; \
+	  fi; \
+	done; echo "formal: $(words $(FORMAL_PROOFS)) proofs, $$failed failed"; [ $$failed -eq 0 ]
+
+formal-%:
+	@dv/formal/run_proof.sh $* $(BUILD)/formal
+
+# -----------------------------------------------------------------------------
 # Models
 # -----------------------------------------------------------------------------
 model:

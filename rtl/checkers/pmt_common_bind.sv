@@ -3,11 +3,14 @@
 // =============================================================================
 
 bind pmt_async_fifo pmt_async_fifo_checker #(
-    .WIDTH(WIDTH)
+    .WIDTH     (WIDTH),
+    .DEPTH_LOG2(DEPTH_LOG2)
 ) u_checker (
     .wr_clk     (wr_clk),
     .wr_reset   (wr_reset),
+    .wr_valid   (wr_valid),
     .wr_ready   (wr_ready),
+    .wr_data    (wr_data),
     .wr_in_reset(wr_in_reset),
     .rd_clk     (rd_clk),
     .rd_reset   (rd_reset),
@@ -23,7 +26,9 @@ bind pmt_sync_fifo pmt_sync_fifo_checker #(
 ) u_checker (
     .clk      (clk),
     .reset    (reset),
+    .in_valid (in_valid),
     .in_ready (in_ready),
+    .in_data  (in_data),
     .out_valid(out_valid),
     .out_ready(out_ready),
     .out_data (out_data),
@@ -43,12 +48,23 @@ bind pmt_ecc_ram pmt_ecc_ram_checker #(
     .scrub_write  (scrub_write)
 );
 
+bind pmt_ecc_ram pmt_secded_checker #(
+    .DATA_W(DATA_W)
+) u_secded_checker (
+    .clk         (clk),
+    .reset       (reset),
+    .write_enable(write_enable),
+    .write_data  (write_data),
+    .write_code  (write_code)
+);
+
 bind pmt_rr_arb pmt_rr_arb_checker #(
     .N(N)
 ) u_checker (
     .clk    (clk),
     .reset  (reset),
     .request(request),
+    .accept (accept),
     .grant  (grant)
 );
 
