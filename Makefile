@@ -91,8 +91,9 @@ export RUN_ID
 test_size   = $(SIZE_$(or $($(1)_SIZE),reduced))
 test_rtl    = $(or $($(1)_RTL),rtl/pmt_common.f rtl/pmt_common_checkers.f)
 test_opt    = $(or $($(1)_OPT),$(if $(filter $(UNOPTIMIZED_TOPS),$($(1)_TOP)),-O0,-Os))
+test_cover  = $(if $(filter $(1),$(UNCOVERED_TESTS)),0,$(COVERAGE))
 test_inputs = "$($(1)_TOP)" "$(call test_size,$(1))" "$(call test_rtl,$(1))" "$($(1)_FILES)" "$($(1)_PARAMS)" \
-              "$(call test_opt,$(1))" "$(COVERAGE)"
+              "$(call test_opt,$(1))" "$(call test_cover,$(1))"
 
 # NAME_OPT sets the optimization of a test's C++ (-Os by default). The
 # testbenches below compile at -O0, which takes a third of the compile time of
@@ -107,7 +108,11 @@ COVERAGE ?= 0
 ifneq ($(filter coverage,$(MAKECMDGOALS)),)
 COVERAGE := 1
 endif
-export COVERAGE
+
+# Tests named in a test row of the coverage exclusions always build without
+# coverage and give no coverage file
+COVERAGE_EXCLUSIONS := dv/coverage/exclusions.tsv
+UNCOVERED_TESTS     := $(shell awk -F'\t' '$$1 == "test" {print $$2}' $(COVERAGE_EXCLUSIONS))
 
 define test_build
 ifeq ($(filter python:%,$($(1)_TOP)),)
@@ -119,11 +124,13 @@ endef
 $(foreach test,$(TOP_TESTS) $(UNIT_TESTS),$(eval $(call test_build,$(test))))
 
 build-%:
-	@SIM_OPT=$(call test_opt,$(BUILD_TEST)) dv/run_test.sh --build $(BUILD_TEST) $* "$($(BUILD_TEST)_TOP)" "$(call test_size,$(BUILD_TEST))" \
+	@SIM_OPT=$(call test_opt,$(BUILD_TEST)) COVERAGE=$(call test_cover,$(BUILD_TEST)) \
+	  dv/run_test.sh --build $(BUILD_TEST) $* "$($(BUILD_TEST)_TOP)" "$(call test_size,$(BUILD_TEST))" \
 	  "$(call test_rtl,$(BUILD_TEST))" "$($(BUILD_TEST)_FILES)" "" "" "$($(BUILD_TEST)_PARAMS)"
 
 test-%:
-	@BUILD=$(BUILD)/test/$*; export BUILD; SIM_OPT=$(call test_opt,$*) dv/run_test.sh $* "$($*_KEY)" "$($*_TOP)" "$(call test_size,$*)" \
+	@BUILD=$(BUILD)/test/$*; export BUILD; SIM_OPT=$(call test_opt,$*) COVERAGE=$(call test_cover,$*) \
+	  dv/run_test.sh $* "$($*_KEY)" "$($*_TOP)" "$(call test_size,$*)" \
 	  "$(call test_rtl,$*)" "$($*_FILES)" "$($*_PRE)" "$($*_ARGS)" "$($*_PARAMS)"
 
 # The runner always exits 0 and leaves its verdict in the result file, so the
@@ -137,7 +144,6 @@ test: $(addprefix test-,$(TESTS))
 # The instrumented run of the test list gives the verdicts, and the coverage
 # files of the passing tests are merged and held to 90 % of lines and branches
 # per unit and to every cover point, less the listed exclusions.
-COVERAGE_EXCLUSIONS := dv/coverage/exclusions.tsv
 SIM_TESTS = $(foreach test,$(TESTS),$(if $(filter python:%,$($(test)_TOP)),,$(test)))
 
 .PHONY: coverage

@@ -8,7 +8,7 @@
 # run on its own builds it first. A run leaves PASS or FAIL in
 # build/test/NAME/result, the kind of failure in reason and the input, build
 # and run seconds in time. The build leaves its CPU time in build/obj/KEY/cpu
-# (second line, user and system). TEST_TIMEOUT sets the wall-clock limit of a
+# and the run its own in build/test/NAME/cpu (second line, user and system). TEST_TIMEOUT sets the wall-clock limit of a
 # run, SIM_OPT the optimization of the model's C++ (-Os unless given), and
 # COVERAGE=1 builds with line, branch and covergroup coverage, which the run
 # writes to build/test/NAME/coverage.dat.
@@ -44,6 +44,7 @@ build() {
   for list in $lists; do flist+=(-f "$list"); done
   [[ "${MAKEFLAGS:-}" == *jobserver* ]] || options+=(-j "${BUILD_JOBS:-2}")
   command -v ccache > /dev/null && options+=(OBJCACHE=ccache)
+  [ "${SIM_PCH:-1}" = 0 ] && options+=(VK_PCH_I_FAST= VK_PCH_I_SLOW=)
   mkdir -p "$obj"
   (
     flock 9
@@ -123,8 +124,13 @@ if [ ! -f "$obj/built.$run" ]; then
 fi
 
 run_started=$SECONDS
-timeout "$timeout" "$obj/sim" +verilator+rand+reset+2 +verilator+seed+7 +verilator+coverage+file+"$dir/coverage.dat" \
-  $args > "$dir/run.log" 2>&1
+(
+  timeout "$timeout" "$obj/sim" +verilator+rand+reset+2 +verilator+seed+7 +verilator+coverage+file+"$dir/coverage.dat" \
+    $args > "$dir/run.log" 2>&1
+  status=$?
+  times > "$dir/cpu"
+  exit $status
+)
 status=$?
 [ $status -eq 0 ] || run_failure $status
 if grep -q "TEST FAILED" "$dir/run.log" || ! grep -q "TEST PASSED" "$dir/run.log"; then

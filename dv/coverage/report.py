@@ -36,13 +36,14 @@ def fail(message):
 #   line      FILE       SOURCE TEXT  every line of FILE whose text (stripped) is TEXT
 #   function  FILE       SOURCE TEXT  from each such line to its endfunction
 #   cover     GROUP.POINT.BIN  -      one cover bin
+#   test      TEST      -            a test built without coverage
 def read_exclusions(path):
     rows = []
     for number, text in enumerate(Path(path).read_text().splitlines(), 1):
         if not text.strip() or text.startswith("#"):
             continue
         fields = text.split("\t")
-        if len(fields) != 4 or fields[0] not in ("path", "line", "function", "cover") or not fields[3].strip():
+        if len(fields) != 4 or fields[0] not in ("path", "line", "function", "cover", "test") or not fields[3].strip():
             fail(f"{path}:{number}: unparsed exclusion row (kind, where, text, reason)")
         rows.append({"kind": fields[0], "where": fields[1], "text": fields[2].strip(),
                      "reason": fields[3].strip(), "row": number, "used": 0})
@@ -72,9 +73,14 @@ def excluded_lines(rows):
 # -----------------------------------------------------------------------------
 # Merge and parse
 # -----------------------------------------------------------------------------
-def merge(tests, build):
+def merge(tests, build, rows):
+    uncovered = {row["where"]: row for row in rows if row["kind"] == "test"}
     files = []
     for test in tests:
+        if test in uncovered:
+            uncovered[test]["used"] += 1
+            print(f"coverage: {test} is built without coverage, so it gives no coverage file")
+            continue
         result = build / "test" / test / "result"
         data = build / "test" / test / "coverage.dat"
         if not result.is_file():
@@ -190,7 +196,7 @@ def main():
 
     rows = read_exclusions(options.exclusions)
     lines_out = excluded_lines(rows)
-    merged, merged_files = merge(options.tests, build)
+    merged, merged_files = merge(options.tests, build, rows)
     points = read_points(merged)
 
     line_hits, branch_hits = code_coverage(points, rows, lines_out)
