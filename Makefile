@@ -90,16 +90,25 @@ export RUN_ID
 # because theirs are the longest builds and runs.
 test_size   = $(SIZE_$(or $($(1)_SIZE),reduced))
 test_rtl    = $(or $($(1)_RTL),rtl/pmt_common.f rtl/pmt_common_checkers.f)
-test_opt    = $(or $($(1)_OPT),$(if $(filter $(UNOPTIMIZED_TOPS),$($(1)_TOP)),-O0,-Os))
+test_opt    = $(or $($(1)_OPT),$(if $(filter $(UNOPTIMIZED_TOPS),$($(1)_TOP)),-O0,-O1))
+test_pch    = $(if $(filter $(PCH_TOPS),$($(1)_TOP)),1,0)
 test_cover  = $(if $(filter $(1),$(UNCOVERED_TESTS)),0,$(COVERAGE))
 test_inputs = "$($(1)_TOP)" "$(call test_size,$(1))" "$(call test_rtl,$(1))" "$($(1)_FILES)" "$($(1)_PARAMS)" \
               "$(call test_opt,$(1))" "$(call test_cover,$(1))"
 
-# NAME_OPT sets the optimization of a test's C++ (-Os by default). The
-# testbenches below compile at -O0, which takes a third of the compile time of
-# -Os, while their runs stay within seconds. The pmt_sb1 testbench is not one
-# of them, because at -O0 a run takes thirty times as long.
+# NAME_OPT sets the optimization of the fast-path C++ of a test (-O1 by
+# default), and Verilator leaves the slow path at -O0. At -Os the pmt_top build
+# takes 40 % more CPU than at -O1, and its runs are no shorter. The testbenches
+# below compile at -O0, which takes a third of the compile time, while their
+# runs stay within seconds. The pmt_sb1 testbench is not one of them, because
+# at -O0 a run takes thirty times as long.
 UNOPTIMIZED_TOPS := tb_nrm tb_nrm_no_zero_dm
+
+# Only the pmt_top testbenches compile with Verilator's precompiled header.
+# Its bytes differ from build to build, so ccache never serves a file that
+# includes it. Without it a unit build costs a fifth more, but a mutant build
+# finds every unchanged file of its testbench in the cache.
+PCH_TOPS := tb_pmt_top tb_throughput
 
 # COVERAGE=1 builds every test with line, branch and covergroup coverage. The
 # coverage target sets it, so that one instrumented run of the list gives both
@@ -124,12 +133,13 @@ endef
 $(foreach test,$(TOP_TESTS) $(UNIT_TESTS),$(eval $(call test_build,$(test))))
 
 build-%:
-	@SIM_OPT=$(call test_opt,$(BUILD_TEST)) COVERAGE=$(call test_cover,$(BUILD_TEST)) \
+	@SIM_OPT=$(call test_opt,$(BUILD_TEST)) SIM_PCH=$(call test_pch,$(BUILD_TEST)) \
+	  COVERAGE=$(call test_cover,$(BUILD_TEST)) \
 	  dv/run_test.sh --build $(BUILD_TEST) $* "$($(BUILD_TEST)_TOP)" "$(call test_size,$(BUILD_TEST))" \
 	  "$(call test_rtl,$(BUILD_TEST))" "$($(BUILD_TEST)_FILES)" "" "" "$($(BUILD_TEST)_PARAMS)"
 
 test-%:
-	@BUILD=$(BUILD)/test/$*; export BUILD; SIM_OPT=$(call test_opt,$*) COVERAGE=$(call test_cover,$*) \
+	@BUILD=$(BUILD)/test/$*; export BUILD; SIM_OPT=$(call test_opt,$*) SIM_PCH=$(call test_pch,$*) COVERAGE=$(call test_cover,$*) \
 	  dv/run_test.sh $* "$($*_KEY)" "$($*_TOP)" "$(call test_size,$*)" \
 	  "$(call test_rtl,$*)" "$($*_FILES)" "$($*_PRE)" "$($*_ARGS)" "$($*_PARAMS)"
 
@@ -167,8 +177,9 @@ MUTANTS := $(strip \
   $(foreach unit,$(MUTANT_FIRST),$(foreach row,$(MUTANT_ROWS),$(if $(filter $(unit),$(call mutant_field,$(row),2)),$(call mutant_field,$(row),1)))) \
   $(foreach row,$(MUTANT_ROWS),$(if $(filter $(MUTANT_FIRST),$(call mutant_field,$(row),2)),,$(call mutant_field,$(row),1))))
 
-# A mutant starts once its test has been built from the unchanged tree, so that
-# its own build finds the runtime objects in the compiler cache
+# A mutant starts once its test has been built from the unchanged tree, with
+# the same coverage setting, so that its own build finds every file that the
+# fault leaves alone in the compiler cache
 $(foreach row,$(MUTANT_ROWS),$(eval mutant-$(call mutant_field,$(row),1): build-$$($(call mutant_field,$(row),3)_KEY)))
 
 .PHONY: mutants
@@ -176,7 +187,7 @@ mutants: $(addprefix mutant-,$(MUTANTS))
 	@dv/mutants/summarize.sh $(MUTANT_TABLE) "$(KNOWN_ISSUES)"
 
 mutant-%:
-	@dv/mutants/run_mutant.sh $*
+	@COVERAGE=$(COVERAGE) dv/mutants/run_mutant.sh $*
 
 # -----------------------------------------------------------------------------
 # Elaboration

@@ -8,10 +8,11 @@
 # run on its own builds it first. A run leaves PASS or FAIL in
 # build/test/NAME/result, the kind of failure in reason and the input, build
 # and run seconds in time. The build leaves its CPU time in build/obj/KEY/cpu
-# and the run its own in build/test/NAME/cpu (second line, user and system). TEST_TIMEOUT sets the wall-clock limit of a
-# run, SIM_OPT the optimization of the model's C++ (-Os unless given), and
-# COVERAGE=1 builds with line, branch and covergroup coverage, which the run
-# writes to build/test/NAME/coverage.dat.
+# and the run its own in build/test/NAME/cpu (second line, user and system).
+# TEST_TIMEOUT sets the wall-clock limit of a run, SIM_OPT the optimization of
+# the model's C++ (-O1 unless given), SIM_PCH=0 builds without the precompiled
+# header, and COVERAGE=1 builds with line, branch and covergroup coverage,
+# which the run writes to build/test/NAME/coverage.dat.
 set -u
 build_only=0
 if [ "$1" = --build ]; then
@@ -21,7 +22,7 @@ fi
 name=$1 key=$2 top=$3 defines=$4 lists=$5 files=$6 pre=$7 args=$8 params=${9:-}
 run=${RUN_ID:-$$}
 timeout=${TEST_TIMEOUT:-600}
-opt=${SIM_OPT:--Os}
+opt=${SIM_OPT:--O1}
 coverage=${COVERAGE:-0}
 
 coverage_flags=
@@ -37,8 +38,8 @@ obj=build/obj/$key
 # -----------------------------------------------------------------------------
 # The C++ compile joins the jobserver of the calling make when there is one.
 # ccache, where it is installed, serves the Verilator runtime objects that every
-# build compiles alike. It rarely serves a model file, because those include a
-# precompiled header whose bytes differ from build to build.
+# build compiles alike. It serves a model file only in a build without the
+# precompiled header, whose bytes differ from build to build.
 build() {
   local flist=() options=(OPT_FAST="$opt")
   for list in $lists; do flist+=(-f "$list"); done
