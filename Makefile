@@ -139,7 +139,8 @@ build-%:
 	  "$(call test_rtl,$(BUILD_TEST))" "$($(BUILD_TEST)_FILES)" "" "" "$($(BUILD_TEST)_PARAMS)"
 
 test-%:
-	@BUILD=$(BUILD)/test/$*; export BUILD; SIM_OPT=$(call test_opt,$*) SIM_PCH=$(call test_pch,$*) COVERAGE=$(call test_cover,$*) \
+	@BUILD=$(BUILD)/test/$*; export BUILD; \
+	  SIM_OPT=$(call test_opt,$*) SIM_PCH=$(call test_pch,$*) COVERAGE=$(call test_cover,$*) \
 	  dv/run_test.sh $* "$($*_KEY)" "$($*_TOP)" "$(call test_size,$*)" \
 	  "$(call test_rtl,$*)" "$($*_FILES)" "$($*_PRE)" "$($*_ARGS)" "$($*_PARAMS)"
 
