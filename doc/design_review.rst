@@ -18,8 +18,10 @@ kept. The second review's cases were found by reading and were not run when they
 ===========
 
 Rows DR-1 to DR-17 come from the first review and rows DR-18 to DR-22 from the second. Rows DR-23 to DR-26
-were found while the coincidence unit, the table copies and the bank locks were designed and tested, and rows
-DR-27 to DR-29 while the sensitivity loss and the top-level fault runs were worked through. Each of these was
+were found while the coincidence unit, the table copies and the bank locks were designed and tested, rows
+DR-27 to DR-29 while the sensitivity loss and the top-level fault runs were worked through, rows DR-30 to
+DR-34 in a review of the landed RTL and the plan, and rows DR-35 to DR-39 while the units were sized for
+layout and the trigger rule was rebuilt. Each of these was
 shown with a failing case. The findings are
 listed in the following table. The test column names the make target or test that covers the
 finding, as run on the design in this repository. A finding whose covering test does not exist yet says so.
@@ -36,7 +38,7 @@ finding, as run on the design in this repository. A finding whose covering test 
    * - DR-1
      - One lost packet of spectrum 100, then 116 arrives: the slide releases 100-115 at once and 116 reuses a buffer that normalization has not read.
      - serious
-     - Slot state is kept apart from storage. Buffers come from a shared pool with a free list and return only after pmt_nrm has read the spectrum, and pmt_nrm reads two channels per cycle.
+     - Slot state is kept apart from storage. Buffers come from a shared pool, each with a held bit, and are released only after pmt_nrm has read the spectrum, and pmt_nrm reads two channels per cycle.
      - rob_dr1_reduced, rob_dr1_throughput, nrm_spectra (buffer returned after its last read), Murphi pipeline model (make model)
    * - DR-2
      - A loss burst of 64 spectra puts the next packet outside the window, the timeout never fires and no slot leaves again.
@@ -156,8 +158,8 @@ finding, as run on the design in this repository. A finding whose covering test 
    * - DR-25
      - A double-bit error in a reorder free-list or queue entry leaves a corrupted buffer number in use, so a later spectrum overwrites a buffer that another slot still holds.
      - serious
-     - The entry is dropped and its buffer quarantined. A second protected copy of each queue entry's beam lets the slot still leave once, flagged. The drop is counted (QUARANTINE) and logged. Quarantined buffers return at a pool rebuild, in the first cycle in which no buffer is held, counted (POOL_REBUILD) and logged.
-     - rob_ecc_reduced, rob_ecc_both, top_ecc_reorder, Murphi protocol model (one lost entry per run, without the rebuild, make model)
+     - The free list is gone (DR-32). A queue entry has a second protected copy holding its beam and buffer, so a damaged entry is dropped, its buffer released and its slot leaves once, flagged, counted (QUEUE_ERROR) and logged.
+     - rob_ecc_reduced, rob_ecc_both, top_ecc_reorder, top_queue_faults, Murphi protocol model (make model)
    * - DR-26
      - A coincidence-map word cleared after reset carries block 0, which reads as newer than any block at or above 2^26, so marks near the sequence wrap are thrown away.
      - minor
@@ -171,10 +173,60 @@ finding, as run on the design in this repository. A finding whose covering test 
    * - DR-28
      - A continuation never triggers (DR-24), so a real pulse whose cluster opens as the continuation of a vetoed cluster, or whose head cluster stayed below trigger_threshold, gets no trigger message. top_pulses (beam 0, spectrum 275) and top_loss (beam 3) show it against the model.
      - serious
-     - None yet. A candidate fix is to let pmt_cnd suppress the offer of a continuation only when its peak S/N does not exceed that of the closed cluster it continues.
-     - none (the model and RTL agree on the present rule)
+     - Replaced by the chain rule of DR-30 and DR-31. top_loss beam 3 now gets its messages. In top_pulses the record of beam 0 at spectrum 275 (peak 288) is vetoed on its own count, because that case places pulses in all four beams in the same cells, so no message is due there under any rule.
+     - top_loss, top_pulses, coi_chain
    * - DR-29
      - Several ECC corrections reported in one cycle by the RAMs of one unit reach the register block as one, so ECC_CORRECTED undercounts.
      - minor
-     - pmt_rob, pmt_nrm and pmt_box pass their reports through a queue that forwards one per cycle. pmt_sb1, pmt_sb2 and pmt_coi still forward one report per cycle without a queue.
-     - common_scrub_report, top_ecc_scrub_control
+     - The scrub port carries counts. Every unit adds up the reports of a cycle into a registered count, and the register block adds the count, so no report waits in a queue and none is lost.
+     - common_scrub_report, sb1_tile_scrub (32 corrections in one cycle), sb2_accumulator_scrub, sb2_cache_scrub, coi_decide, top_ecc_scrub_control
+   * - DR-30
+     - Interference vetoed at its head (S/N 30) in beam 0 leaves a tail two blocks long. It opens continuation C1 (S/N 9, not offered) and then C2 of C1 (S/N 8.5), whose peak cell only beam 0 marks. A rule that looks one link back, or that measures the span from the head's end alone, lets C2 trigger, since C2 lies at least 65 samples past the head's end.
+     - serious
+     - pmt_cnd links each continuation to its parent and gives every record a chain number. pmt_coi keeps a chain table (64 entries per beam, SECDED RAM) with the head's outcome (settled when triggered, held off, vetoed or COUNT_UNKNOWN), peak S/N and end. A continuation is suppressed while its peak lies within the chain's end plus 64 samples and its S/N does not exceed the head's, and a suppressed continuation moves the chain's end to its own (Coincidence section 3.5).
+     - coi_chain, coi_decide, top_coi_boundary
+   * - DR-31
+     - Vetoed interference at S/N 40 in beam 3, then a real pulse at S/N 12 one block later in overlapping trials, opens as a continuation and gets no trigger.
+     - serious
+     - A continuation beyond the chain's span, or stronger than its head, is judged on its own and becomes the chain's reference. A weak head's tail that crosses trigger_threshold triggers once.
+     - coi_chain, coi_decide, top_loss
+   * - DR-32
+     - A sweep that returns a quarantined reorder buffer once no slot refers to it races a buffer taken at a header whose slot is written only at the end of the frame, and a buffer lost with a damaged free-list word cannot be identified at all. Under uninterrupted input a pool rebuild never happens.
+     - serious
+     - A held bit per buffer, set at the take and cleared only by an explicit release (packet not placed, pmt_nrm done with the buffer, or a dropped queue entry with a readable copy), allocation by a two-stage find-first over the bitmap, and the buffer number mirrored in the queue copy. An entry lost in both copies is repaired once the queue has drained past it, so only its slot is lost. The lost-beam timeout was not used for that case, because a beam that keeps receiving packets never times out.
+     - rob_ecc_reduced, rob_ecc_both, rob_log_stall, top_queue_faults (12 queue errors at the full-load pace, no overrun), top_queue_both, top_overrun, bound SVA on ownership, Murphi protocol and pipeline models (make model). No formal proof of ownership yet.
+   * - DR-33
+     - CI at 99 CPU-minutes needs at least 50 minutes on a two-core machine before the new tests, and coverage run as a second pass of the test list adds as much again, close to the two-hour limit of a CI run.
+     - serious
+     - The test list runs once, instrumented for coverage (make coverage). The pmt_top builds dominate the CPU time. The two-core figure is listed under the README's known issues.
+     - .ci/run (eight cores); the two-core figure is estimated from measured CPU time, not run
+   * - DR-34
+     - Units laid out one by one with only the top's port delays leave every unit port without minimum and maximum delays, and paths between units are never timed.
+     - serious
+     - One unit SDC gives every unit port minimum and maximum delays from a written boundary budget (40 % of the period for the driver, 60 % for the receiver), and make synth lists every unit-to-unit signal that is combinational on both sides. The register block now registers every unit's log and count port, and pmt_rob drives commit_passed from a flop. The other pairs are listed in the README.
+     - make synth-unit, make synth (boundary table)
+   * - DR-35
+     - make synth treated RAM wrappers of 4,096 bits or less as black boxes, although the layout flow maps them to flops, which hid about 290,000 cells of pmt_sb2 (its 32 window caches).
+     - medium
+     - Wrappers up to 4,096 bits are mapped to flops in make synth and make synth-unit.
+     - make synth-unit UNIT=pmt_sb2
+   * - DR-36
+     - At the reduced size pmt_sb1 was 250,898 cells and pmt_sb2 149,772 against the 50,000-cell layout budget, because each lane decoded a whole 266-bit tile word and the accumulators were flops.
+     - serious
+     - Tile beats are encoded once and each lane decodes one 32-bit granule (pmt_ecc_ram_granule), the accumulators and the window cache sit in granule-coded RAMs. Now 112,424 and 60,175 cells, still over the budget.
+     - sb1_*, sb2_*, perf_throughput, top_ecc_tile, top_ecc_window, make synth-unit
+   * - DR-37
+     - m_axi_dram_wready reached spectrum.ready through two gate levels (184 ps of slack against 375 ps), and the configuration port reached the baseline shifter of pmt_box in the same cycle (310 ps).
+     - serious
+     - A two-entry stage sits between the spectrum stream and W, and the baseline shift is registered with the trial totals.
+     - mem_*, perf_throughput, box_*, make synth-unit UNIT=pmt_mem (494 ps)
+   * - DR-38
+     - A top-level queue fault was written one cycle before the staged RAM write of its push, which overwrote it, so no entry was dropped and top_ecc_reorder compared the wrong expectation.
+     - minor (testbench)
+     - The testbench writes the error after the staged write, as the Memories part of the specification now states.
+     - top_ecc_reorder, top_queue_faults, top_queue_both
+   * - DR-39
+     - A chain that lives for more than 64 records of its beam loses its chain-table entry, so its tail is judged on its own.
+     - minor
+     - None yet. Keying each entry by its parent's record number would keep it, at the cost of a specification and model change.
+     - none
