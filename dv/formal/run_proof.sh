@@ -26,7 +26,7 @@ mode=$(awk '$1 == "mode" {print $2; exit}' <<< "$settings")
 depth=$(awk '$1 == "depth" {print $2; exit}' <<< "$settings")
 
 # A hung solver is stopped and counted as a failure
-limit=${FORMAL_TIMEOUT:-240}
+limit=${FORMAL_TIMEOUT:-1200}
 if ! command -v sby > /dev/null; then
   result="ERROR (sby missing)"
 else

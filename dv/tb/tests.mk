@@ -566,13 +566,6 @@ top_queue_both_PRE   := $(TB_CASES) dv/tests/cases/top_queue_both/case.json $(ca
 top_queue_both_ARGS  := +test=stream +case=$(call TB_DIR,top_queue_both) +truncated_count=0 +seed=66 \
                         +lpddr5_seed=66 +lpddr5_stall=20
 
-# Known issue: top_pulses and top_ring_full read triggers_held_off of pmt_coi
-# as 0 where the model counts the suppressed continuations that were also
-# vetoed (2 on beams 0, 1 and 3, and 1 on every beam). The unit now counts
-# them as the coincidence specification says, but neither case has been run
-# at the top level since.
-KNOWN_ISSUES += top_pulses top_ring_full
-
 # -----------------------------------------------------------------------------
 # Host ring full
 # -----------------------------------------------------------------------------

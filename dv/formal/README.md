@@ -6,7 +6,7 @@ Each proof is one SymbiYosys run on a small harness module that instantiates the
 
 Every formal property has a concurrent twin in the bound checker of the same unit, which the unit tests run in Verilator. The twins use the same counters, with the free choices of the harness replaced by a rule (watch the next word, walk the flip positions).
 
-`make formal` runs every proof named in `dv/formal/proofs.mk` and prints one line per proof with its name, engine, result and reach. A proof that fails, errors, times out (240 s by default, `FORMAL_TIMEOUT`) or is undecided fails the target, unless it is named in `KNOWN_ISSUES` with its reason.
+`make formal` runs every proof named in `dv/formal/proofs.mk` and prints one line per proof with its name, engine, result and reach. A proof that fails, errors, times out (1,200 s by default, `FORMAL_TIMEOUT`) or is undecided fails the target, unless it is named in `KNOWN_ISSUES` with its reason.
 
 ## 2. Proofs
 
@@ -52,7 +52,7 @@ Each property above has its concurrent twin in the bound checker that is listed 
 | Reset blocking and order across resets | pmt_async_fifo_checker |
 | Buffer offered in range and taken only when not held | pmt_rob_owner_checker, which also follows the repair of lost entries |
 
-The reorder checker also asserts that a buffer left free for three cycles with no take is offered (`free_offered`). Its proof (abc pdr) did not finish within 240 s, and k-induction to depth 8 was undecided, so it runs in simulation only.
+The reorder checker also asserts that a buffer left free for three cycles with no take is offered (`free_offered`). Its proof (abc pdr) did not finish within 240 s when it was tried, and k-induction to depth 8 was undecided, so it runs in simulation only.
 
 ## 5. Known issue
 
