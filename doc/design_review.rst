@@ -198,8 +198,8 @@ finding, as run on the design in this repository. A finding whose covering test 
    * - DR-33
      - CI at 99 CPU-minutes needs at least 50 minutes on a two-core machine before the new tests, and coverage run as a second pass of the test list adds as much again, close to the two-hour limit of a CI run.
      - serious
-     - The test list runs once, instrumented for coverage (make coverage). The pmt_top builds dominate the CPU time. The two-core figure is listed under the README's known issues.
-     - .ci/run (eight cores); the two-core figure is estimated from measured CPU time, not run
+     - The test list runs once, instrumented for coverage (make coverage). The two build-option pmt_top tests are built without coverage, tests compile at -O1, unit testbenches build without the precompiled header so that mutant builds reuse cached objects. The eight-core run takes 23.6 minutes and 182 CPU-minutes, so two cores need at least 91 minutes, still past the 80-minute aim (README known issues).
+     - .ci/run on eight cores; not timed on two cores
    * - DR-34
      - Units laid out one by one with only the top's port delays leave every unit port without minimum and maximum delays, and paths between units are never timed.
      - serious

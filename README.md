@@ -128,24 +128,44 @@ after this integration.
 | Target (requirements) | Required | Measured | Command |
 |---|---|---|---|
 | Throughput at full load through pmt_top: LPDDR5 model with 200 ns latency and random stalls, random host backpressure, no testbench write into design state | no spectrum dropped, stage 2 under 70 % busy | PASS at commit 31eeec2 (before the restructuring of this integration): stage 2 busy 64.0 % (815,258 of 1,273,639 cycles of the MEASURE registers), 0 spectra dropped (OVERRUN), 82 of 82 records and 13 of 13 trigger messages matched to the model, 80 counters equal; 1,474,560 MAC beats, 46 minutes of simulation | `make test-top_full_load` |
-| Stage 2 busy at full load, throughput testbench | under 70 % | 66.1 % (token to last fine sample, 4 beam-blocks at the throughput size, warm DRAM start), no spectrum dropped | `make test-perf_throughput` |
-| Stage 1 time per beam-block at the widest band (885-1,500 MHz) | within the block period | 39,506 cycles mean of 52,428.8 (75 %), longest 40,485, no overrun | `make test-perf_throughput` |
+| Stage 2 busy at full load, throughput testbench | under 70 % | 66.1 % (token to last fine sample, 4 beam-blocks at the throughput size, warm DRAM start), no spectrum dropped, pool peak 3 of 68 | `make test-perf_throughput` |
+| Stage 1 time per beam-block at the widest band (885-1,500 MHz) | within the block period | 39,499 cycles mean of 52,428.8 (75 %), longest 40,437, no overrun | `make test-perf_throughput` |
 | Sensitivity: pulses reaching 90 % of the brute-force S/N | at least 90 % of 200 | 92.5 % (185 of 200) at the full per-beam size on the reference model at its default spacing, hold_limit 2, commit 31eeec2 (the detection arithmetic is unchanged since). 15 misses printed: 12 width-1 or width-2 pulses that lose up to 22 % in the dedispersion tree, 3 whose brute-force S/N is below the candidate threshold | `make sensitivity` |
-| Robustness: extra candidates above 7 sigma, 1 % loss plus bursts up to 64 | at most 2 over 20 seeds | ROBUSTNESS_FIGURE | `make robustness` |
-| Robustness seeds 1 and 2 through the RTL | record for record against the model | both matched at the full-load pace (earlier state) | `make robustness-rtl` |
-| Latency of the trigger | within 20 ms | LATENCY_FIGURE | `make latency` |
+| Robustness: extra candidates above 7 sigma, 1 % loss plus bursts up to 64 | at most 2 over 20 seeds | earlier state: 0, untouched beams identical in every field but the coincidence count and the vetoed, triggered and unknown-count flags (reduced size, 40 blocks per seed, records from 5 sigma). Not run again after the trigger rule and reorder changes | `make robustness` |
+| Robustness seeds 1 and 2 through the RTL | record for record against the model | earlier state: both matched at the full-load pace, 5 and 6 records, 84 and 81 counters equal. Not run again | `make robustness-rtl` |
+| Latency of the trigger | within 20 ms | 11.36 ms at the worst position: fill 8.43 ms (simulated input scaled to the full chip's per-beam rate), processing 0.44 ms (simulated at the throughput size and full-load pace), 2.49 ms computed for the beam-blocks of the other 28 beams at the measured stage-2 spacing of 35,498 cycles (cold start) | `make latency` |
 | Delay tables against the cold-plasma law | (no target) | mean error 0.240 samples, 76.0 % of channels exact, worst 1 sample at full size; 0.272 samples, 72.8 %, worst 2 at the reduced size | `make test-tables_selftest` |
-| Coverage of lines and branches per unit, cover points | 90 % in every unit, every cover point | COVERAGE_FIGURE | `make coverage` |
-| Formal proofs | proved at small sizes | FORMAL_FIGURE | `make formal` |
-| Mutants (one-line RTL faults, half in control logic) | all killed, at most two waived | MUTANT_FIGURE | `make mutants` |
-| CI time (.ci/run) | half an hour on eight cores, within 80 minutes on two | CI_FIGURE | `.ci/run` |
-| Cells per unit at the reduced size, after buffering | at most 50,000 per unit | UNIT_TABLE | `make synth-unit` |
+| Coverage of lines and branches per unit, cover points | 90 % in every unit, every cover point | every unit over 90 %: lines 99.2 % and branches 98.3 % over the design, lowest pmt_dma with 94.4 % of lines and 93.0 % of branches; 110 of 135 cover points hit, the other 25 excluded with their reasons; the two build-option tests are built without coverage (see the per-unit table below) | `make coverage` |
+| Formal proofs | proved at small sizes | 11 proofs: 9 unbounded (abc pdr) for SECDED at 13, 32 and 64 data bits with zero, one and two flipped bits, the FIFO at depths 2 and 3, the round-robin arbiter, pmt_dma's record input never stalled, the outstanding-read limit of a read port and reorder buffer ownership; the asynchronous FIFO bounded to 40 steps with the clocks one edge apart; the asynchronous FIFO with the clocks two edges apart fails (known issue) | `make formal` |
+| Mutants (one-line RTL faults, half in control logic) | all killed, at most two waived | 33 rows: 31 killed, 2 waived with written reasons (M15, M35), none open. Rows whose lines moved were re-pointed; no rows were drawn on the files changed since the table was drawn | `make mutants` |
+| CI time (.ci/run) | half an hour on eight cores, within 80 minutes on two | 23.6 minutes on 8 cores from a clean clone with an empty HOME (make lint coverage elab mutants formal): 146 tests passed, coverage met, 11 proofs with the one listed known issue, 31 mutants killed and 2 waived; 182 CPU-minutes in all, so at least 91 minutes on two cores (not timed on two cores) | `.ci/run` |
+| Cells per unit at the reduced size, after buffering | at most 50,000 per unit | 3 of 11 units within: pmt_ing, pmt_dma and pmt_coi (table below) | `make synth-unit` |
 | Static timing of pmt_top at the reduced size, slow corner, 15 % margin | every path meets 400 MHz | every unit meets inside pmt_top, worst u_csr 537 ps and u_rob 548 ps, 114,727 buffers, at commit 31eeec2 with the synthesis scripts of this repository | `make synth-reduced` |
 | Static timing at full size, slow corner, 15 % margin | every path meets 400 MHz | earlier state: every unit met, worst slack 416 ps (pmt_rob). The run of this integration mapped and buffered the full size (144,604 buffers) but its timing step was not completed | `make synth-full` |
 | On-chip memory at full size, with check bits | about 75 Mbit (plan) | earlier state: 75.77 Mbit in RAM wrappers (boxcar history 60.82, reorder pool 5.01) | `make synth` |
-| Layout, unit by unit at the reduced size | routed, no DRC, no negative setup or hold slack at WC and BC | LAYOUT_FIGURE | `make pnr` |
+| Layout, unit by unit at the reduced size | routed, no DRC, no negative setup or hold slack at WC and BC | pmt_ing: every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC, 18,156 cells, 2,576 um2, 43 % utilization, 4.0 mW, in 65 minutes and 7.7 GB, at commit 66e9894 (pmt_ing is unchanged since). No other unit was laid out | `make pnr` |
 
-UNIT_NOTE
+The cells of each unit at the reduced size, after buffering, are listed in the following table (`make
+synth-unit`, RAM wrappers over 4,096 bits on macros, the rest in cells, 375 ps of slack required). Figures
+marked with a commit were measured on the branch of that unit's restructuring before integration, with the
+synthesis scripts of that branch, and were not measured again on the final tree.
+
+| Unit | Cells | Flops | Worst slack | Budget | Where measured |
+|---|---|---|---|---|---|
+| pmt_ing | 19,063 | 3,292 | 713 ps | within | commit 31eeec2 (unchanged since but for comments) |
+| pmt_rob | 68,837 | 7,881 | 522 ps | over | final RTL |
+| pmt_nrm | 55,013 | 5,092 | 499 ps | over | commit 31eeec2 (unchanged since but for comments, a checker and the shared inverse square root table) |
+| pmt_mem | 103,745 | 17,544 | 494 ps | over | commit 329608d |
+| pmt_sb1 | 112,424 | 10,255 | -266 ps | over | commit ca50d74; the failing path was taken off the tile-write path afterwards, not synthesized again |
+| pmt_sb2 | 60,175 | 2,987 | -53 ps | over | commit ca50d74; plan_table.active_bank to bank_busy, port to port |
+| pmt_box | 109,297 | 12,096 | 310 ps | over | its restructuring branch, before the baseline shift was registered, not synthesized again |
+| pmt_cnd | 63,164 | 5,500 | 856 ps | over | final RTL |
+| pmt_coi | 35,860 | 6,675 | 683 ps | within | final RTL |
+| pmt_dma | 31,096 | 5,260 | 416 ps | within | final RTL |
+| pmt_csr | 59,960 | 7,884 | 620 ps | over | final RTL |
+
+At commit 31eeec2 pmt_sb1 was 250,898 cells, pmt_sb2 149,772 (438,327 counting its small RAM wrappers as cells),
+pmt_box 126,789 and pmt_mem 101,539.
 
 The end-to-end tests (tests named top_*) replay frames written by scapy through pmt_top at the reduced size,
 with the LPDDR5 model, random host backpressure, random trigger backpressure and random register timing, and
@@ -179,7 +199,18 @@ Each line gives the issue and its reason.
   low until the old acknowledge dropped was tried and made the bounded proof with one edge apart fail, so the
   handshake needs a redesign in which the write pointer is cleared only while the read side is known to hold.
   The proof with one edge apart is bounded at 40 steps only.
-- Layout is not done for most units. UNIT_LAYOUT_NOTE
+- Only pmt_ing is laid out. Eight units are over the 50,000-cell budget of one layout run (table above):
+  pmt_sb1 by its lanes (62,916, 32 work-buffer wrappers with their own encoders and scrub registers) and the
+  writer's beat queue (29,855), pmt_box by its seven S/N lanes (57,145) and the flop history and output queue,
+  pmt_mem by the 32-entry queues of its two read ports (about 21,000 each) and its series writer (23,845),
+  pmt_rob by its window and the 68-entry queue in flops, pmt_cnd by the 16 cluster slots compared in parallel,
+  pmt_csr by its register file and counter banks, pmt_nrm by its statistics pipeline, and pmt_sb2 by its
+  summation. The next steps are in the design review (DR-36) and the specification: a per-trial inverse square
+  root in pmt_box (changes rounding, so the model and make sensitivity change with it), small RAM wrappers on
+  the platform's register-file macros for the queues of pmt_mem, pmt_box and pmt_sb1, and one wide RAM for the
+  sixteen work copies of pmt_sb1 that share an address. pmt_dma and pmt_coi are within the budget and were not
+  laid out for lack of time. Joining the laid-out units in one floorplan of pmt_top is not done. The netlist
+  runs (one top-level test on the synthesized netlist, and leaving reset from X in Icarus) were not done.
 - Static timing is an estimate before placement. `make synth` times the buffered netlist without wires and
   leaves out paths from the reset ports, which are buffered only in placement. The full-size timing of this
   integration was not completed.
@@ -192,11 +223,10 @@ Each line gives the issue and its reason.
 - The sensitivity figure rests on the reference model, which is bit-exact to the specification. top_pulses holds
   the RTL to the model with hold_limit 2 at the reduced size, and top_full_load holds it at the full per-beam
   size, but the 200-pulse set of `make sensitivity` was not run through the RTL.
-- top_pulses and top_ring_full are listed as known issues in dv/tb/tests.mk. Both failed only on
-  triggers_held_off for a suppressed continuation that was also vetoed, before the design was changed to count
-  it as the Coincidence specification says, and the list was not updated after the change was run (see the CI
-  result). In top_pulses the record of beam 0 at spectrum 275 (peak 288) gets no trigger message, because that
-  case places pulses in all four beams in the same cells, so it is vetoed on its own count.
+- In top_pulses the record of beam 0 at spectrum 275 (peak 288) still gets no trigger message. Under the
+  chain rule it is judged on its own and vetoed on its own count, because that case places pulses in all four
+  beams in the same cells. The model and the design agree; the case does not show a real pulse losing its
+  message.
 - A chain of continuations that lives for more than 64 records of its beam loses its chain-table entry, and its
   tail is then judged on its own (Coincidence specification section 3.5, design review row DR-39).
 - A queue entry lost in both copies is repaired once the reorder queue has drained past it, not through the
@@ -207,14 +237,16 @@ Each line gives the issue and its reason.
   never passes its writer nor falls more than the maximum delay behind it) and one AXI ID per client at the
   pmt_mem level. Their bound SVA checkers run in simulation. A buffer left free being offered within three
   cycles was not decided by the solvers and runs in simulation only.
-- 30 cover points are excluded with their reasons in dv/coverage/exclusions.tsv, 27 of them fault kinds that no
+- 25 cover points are excluded with their reasons in dv/coverage/exclusions.tsv, most of them fault kinds that no
   end-to-end case reaches yet (among them a bad IPv4 header checksum, a source MAC move, a DRAM configuration
   error, table loads that fail their seal, writes into an active table bank, a host write error and a rejected
   commit). Most are tested in the unit testbenches but not at the top level.
 - pmt_rob's and pmt_coi's unwritten log entries are counted (LOG_DROPPED per reorder beam, LOG_OVERFLOW for
   pmt_coi), but no top-level case drops a reorder log entry, because the register block serves the reorder log
   port far faster than any stimulus fills it. rob_log_stall tests it in the unit testbench.
-- CI_NOTE
+- CI on two cores was not timed. The eight-core run used 182 CPU-minutes, so a two-core machine needs at least
+  91 minutes, past the 80-minute aim though inside the two-hour limit of a CI run. The three pmt_top builds and
+  the top-level runs are the largest parts. A timed run with `taskset -c 0,1` and JOBS=2 is still to be done.
 - The statistics hold slows the baseline and variance of a trial with events in every block to one update in
   hold_limit + 1 blocks.
 - Flop arrays over 4,096 bits at full size: the zero-DM reciprocal table of pmt_nrm (a constant table of about
