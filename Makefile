@@ -278,13 +278,15 @@ synth-%:
 # pnr lays out the units one after another, smallest first, each in its own
 # run. PNR_UNITS picks one unit or a group, and PNR_TARGETS the flow stages
 # (synth floorplan for a quick check). A unit that fails does not stop the
-# ones after it, and the target fails at the end.
+# ones after it, and the target fails at the end. The flow's own makefile runs
+# with -j1, because under the job pool of this one it asks for the floorplan
+# SDC before the stage that writes it; its tools take NUM_CORES threads.
 PNR_UNITS   ?= pmt_ing pmt_dma pmt_coi pmt_nrm pmt_csr pmt_cnd pmt_rob pmt_mem pmt_box pmt_sb1 pmt_sb2
 PNR_TARGETS ?= finish
 
 pnr:
 	@status=0; for unit in $(PNR_UNITS); do \
-	  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk PMT_UNIT=$$unit \
+	  $(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk PMT_UNIT=$$unit \
 	    WORK_HOME=$(CURDIR)/$(BUILD)/pnr $(PNR_TARGETS) || status=1; \
 	  syn/pnr_check.sh $(BUILD)/pnr $$unit || status=1; \
 	done; exit $$status
