@@ -83,7 +83,7 @@ bind pmt_ecc_ram_mirror pmt_ecc_ram_mirror_checker #(
     .fix_address  (fix_address)
 );
 
-bind pmt_ecc_ram_granule pmt_ecc_ram_granule_checker #(
+bind pmt_ecc_ram_granule pmt_ecc_ram_checker #(
     .DEPTH(DEPTH)
 ) u_checker (
     .clk          (clk),
@@ -96,7 +96,7 @@ bind pmt_ecc_ram_granule pmt_ecc_ram_granule_checker #(
     .scrub_write  (fix_write)
 );
 
-bind pmt_ecc_ram_wide pmt_ecc_ram_granule_checker #(
+bind pmt_ecc_ram_wide pmt_ecc_ram_checker #(
     .DEPTH(DEPTH)
 ) u_checker (
     .clk          (clk),
