@@ -120,6 +120,14 @@ module pmt_lpddr5_model #(
   int                           read_id;
   int                           read_beat;
 
+  // Stray response beats for IDs with nothing outstanding, sent by a faulty
+  // controller
+  int                           stray_reads        [  $];
+  int                           stray_writes       [  $];
+  bit                           read_stray;
+  bit                           write_stray;
+  int                           strays_sent;
+
   // Statistics for the testbench
   longint                       read_bursts;
   longint                       write_bursts;
@@ -259,6 +267,18 @@ module pmt_lpddr5_model #(
     stall_percent = percent;
   endtask
 
+  // One R or B beat for the ID, sent once the ID has nothing outstanding
+  task automatic send_stray(input bit write, input int id);
+    if (write) stray_writes.push_back(id);
+    else stray_reads.push_back(id);
+  endtask
+
+  function automatic bit write_idle(input int id);
+    if (response_queue[id].size() > 0 || (awvalid && int'(awid) == id)) return 1'b0;
+    foreach (write_addresses[index]) if (int'(write_addresses[index].id) == id) return 1'b0;
+    return 1'b1;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
@@ -305,7 +325,9 @@ module pmt_lpddr5_model #(
       end
       write_addresses.delete();
       write_beats.delete();
-      read_busy = 1'b0;
+      read_busy   = 1'b0;
+      read_stray  = 1'b0;
+      write_stray = 1'b0;
       arready <= 1'b0;
       awready <= 1'b0;
       wready  <= 1'b0;
@@ -428,7 +450,9 @@ module pmt_lpddr5_model #(
       end
 
       // Read data one burst at a time, IDs in random order, in order per ID
-      if (rvalid && rready) begin
+      if (rvalid && rready && read_stray) begin
+        read_stray = 1'b0;
+      end else if (rvalid && rready) begin
         read_beats++;
         read_beat++;
         if (read_beat == read_queue[read_id][0].beats) begin
@@ -461,10 +485,26 @@ module pmt_lpddr5_model #(
           rresp  <= read_queue[read_id][0].resp;
           rlast  <= read_beat == read_queue[read_id][0].beats - 1;
         end
+
+        // Stray read beat
+        if (!read_busy && stray_reads.size() > 0 && read_queue[stray_reads[0]].size() == 0 &&
+            !(arvalid && int'(arid) == stray_reads[0])) begin
+          rvalid <= 1'b1;
+          rid    <= ID_W'(stray_reads[0]);
+          rdata  <= '0;
+          rresp  <= 2'd0;
+          rlast  <= 1'b1;
+          read_stray = 1'b1;
+          strays_sent++;
+          $display("lpddr5 model: stray R beat on ID %0d at cycle %0d", stray_reads[0], cycle);
+          void'(stray_reads.pop_front());
+        end
       end
 
       // Write responses
-      if (bvalid && bready) begin
+      if (bvalid && bready && write_stray) begin
+        write_stray = 1'b0;
+      end else if (bvalid && bready) begin
         void'(response_queue[bid].pop_front());
       end
       if (!(bvalid && !bready)) begin
@@ -485,6 +525,17 @@ module pmt_lpddr5_model #(
               bresp  <= response_queue[id][0].resp;
             end
           end
+        end
+
+        // Stray write response
+        if (!found && stray_writes.size() > 0 && write_idle(stray_writes[0])) begin
+          bvalid <= 1'b1;
+          bid    <= ID_W'(stray_writes[0]);
+          bresp  <= 2'd0;
+          write_stray = 1'b1;
+          strays_sent++;
+          $display("lpddr5 model: stray B beat on ID %0d at cycle %0d", stray_writes[0], cycle);
+          void'(stray_writes.pop_front());
         end
       end
 

@@ -94,6 +94,16 @@ window_fault      {beam, block, group, subband}: a window-cache word of that
                   group corrupted between its write and its summation
 tile_fault        {beam, block, tile}: a tile-buffer word of that tile
                   corrupted between its write and the FDMT
+held_faults       {block, strays, spectrum_buffer}: faults placed while the
+                  stream is held and the pipeline drained before block.
+                  strays lists [channel, id] pairs, each a response beat (R
+                  or B) that the LPDDR5 model sends for an ID with nothing
+                  outstanding. spectrum_buffer {beam, beat} corrupts that
+                  spectrum-buffer word of the beam's first spectrum of the
+                  block between its write and its read
+host_write_errors list of {beam, record, resp}: the host port answers the
+                  write of the beam's record (counted from 0 in the ring's
+                  order) with resp (SLVERR or DECERR)
 ================  =============================================================
 
 Output folder
@@ -136,6 +146,9 @@ Output folder
 ``window_fault.txt``, ``tile_fault.txt``
     Only for cases with a live fault: the request to follow and the word to
     corrupt, read by the testbench (+window_fault, +tile_fault).
+``host_faults.txt``
+    Only for cases with host_write_errors: beam, record_sequence and response
+    of each record whose write the testbench's host port fails (+host_faults).
 ``log_overflow.txt``
     Only for cases with coincidence_errors: the value LOG_OVERFLOW must read
     at the end, the pmt_coi log entries that are never offered to the log.
@@ -174,7 +187,7 @@ from pmt_model_coi import (BLOCK_MASK, CHAIN_ENTRIES, FLAG_CONTINUATION, RECORDS
 from pmt_model_detect import OPEN_CLUSTERS, Boxcar, Clustering, DetectSettings  # noqa: E402
 from pmt_model_ecc import WordFaults  # noqa: E402
 from pmt_model_ing import Binding, Ingest  # noqa: E402
-from pmt_model_mem import INVALID_UNIT_CODE, INVALID_UNITS, LogEntry, Memory  # noqa: E402
+from pmt_model_mem import INVALID_UNIT_CODE, INVALID_UNITS, RESPONSES, LogEntry, Memory  # noqa: E402
 from pmt_model_nrm import NormalizeSettings, Normalize  # noqa: E402
 from pmt_model_rob import POOL_PER_BEAM, Reorder  # noqa: E402
 
@@ -205,6 +218,8 @@ class Config:
     subband_ring_base: int = 0x0000040000
     ring_blocks: int = 16
     max_delay_blocks: int = 8
+    # Maximum delay written after the delay table is loaded, 0 for none
+    max_delay_after_load: int = 0
     response_timeout: int = 0x4000
     host_ring_base: int = 0x0000000100000000
     host_ring_entries: int = 4096
@@ -303,6 +318,10 @@ class Model:
         self.table_errors: Dict[tuple, List[int]] = {}
         self.counter_restarts: List[tuple] = []
         self.frame_hooks: Dict[int, list] = {}
+
+        # Spectrum-buffer errors of pmt_nrm, (beam, seq)
+        self.buffer_errors: set = set()
+        self.buffer_touched: set = set()
 
     def count(self, unit: int, counter: int, beam: int, amount: int = 1):
         if amount:
@@ -456,13 +475,20 @@ class Model:
             self.unit_log.append(LogEntry(UNIT_NRM, 2, token.beam, token.seq))
         spectrum = self.normalize.spectrum(token.beam, raw, valid, token.epoch_start,
                                            self.normalize_settings[token.bank])
-        self._spectrum(token, spectrum, word is not None)
+
+        # A spectrum-buffer error leaves the statistics as they are and spoils the spectrum
+        buffer_error = (token.beam, token.seq) in self.buffer_errors
+        if buffer_error:
+            self.buffer_errors.discard((token.beam, token.seq))
+            self.count(UNIT_NRM, 6, token.beam)
+            self.unit_log.append(LogEntry(UNIT_NRM, 3, token.beam, token.seq))
+        self._spectrum(token, spectrum, word is not None or buffer_error)
 
     def unit_entries(self) -> List[LogEntry]:
         return self.unit_log + [LogEntry(*entry) for entry in self.word_faults.log]
 
     def touched_beams(self) -> set:
-        return self.memory.fault_beams() | self.word_faults.touched
+        return self.memory.fault_beams() | self.word_faults.touched | self.buffer_touched
 
     def host_records(self) -> List[List[dict]]:
         """Records as the host ring receives them, per beam."""
@@ -699,6 +725,40 @@ def descriptor_event(event: dict, model: Model, first_seq: int, packets, scrub_c
             "resume"]
 
 
+# Host write errors of pmt_dma: counter id, log code and the bits of the
+# log info that the model knows (the ring index depends on timing)
+HOST_WRITE_ERROR = 4
+HOST_WRITE_ERROR_CODE = 0x01
+HOST_RESPONSE_MASK = 0xC0000000
+
+
+def held_event(event: dict, model: Model, first_seq: int, packets) -> List[str]:
+    """Testbench actions of the faults placed while the stream is held before ``block``.
+
+    The pipeline is drained first, so no DRAM burst is outstanding on any ID
+    when the stray responses are sent, and the spectrum buffer of pmt_nrm is
+    idle until the next spectrum. The spectrum-buffer error hits the beam's
+    first spectrum of the block, the first that pmt_nrm takes after the
+    resume or shortly after. Scrubbing is turned off for the rest of the run,
+    because the word keeps its error until that half is written again.
+    """
+    block = event["block"]
+    actions = [f"hold {hold_frame(packets, first_seq, block)}", f"drain {block}"]
+    for channel, identifier in event.get("strays", []):
+        if channel not in ("R", "B"):
+            raise ValueError(f"stray response on unknown channel {channel}")
+        model.memory.stray(channel, identifier)
+        actions.append(f"dram_stray {channel} {identifier}")
+    spec = event.get("spectrum_buffer")
+    if spec:
+        seq = (first_seq + 32 * block) & 0xFFFFFFFF
+        model.buffer_errors.add((spec["beam"], seq))
+        model.buffer_touched.add(spec["beam"])
+        actions += [f"write {pmt_registers.SCRUB_INTERVAL:04x} 00000000",
+                    f"arm nrm_buffer {spec['beam']} {seq} {spec['beat']}"]
+    return actions + ["resume"]
+
+
 def coincidence_event(event: dict, model: Model, first_seq: int, packets, clean: List[List[dict]]) -> List[str]:
     """Testbench actions of a double-bit error in the map or the record queue of pmt_coi.
 
@@ -711,7 +771,7 @@ def coincidence_event(event: dict, model: Model, first_seq: int, packets, clean:
     error, and place the error once beams 0 to 2 have finished that block:
     map_read in the peak cell, after every mark of the block and before the
     record is decided, map_chain there and in the chain table entry of the
-    record, which must be a continuation, and record_queue in the last
+    record, which must be a continuation, chain in that entry alone, and record_queue in the last
     record written, which must be the
     target, so the beam is 2 and the target is the last record of its
     beam-block. Scrubbing is turned off for the rest of the run.
@@ -719,7 +779,7 @@ def coincidence_event(event: dict, model: Model, first_seq: int, packets, clean:
     ram, beam, block = event["ram"], event["beam"], event["block"]
     peak_block = ((first_seq >> 5) + block) & BLOCK_MASK
     candidates = [record for record in clean[beam] if (record["peak_seq"] >> 5) & BLOCK_MASK == peak_block
-                  and (ram != "map_chain" or record["flags"] & FLAG_CONTINUATION)]
+                  and (ram not in ("map_chain", "chain") or record["flags"] & FLAG_CONTINUATION)]
     if not candidates:
         raise SystemExit(f"beam {beam} has no record for a {ram} error with its peak in block {block}")
     target = max(candidates, key=lambda record: record["snr"])
@@ -733,6 +793,13 @@ def coincidence_event(event: dict, model: Model, first_seq: int, packets, clean:
         raise SystemExit("map_read and record_queue errors need the four beams of the reduced size")
     last_seq = (first_seq + 32 * (block + 1) + 31) & 0xFFFFFFFF
     hold = next(index for index, packet in enumerate(packets) if packet.beam == 3 and packet.seq == last_seq)
+    if ram == "chain":
+        if beam == 3:
+            raise SystemExit("a chain error needs a record of beams 0 to 2, which wait for beam 3")
+        entry = (beam, target["chain"] % CHAIN_ENTRIES)
+        model.frame_hooks.setdefault(hold, []).append(lambda: model.coincidence.chain_faults.add(entry))
+        return [f"hold {hold}", scrub_off, f"inject coi_chain_waiting 2 {beam * CHAIN_ENTRIES + entry[1]}",
+                "resume"]
     if ram in ("map_read", "map_chain"):
         if beam == 3:
             raise SystemExit(f"a {ram} error needs a record of beams 0 to 2, which wait for beam 3")
@@ -879,6 +946,8 @@ def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
         actions += consumer_stall(case["stall"], model, first_seq, packets)
     for event in case.get("descriptor_errors", []):
         actions += descriptor_event(event, model, first_seq, packets, scrub_counts)
+    if "held_faults" in case:
+        actions += held_event(case["held_faults"], model, first_seq, packets)
     frame_gap = case.get("frame_gap", 3)
     times = pmt_frames.frame_times(frames, frame_gap, CORE_PER_MAC_CYCLE)
     coincidence_clean = None
@@ -913,7 +982,7 @@ def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
 
     # Beams the faults do not touch must match the fault-free run, apart from
     # the fields that depend on other beams. The fatal state touches every beam.
-    if (dram_faults or model.word_faults.kinds) and model.memory.fatal_seq() is None:
+    if (dram_faults or model.word_faults.kinds or model.buffer_touched) and model.memory.fatal_seq() is None:
         clean = Model(config, net, tables["plan_words"], tables["delay_words"], first_seq).run(frames, times)
         touched = model.touched_beams()
         for beam in range(config.beams):
@@ -956,6 +1025,20 @@ def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
                 raise SystemExit(f"beam {beam} is untouched by the faults but its records differ from the "
                                  "fault-free run")
         print(f"beams {sorted(set(range(config.beams)) - touched) or 'none'} match the fault-free run")
+
+    # Records whose host write fails never reach the ring
+    host_lines = []
+    if case.get("host_write_errors"):
+        records = [list(beam_records) for beam_records in records]
+        failed = [(error["beam"], records[error["beam"]][error["record"]], error["resp"])
+                  for error in case["host_write_errors"]]
+        for beam, record, resp in failed:
+            records[beam].remove(record)
+            model.count(UNIT_DMA, 0, beam, -1)
+            model.count(UNIT_DMA, HOST_WRITE_ERROR, beam)
+            model.unit_log.append(LogEntry(UNIT_DMA, HOST_WRITE_ERROR_CODE, beam, RESPONSES[resp] << 30,
+                                           mask=HOST_RESPONSE_MASK))
+            host_lines.append(f"{beam} {record['record_sequence']} {resp}")
 
     result = dict(records=records, pulses=pulses, spectra=spectra, noise=noise, band=band, model=model,
                   config=config)
@@ -1014,6 +1097,11 @@ def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
         write_fault_files(folder, model, counter_values)
     elif model.unit_entries():
         write_log(folder, model.unit_entries())
+    if host_lines:
+        with open(os.path.join(folder, "host_faults.txt"), "w") as handle:
+            handle.write("".join(line + "\n" for line in host_lines))
+        for beam in range(config.beams):
+            counter_values.setdefault((UNIT_DMA, HOST_WRITE_ERROR, beam), 0)
     if case.get("coincidence_errors"):
         with open(os.path.join(folder, "log_overflow.txt"), "w") as handle:
             handle.write(f"{model.coincidence.log_dropped}\n")

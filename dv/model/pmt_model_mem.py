@@ -33,6 +33,18 @@ slot bad. A late response is counted in and the ID recovers. A dropped one
 leads to the second timeout, which is fatal: from then on the model treats
 every tile and group as invalid, which holds only for the records released
 before the fatal state in the design, so such a case is compared as a prefix.
+
+A tile fault may also be SLOW: its response comes ``delay`` cycles late but
+within the response timeout, so no data is lost. Responses of one ID come in
+order, so the tiles read after it wait as well. On the last tile of a block,
+with a delay of at least two block periods, the compute of that beam-block
+overruns (dedispersion section 3.6): the burst is issued after the reads of
+tile 0, and tile 0 is loaded and has its first row within one block period,
+so the compute spans more than one block period. Any other SLOW fault has an
+outcome that depends on timing and is refused.
+
+A stray response is a response beat that the LPDDR5 model sends for an ID
+with nothing outstanding, while the pipeline is drained (``stray``).
 """
 
 import dataclasses
@@ -46,7 +58,7 @@ INPUT_WRITE_ERROR, SERIES_WRITE_ERROR, TILE_READ_ERROR, WINDOW_READ_ERROR = 3, 4
 TILE_BAD_SLOT, WINDOW_BAD_SLOT, TILE_GUARD, WINDOW_GUARD = 10, 11, 12, 13
 INVALID_UNITS = 1
 INVALID_UNIT_CODE = 0x06
-RESPONSES = {"SLVERR": 2, "DECERR": 3, "LATE": 0, "DROP": 0}
+RESPONSES = {"SLVERR": 2, "DECERR": 3, "LATE": 0, "DROP": 0, "SLOW": 0}
 TIMEOUT_ID0, LATE_ID0, FATAL = 14, 18, 24
 RECOVERED_ID0 = 18
 IDS = {"input": 0, "series": 1, "tile": 2, "window": 3}
@@ -55,6 +67,8 @@ INPUT_HISTORY_BLOCKS = 5
 SLOT_BYTES = 64
 TILE_BYTES = 128
 BLOCK_MASK = 0x7FFFFFF
+UNEXPECTED_RESPONSE = 22
+SB1_OVERRUNS, SB1_OVERRUN_CODE = 2, 0x01
 
 
 @dataclasses.dataclass
@@ -183,6 +197,7 @@ class Memory:
                 back = (block - (seq >> 5)) & BLOCK_MASK
                 if back > INPUT_HISTORY_BLOCKS:
                     self._count(UNIT_MEM, TILE_GUARD, beam)
+                    self.log.append(LogEntry(UNIT_MEM, TILE_GUARD, beam, seq >> 5))
                     invalid.add(tile)
                     continue
                 if first_valid_seq is not None and serial(seq, first_valid_seq) < 0:
@@ -198,7 +213,10 @@ class Memory:
                     invalid.add(tile)
                     continue
                 fault = self._fault("tile", beam, block, spectrum=t, tile=tile)
-                if fault is not None and fault.kind in ("LATE", "DROP"):
+                if fault is not None and fault.kind == "SLOW":
+                    self._hit(fault, address, occurrence)
+                    self._slow_tile(fault, beam, block, tile == len(histories) - 1)
+                elif fault is not None and fault.kind in ("LATE", "DROP"):
                     self._hit(fault, address, occurrence)
                     self._timeout(fault, beam, seq >> 5)
                     invalid.add(tile)
@@ -209,6 +227,20 @@ class Memory:
                     self.log.append(LogEntry(UNIT_MEM, TILE_READ_ERROR, beam, fault.resp << 30 | (seq >> 5)))
                     invalid.add(tile)
         return invalid
+
+    def _slow_tile(self, fault: Fault, beam: int, block: int, last_tile: bool):
+        period = 256 * self.config.channels // 5
+        if not last_tile or fault.delay < 2 * period:
+            raise ValueError(f"a SLOW tile fault needs the last tile and a delay of at least {2 * period} cycles")
+        if 0 < self.config.response_timeout <= fault.delay + 1000:
+            raise ValueError("a SLOW tile fault must stay within the response timeout")
+        self._count(UNIT_SB1, SB1_OVERRUNS, beam)
+        self.log.append(LogEntry(UNIT_SB1, SB1_OVERRUN_CODE, beam, block & BLOCK_MASK))
+
+    def stray(self, channel: str, identifier: int):
+        """A response beat for an ID with nothing outstanding, dropped and counted on beam 0."""
+        self._count(UNIT_MEM, UNEXPECTED_RESPONSE, 0)
+        self.log.append(LogEntry(UNIT_MEM, UNEXPECTED_RESPONSE, 0, (4 if channel == "B" else 0) | identifier))
 
     def _timeout(self, fault: Fault, beam: int, block: int):
         identifier = IDS[fault.client]
@@ -277,7 +309,7 @@ class Memory:
             return invalid
         if self.fatal:
             return set(range(delays.coarse.shape[0]))
-        depth = self.config.max_delay_blocks
+        depth = self.config.max_delay_after_load or self.config.max_delay_blocks
         for group in range(delays.coarse.shape[0]):
             for subband in range(self.num_subbands):
                 trial = int(delays.coarse[group, subband])
@@ -286,6 +318,7 @@ class Memory:
                 beats = 3 if align <= 1 else 4
                 first = start - align
                 guard = bad = False
+                guard_block = 0
                 segments: List[Tuple[int, List[int]]] = []
                 for beat in range(beats):
                     sample = first + 16 * beat
@@ -293,6 +326,8 @@ class Memory:
                     back = (block - read_block) & BLOCK_MASK
                     read_slot = (slot - back) % self.config.ring_blocks
                     if back > depth:
+                        if not guard:
+                            guard_block = read_block & BLOCK_MASK
                         guard = True
                     elif first_valid_block is not None and serial(read_block & BLOCK_MASK, first_valid_block,
                                                                   27) < 0:
@@ -307,6 +342,7 @@ class Memory:
                             segments.append((read_block, [address]))
                 if guard:
                     self._count(UNIT_MEM, WINDOW_GUARD, beam)
+                    self.log.append(LogEntry(UNIT_MEM, WINDOW_GUARD, beam, guard_block))
                     invalid.add(group)
                 if bad:
                     self._count(UNIT_MEM, WINDOW_BAD_SLOT, beam)
@@ -351,13 +387,14 @@ class Memory:
             if fault.address is None:
                 raise ValueError(f"fault {fault} names no DRAM burst of the run")
             channel = "W" if fault.client in ("input", "series") else "R"
-            lines.append(f"{channel} {IDS[fault.client]} {fault.address:x} {fault.occurrence} {fault.kind} "
+            kind = "LATE" if fault.kind == "SLOW" else fault.kind
+            lines.append(f"{channel} {IDS[fault.client]} {fault.address:x} {fault.occurrence} {kind} "
                          f"{fault.delay}")
         return lines
 
     def fault_beams(self) -> Set[int]:
         """Beams with a burst that failed, whether named by a fault or cut by a timeout."""
-        return self.touched | {fault.beam for fault in self.faults}
+        return self.touched | {fault.beam for fault in self.faults if fault.kind != "SLOW"}
 
     def fatal_seq(self) -> Optional[int]:
         """First sequence of the block whose burst is dropped, None without a fatal fault."""

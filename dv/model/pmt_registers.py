@@ -116,6 +116,10 @@ def configuration(net, config, plan_words, delay_words, first_block: int) -> Lis
 
     # Bank 1 settings and tables, committed from the first block with a new epoch
     writes += bank_writes(1, config, plan_words, delay_words, first_block, True)
+
+    # A maximum delay lowered after the load leaves table reads beyond the guard
+    if getattr(config, "max_delay_after_load", 0):
+        writes.append((MEM_RING_BLOCKS, config.ring_blocks | (config.max_delay_after_load << 8)))
     return writes
 
 

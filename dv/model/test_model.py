@@ -18,6 +18,7 @@ import pmt_model_dd  # noqa: E402
 import pmt_model  # noqa: E402
 import pmt_model_coi  # noqa: E402
 import pmt_model_detect  # noqa: E402
+import pmt_model_mem  # noqa: E402
 import pmt_model_nrm  # noqa: E402
 import pmt_model_rob  # noqa: E402
 import pmt_frames  # noqa: E402
@@ -692,6 +693,44 @@ def test_message_layout():
     assert beats[2] == 0x00012347_00012342
     # dump start 0x12342 - 2 x 105 = 0x12270, sweep 200
     assert beats[3] == 0xBEEF_00C8_00012270
+
+
+# ------------------------------------------------------------------------------
+# DRAM faults at the ports
+# ------------------------------------------------------------------------------
+def test_window_guard_after_lowered_delay():
+    # Block 20, base 217: X = 640 - 232 = 408, a = 8, first sequence 400 in block 12,
+    # 8 blocks back, beyond D = 7. Base 194: first sequence 416 in block 13, 7 back.
+    config = pmt_model.Config(max_delay_after_load=7)
+    memory = pmt_model_mem.Memory(config, 0, [])
+    base = np.zeros((1, 8), dtype=np.int64)
+    base[0, 0], base[0, 1] = 217, 194
+    delays = pmt_model_dd.DelayTable(np.zeros((1, 8), dtype=np.int64), np.zeros((8, 8), dtype=np.int64), base)
+    assert memory.window_reads(1, 20, 4, delays, None) == {0}
+    assert memory.counts == {(pmt_model_mem.UNIT_MEM, pmt_model_mem.WINDOW_GUARD, 1): 1}
+    assert [(entry.code, entry.beam, entry.info) for entry in memory.log] == [(pmt_model_mem.WINDOW_GUARD, 1, 12)]
+
+
+def test_slow_tile_read_overruns():
+    spec = dict(client="tile", beam=1, block=5, spectrum=-65, tile=1, resp="SLOW", delay=27000)
+    config = pmt_model.Config(response_timeout=65535)
+    memory = pmt_model_mem.Memory(config, 0, [spec])
+    assert memory.tile_reads(1, 5, 5, [81, 65], None) == set()
+    assert memory.counts == {(pmt_model_mem.UNIT_SB1, pmt_model_mem.SB1_OVERRUNS, 1): 1}
+    assert memory.fault_lines()[0].endswith(" 1 LATE 27000") and memory.fault_beams() == set()
+
+    # Tile 0, a delay under two block periods or past the timeout leave the outcome to timing
+    for change in (dict(tile=0, spectrum=-81), dict(delay=20000)):
+        try:
+            pmt_model_mem.Memory(config, 0, [dict(spec, **change)]).tile_reads(1, 5, 5, [81, 65], None)
+        except ValueError:
+            continue
+        raise AssertionError(f"SLOW fault {change} accepted")
+    try:
+        pmt_model_mem.Memory(pmt_model.Config(), 0, [spec]).tile_reads(1, 5, 5, [81, 65], None)
+    except ValueError:
+        return
+    raise AssertionError("SLOW fault past the response timeout accepted")
 
 
 # ------------------------------------------------------------------------------

@@ -257,6 +257,9 @@ class pmt_tb_env;
   //                     entry of slot SEQ of BEAM when it passes (tb_pmt_top)
   //   dram_stall PERCENT
   //                     LPDDR5 model stalls PERCENT % of cycles from now on
+  //   dram_stray CHANNEL ID
+  //                     LPDDR5 model sends one R or B beat for ID, which has
+  //                     nothing outstanding
   //   wait CYCLES       wait core cycles
   //   resume            release the stream
   // The ring service pauses from hold to resume.
@@ -271,6 +274,9 @@ class pmt_tb_env;
   bit          arm_pending;
   int unsigned dram_stall_percent;
   bit          dram_stall_pending;
+  bit          dram_stray_write;
+  int unsigned dram_stray_id;
+  bit          dram_stray_pending;
 
   localparam int unsigned SB2_BLOCKS = 0;
   localparam int unsigned STATUS_BANK_BUSY = 9;
@@ -357,6 +363,19 @@ class pmt_tb_env;
           dram_stall_pending = 1'b1;
           while (dram_stall_pending) @(posedge axil_vif.clk);
           pmt_tb_log::note("env", $sformatf("LPDDR5 model stalls %0d %% of cycles", number));
+        end
+        "dram_stray": begin
+          if ($sscanf(
+                  line, "dram_stray %s %d", name, number
+              ) != 2 || (name != "R" && name != "B")) begin
+            pmt_tb_log::error("env", $sformatf("bad line in %s: %s", path, line));
+          end
+          dram_stray_write   = name == "B";
+          dram_stray_id      = number;
+          dram_stray_pending = 1'b1;
+          while (dram_stray_pending) @(posedge axil_vif.clk);
+          pmt_tb_log::note("env", $sformatf(
+                           "LPDDR5 model sends a stray %s beat on ID %0d", name, number));
         end
         "wait": begin
           void'($sscanf(line, "wait %d", number));

@@ -28,6 +28,18 @@ class pmt_tb_host_port;
   longint unsigned              bursts_done;
   bit                           bready_reported;
 
+  // Error mode: the write of one record (beam, record_sequence) is answered
+  // with SLVERR or DECERR and leaves host memory as it was
+  typedef struct {
+    int unsigned beam;
+    int unsigned record_sequence;
+    logic [1:0]  resp;
+    int unsigned hits;
+  } host_fault_t;
+
+  host_fault_t       faults                           [$];
+  logic        [1:0] failed_entries[longint unsigned];
+
   function new(virtual pmt_tb_host_if vif);
     this.vif = vif;
   endfunction
@@ -104,7 +116,7 @@ class pmt_tb_host_port;
       end
       void'(bursts.pop_front());
       response.delay = $urandom_range(b_delay_max, 0);
-      response.resp  = 2'b00;
+      response.resp  = fault_response(burst.address);
       responses.push_back(response);
     end
   endfunction
@@ -159,7 +171,7 @@ class pmt_tb_host_port;
     // Responses in order, each after its own delay
     if (responses.size() > 0 && responses[0].delay > 0) responses[0].delay--;
     vif.bvalid  <= responses.size() > 0 && responses[0].delay == 0;
-    vif.bresp   <= 2'b00;
+    vif.bresp   <= responses.size() > 0 ? responses[0].resp : 2'b00;
     vif.awready <= $urandom_range(99, 0) >= aw_stall_percent;
     vif.wready  <= $urandom_range(99, 0) >= w_stall_percent;
   endfunction
@@ -170,6 +182,84 @@ class pmt_tb_host_port;
       step();
     end
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Error responses
+  // ---------------------------------------------------------------------------
+  // One line per record: beam, record_sequence and SLVERR or DECERR
+  function void load_faults(string path);
+    int          fd;
+    string       line;
+    string       kind;
+    host_fault_t fault;
+
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      pmt_tb_log::error("host port", $sformatf("cannot open %s", path));
+      return;
+    end
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if ($sscanf(
+              line, "%d %d %s", fault.beam, fault.record_sequence, kind
+          ) != 3 || (kind != "SLVERR" && kind != "DECERR")) begin
+        pmt_tb_log::error("host port", $sformatf("bad line in %s: %s", path, line));
+        continue;
+      end
+      fault.resp = kind == "SLVERR" ? 2'b10 : 2'b11;
+      fault.hits = 0;
+      faults.push_back(fault);
+    end
+    $fclose(fd);
+  endfunction
+
+  // Response of the burst just written; a failed record is taken out of
+  // host memory again
+  function logic [1:0] fault_response(logic [63:0] address);
+    logic [255:0] value;
+
+    if (faults.size() == 0) return 2'b00;
+    void'(read_record(address, value));
+    foreach (faults[index]) begin
+      if (int'(value[167:160]) == faults[index].beam &&
+          int'(value[255:240]) == faults[index].record_sequence) begin
+        faults[index].hits++;
+        for (int unsigned offset = 0; offset < 32; offset++) memory.delete(address + offset);
+        failed_entries[address] = faults[index].resp;
+        pmt_tb_log::note("host port", $sformatf(
+                         "write of beam %0d record %0d at 0x%h answered %b",
+                         faults[index].beam,
+                         faults[index].record_sequence,
+                         address,
+                         faults[index].resp
+                         ));
+        return faults[index].resp;
+      end
+    end
+    failed_entries.delete(address);
+    return 2'b00;
+  endfunction
+
+  // True once for a ring entry whose write was answered with an error
+  function bit take_failed(logic [63:0] address);
+    if (!failed_entries.exists(address)) return 1'b0;
+    failed_entries.delete(address);
+    return 1'b1;
+  endfunction
+
+  function void check_faults();
+    foreach (faults[index]) begin
+      if (faults[index].hits != 1) begin
+        pmt_tb_log::error("host port", $sformatf(
+                          "the write of beam %0d record %0d was met %0d times, expected once",
+                          faults[index].beam,
+                          faults[index].record_sequence,
+                          faults[index].hits
+                          ));
+      end
+    end
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Host memory access for the software model

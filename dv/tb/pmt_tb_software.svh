@@ -22,6 +22,7 @@ class pmt_tb_software;
   int unsigned                  polls;
   int unsigned                  interrupts;
   int unsigned                  records_read;
+  int unsigned                  records_failed;
   int unsigned                  largest_backlog;
 
   // Error-log entries drained while the run goes on, so that none overflows
@@ -103,14 +104,16 @@ class pmt_tb_software;
     while (consumer != producer) begin
       logic [ 63:0] address = ring_base + 64'(32 * consumer);
       logic [255:0] value;
-      if (!host.read_record(address, value)) begin
+      bit           failed = host.take_failed(address);
+      if (failed) records_failed++;
+      else if (!host.read_record(address, value)) begin
         pmt_tb_log::error("software", $sformatf(
                           "ring entry %0d at 0x%h is below the producer index but was never written",
                           consumer,
                           address
                           ));
       end
-      scoreboard.check(record_t'(value), consumer);
+      if (!failed) scoreboard.check(record_t'(value), consumer);
       records_read++;
       consumer = (consumer + 1) % ring_entries;
       batch++;

@@ -513,6 +513,12 @@ module tb_pmt_top #(
           pool_seq   = seq_t'(env.arm_seq);
           pool_word  = env.arm_word;
         end
+        "nrm_buffer": begin
+          buffer_armed = 1'b1;
+          buffer_beam  = beam_t'(env.arm_beam);
+          buffer_seq   = seq_t'(env.arm_seq);
+          buffer_beat  = env.arm_word;
+        end
         "rob_queue", "rob_queue_both", "rob_queue_copy": begin
           queue_watches.push_back('{beam: beam_t'(env.arm_beam), seq: seq_t'(env.arm_seq),
                                   main_copy: env.arm_ram != "rob_queue_copy",
@@ -635,6 +641,76 @@ module tb_pmt_top #(
                         ));
     end
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Error in the spectrum buffer of pmt_nrm
+  // ---------------------------------------------------------------------------
+  // Word BEAT of either half is watched from the cycle the slot token of the
+  // armed spectrum is taken. The first pass writes one half, and the first of
+  // the two words to change is corrupted at that falling edge, before the
+  // second pass reads it. The stream is drained before the token, so no
+  // earlier spectrum writes either word meanwhile.
+  localparam int BUFFER_HALF_WORDS = NUM_CHANNELS / 32;
+  localparam int BUFFER_WAIT_LIMIT = 4000;
+  localparam int BUFFER_CODE_BITS = 266;
+
+  bit                                 buffer_armed = 1'b0;
+  bit                                 buffer_watching = 1'b0;
+  beam_t                              buffer_beam;
+  seq_t                               buffer_seq;
+  int unsigned                        buffer_beat;
+  int unsigned                        buffer_wait;
+  int unsigned                        buffer_faults_hit = 0;
+  logic        [BUFFER_CODE_BITS-1:0] buffer_before          [2];
+
+  always @(posedge clk) begin
+    if (buffer_armed && reset_n && dut.slot.valid && dut.slot.ready &&
+        dut.slot.token.beam == buffer_beam && dut.slot.token.seq == buffer_seq) begin
+      buffer_armed    = 1'b0;
+      buffer_watching = 1'b1;
+      buffer_wait     = 0;
+      for (int half = 0; half < 2; half++) begin
+        buffer_before[half] = dut.u_nrm.u_buffer.u_ram.storage[BUFFER_HALF_WORDS*half+buffer_beat];
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (buffer_watching) begin
+      buffer_wait++;
+      for (int half = 0; half < 2 && buffer_watching; half++) begin
+        automatic int word = BUFFER_HALF_WORDS * half + int'(buffer_beat);
+        if (dut.u_nrm.u_buffer.u_ram.storage[word] !== buffer_before[half]) begin
+          dut.u_nrm.u_buffer.u_ram.storage[word][1:0] = ~dut.u_nrm.u_buffer.u_ram.storage[word][1:0];
+          buffer_watching = 1'b0;
+          buffer_faults_hit++;
+          pmt_tb_log::note("inject", $sformatf(
+                           "double-bit error in spectrum-buffer word %0d, beam %0d seq %0d, at cycle %0d",
+                           word,
+                           buffer_beam,
+                           buffer_seq,
+                           cycles
+                           ));
+        end
+      end
+      if (buffer_watching && buffer_wait > BUFFER_WAIT_LIMIT) begin
+        pmt_tb_log::error("inject", $sformatf(
+                          "no first-pass write of spectrum-buffer word %0d for beam %0d seq %0d",
+                          buffer_beat,
+                          buffer_beam,
+                          buffer_seq
+                          ));
+        buffer_watching = 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (env != null && env.dram_stray_pending) begin
+      dram.send_stray(env.dram_stray_write, int'(env.dram_stray_id));
+      env.dram_stray_pending = 1'b0;
+    end
+  end
 
   always @(posedge clk) begin
     if (env != null && env.dram_stall_pending) begin
@@ -1115,6 +1191,7 @@ module tb_pmt_top #(
     int unsigned nonzero_unit = 0;
     int unsigned nonzero_id = 0;
     int unsigned ring_drops = 0;
+    string       host_fault_path;
 
     void'($value$plusargs("test=%s", test));
     void'($value$plusargs("case=%s", case_a));
@@ -1150,6 +1227,7 @@ module tb_pmt_top #(
     if (trigger_ready >= 0) env.trigger.ready_percent = trigger_ready;
     env.trigger.stalled = trigger_stall != 0;
     env.scoreboard.allow_drops = ring_drops != 0;
+    if ($value$plusargs("host_faults=%s", host_fault_path)) env.host.load_faults(host_fault_path);
     env.start();
     env.reset_both(16);
     env.check_id();
@@ -1227,6 +1305,13 @@ module tb_pmt_top #(
     end
     check_watches();
     check_ring_watch();
+    env.host.check_faults();
+    if (buffer_armed || buffer_watching) begin
+      pmt_tb_log::error("test", "the armed spectrum-buffer word was never written");
+    end
+    if (dram.stray_reads.size() + dram.stray_writes.size() != 0) begin
+      pmt_tb_log::error("test", "a stray DRAM response was never sent");
+    end
     if (dram.address_faults_hit != dram.address_faults.size()) begin
       pmt_tb_log::error("test", $sformatf(
                         "%0d of %0d DRAM faults of the case found their burst",

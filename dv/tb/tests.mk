@@ -702,3 +702,40 @@ $(foreach seed,1 2,$(eval $(call robustness_run,$(seed))))
 .PHONY: robustness-rtl
 robustness-rtl:
 	@$(MAKE) --no-print-directory -k -j2 test-top_robustness_1 test-top_robustness_2
+
+# -----------------------------------------------------------------------------
+# Faults at the ports
+# -----------------------------------------------------------------------------
+TOP_TESTS += top_port_faults top_coi_chain_read
+
+# Non-interacting faults in one run. The maximum delay is lowered to 7 blocks
+# after the delay table is loaded, so group 15, subband 7 reads beyond the
+# guard in every beam-block. Beam 1's first tile-1 read of block 5 is answered
+# 27,000 cycles late within the response timeout, so that beam-block
+# overruns. With the stream held before block 6 and the pipeline drained, the
+# LPDDR5 model sends an R beat on ID 2 and a B beat on ID 1, which have
+# nothing outstanding, and the spectrum-buffer word of beam 0's spectrum 192
+# is corrupted after its first pass. The host port answers beam 2's first
+# record with SLVERR and beam 3's second with DECERR.
+top_port_faults_TOP   := $(TB_TOP)
+top_port_faults_FILES := $(TB_FILES)
+top_port_faults_RTL   := $(TB_RTL)
+top_port_faults_SIZE  := reduced
+top_port_faults_PRE   := $(TB_CASES) dv/tests/cases/top_port_faults/case.json $(call TB_DIR,top_port_faults)
+top_port_faults_ARGS  := +test=stream +case=$(call TB_DIR,top_port_faults) +truncated_count=0 +seed=73 \
+                         +lpddr5_seed=73 +lpddr5_stall=20 \
+                         +lpddr5_faults=$(call TB_DIR,top_port_faults)/dram_faults.txt \
+                         +host_faults=$(call TB_DIR,top_port_faults)/host_faults.txt
+
+# A double-bit error in the chain table entry of beam 2's continuation (peak in
+# block 8) alone, placed while it waits for beam 3 to finish block 9: the
+# continuation, stronger than its head, loses its trigger message, and the
+# chain_read entry is logged
+top_coi_chain_read_TOP   := $(TB_TOP)
+top_coi_chain_read_FILES := $(TB_FILES)
+top_coi_chain_read_RTL   := $(TB_RTL)
+top_coi_chain_read_SIZE  := reduced
+top_coi_chain_read_PRE   := $(TB_CASES) dv/tests/cases/top_coi_chain_read/case.json \
+                            $(call TB_DIR,top_coi_chain_read)
+top_coi_chain_read_ARGS  := +test=stream +case=$(call TB_DIR,top_coi_chain_read) +truncated_count=0 \
+                            +descriptor_block=9 +seed=74 +lpddr5_seed=74 +lpddr5_stall=20
