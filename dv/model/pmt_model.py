@@ -187,7 +187,7 @@ from pmt_model_coi import (BLOCK_MASK, CHAIN_ENTRIES, FLAG_CONTINUATION, RECORDS
 from pmt_model_detect import OPEN_CLUSTERS, Boxcar, Clustering, DetectSettings  # noqa: E402
 from pmt_model_ecc import WordFaults  # noqa: E402
 from pmt_model_ing import Binding, Ingest  # noqa: E402
-from pmt_model_mem import INVALID_UNIT_CODE, INVALID_UNITS, RESPONSES, LogEntry, Memory  # noqa: E402
+from pmt_model_mem import INVALID_UNIT_CODE, INVALID_UNITS, RESPONSES, SB1_OVERRUNS, LogEntry, Memory  # noqa: E402
 from pmt_model_nrm import NormalizeSettings, Normalize  # noqa: E402
 from pmt_model_rob import POOL_PER_BEAM, Reorder  # noqa: E402
 
@@ -856,6 +856,11 @@ def write_fault_files(folder: str, model: Model, counter_values: Dict[tuple, int
         for counter in ids:
             for beam in range(model.config.beams):
                 counter_values.setdefault((unit, counter, beam), 0)
+
+    # A slow tile read must overrun its own beam-block and no other
+    if any(fault.kind == "SLOW" for fault in model.memory.faults):
+        for beam in range(model.config.beams):
+            counter_values.setdefault((UNIT_SB1, SB1_OVERRUNS, beam), 0)
 
 
 def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
