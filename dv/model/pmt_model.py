@@ -480,7 +480,7 @@ class Model:
         buffer_error = (token.beam, token.seq) in self.buffer_errors
         if buffer_error:
             self.buffer_errors.discard((token.beam, token.seq))
-            self.count(UNIT_NRM, 6, token.beam)
+            self.count(UNIT_NRM, NRM_BUFFER_ECC, token.beam)
             self.unit_log.append(LogEntry(UNIT_NRM, 3, token.beam, token.seq))
         self._spectrum(token, spectrum, word is not None or buffer_error)
 
@@ -730,6 +730,7 @@ def descriptor_event(event: dict, model: Model, first_seq: int, packets, scrub_c
 HOST_WRITE_ERROR = 4
 HOST_WRITE_ERROR_CODE = 0x01
 HOST_RESPONSE_MASK = 0xC0000000
+NRM_BUFFER_ECC = 6
 
 
 def held_event(event: dict, model: Model, first_seq: int, packets) -> List[str]:
@@ -1102,6 +1103,9 @@ def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
         write_fault_files(folder, model, counter_values)
     elif model.unit_entries():
         write_log(folder, model.unit_entries())
+    if model.buffer_touched:
+        for beam in range(config.beams):
+            counter_values.setdefault((UNIT_NRM, NRM_BUFFER_ECC, beam), 0)
     if host_lines:
         with open(os.path.join(folder, "host_faults.txt"), "w") as handle:
             handle.write("".join(line + "\n" for line in host_lines))
