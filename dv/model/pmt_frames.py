@@ -88,6 +88,8 @@ class Network:
     # Per beam: source MAC and VID (None = untagged, classified by port_vid)
     beam_source_mac: Optional[List[int]] = None
     beam_vid: Optional[List[Optional[int]]] = None
+    # Entries (vid, source MAC, first beam, last beam) bound after those of the beams
+    extra_bindings: Optional[List[Tuple[int, int, int, int]]] = None
 
     def __post_init__(self):
         if self.beam_source_mac is None:
@@ -103,7 +105,8 @@ class Network:
             key = (self.port_vid if vid in (None, 0) else vid, self.beam_source_mac[beam])
             first, last = entries.get(key, (beam, beam))
             entries[key] = (min(first, beam), max(last, beam))
-        return [(vid, mac, first, last) for (vid, mac), (first, last) in entries.items()]
+        return [(vid, mac, first, last) for (vid, mac), (first, last) in entries.items()] \
+            + list(self.extra_bindings or [])
 
 
 @dataclasses.dataclass

@@ -94,6 +94,24 @@ window_fault      {beam, block, group, subband}: a window-cache word of that
                   group corrupted between its write and its summation
 tile_fault        {beam, block, tile}: a tile-buffer word of that tile
                   corrupted between its write and the FDMT
+frame_faults      list of {beam, seq, kind}: one packet sent with a fault of
+                  pmt_frames.FAULTS
+source_moves      list of {beam, seq, source_mac}: one packet sent from
+                  another source MAC, which an extra binding entry admits
+log_ingest        true to hold the error-log entries of pmt_ing to the model
+log_overflow      the value LOG_OVERFLOW must read at the end
+table_errors      {plan, delay}: the bank 1 load of each table named true
+                  takes a word outside its map and fails at the seal
+ring_config_errors
+                  list of [K, D]: illegal ring geometries written before the
+                  configuration, which restores the legal one
+commit.rejects    true to place rejected register writes and a rejected
+                  commit around the writes of the mid-run commit
+recommit          {block, stop_block, stop_spectrum, bound, new_epoch,
+                  config}: after the commit, the stream stops at spectrum
+                  stop_spectrum of stop_block, STATUS.BANK_BUSY must clear
+                  within bound cycles, and bank 1 is loaded again with the
+                  settings of config and committed from block
 ================  =============================================================
 
 Output folder
@@ -229,6 +247,7 @@ CORE_PER_MAC_CYCLE = 400.0 / 390.625
 UNIT_ING, UNIT_ROB, UNIT_NRM, UNIT_MEM, UNIT_SB1, UNIT_SB2, UNIT_BOX, UNIT_CND, UNIT_COI, UNIT_DMA = range(1, 11)
 UNIT_CSR, ECC_CORRECTED, ECC_UNCORRECTABLE, COUNTER_RESTARTED = 11, 4, 11, 18
 NORMALIZE_IDS = {"SPECTRA": 0, "NO_VALID_CHANNELS": 3, "EPOCH_CLEAR": 7}
+NO_TABLE_CODE = 0x05
 
 
 # ------------------------------------------------------------------------------
@@ -367,6 +386,10 @@ class Model:
             self.unit_log.append(LogEntry(UNIT_SB1, INVALID_UNIT_CODE, beam, tile << 24 | block & 0xFFFFFF))
         for group in np.flatnonzero(fine[2][::8, 0]):
             self.unit_log.append(LogEntry(UNIT_SB2, INVALID_UNIT_CODE, beam, int(group) << 24 | block & 0xFFFFFF))
+        if plan is None:
+            self.unit_log.append(LogEntry(UNIT_SB1, NO_TABLE_CODE, beam, block & 0x7FFFFFF))
+        if delays is None:
+            self.unit_log.append(LogEntry(UNIT_SB2, NO_TABLE_CODE, beam, block & 0x7FFFFFF))
         for ram in self.ecc_blocks.get(block & 0x7FFFFFF, []):
             if ram == "box_history":
                 self.boxcar.history_faults[beam] = 2
@@ -751,6 +774,142 @@ def coincidence_event(event: dict, model: Model, first_seq: int, packets, clean:
     raise ValueError(f"unknown coincidence RAM {ram}")
 
 
+# ------------------------------------------------------------------------------
+# Frame, register and table faults
+# ------------------------------------------------------------------------------
+def frame_events(case: dict, net: pmt_frames.Network, packets, first_seq: int):
+    """Header faults and source moves on single packets, found by beam and spectrum index.
+
+    A moved packet comes from ``source_mac``, which an extra binding entry
+    admits for its beam alone, so the beam moves to that entry and back to
+    its own at its next packet.
+    """
+    def find(event):
+        seq = (first_seq + event["seq"]) & 0xFFFFFFFF
+        found = [packet for packet in packets if packet.beam == event["beam"] and packet.seq == seq]
+        if not found:
+            raise SystemExit(f"no packet of beam {event['beam']} at spectrum {event['seq']}")
+        return found[0]
+
+    for event in case.get("frame_faults", []):
+        find(event).fault = event["kind"]
+    extra = []
+    for event in case.get("source_moves", []):
+        find(event).source_mac = event["source_mac"]
+        vid = net.beam_vid[event["beam"]]
+        extra.append((net.port_vid if vid in (None, 0) else vid, event["source_mac"], event["beam"], event["beam"]))
+    net.extra_bindings = extra
+    return packets
+
+
+# Table load failures and ring configuration errors
+PLAN_OUTSIDE_ADDRESS = 0xF00
+PLAN_LOAD_ERROR, DELAY_LOAD_ERROR, TABLE_LOAD_ERROR_CODE = 2, 3, 0x03
+LOAD_ERRORS, LOAD_ERROR_CODE = 4, 0x03
+CONFIG_ERROR = 25
+
+
+def failing_loads(errors: dict, config: Config, model_tables: dict):
+    """Bank 1 loads with one word outside the map before the seal, and the events they raise."""
+    plan_words, delay_words = list(model_tables["plan_words"]), list(model_tables["delay_words"])
+    entries, counts = [], {}
+    if errors.get("plan"):
+        cost = load_plan(plan_words, config.channels, pmt_tables.plan_budget(config.channels)).cost
+        plan_words.insert(len(plan_words) - 1, (PLAN_OUTSIDE_ADDRESS, 0))
+        entries += [LogEntry(UNIT_SB1, LOAD_ERROR_CODE, 0, cost), LogEntry(UNIT_CSR, TABLE_LOAD_ERROR_CODE, 0, 0)]
+        counts[(UNIT_SB1, LOAD_ERRORS, 0)] = 1
+        counts[(UNIT_CSR, PLAN_LOAD_ERROR, 0)] = 1
+    if errors.get("delay"):
+        largest = max(((data >> 16) & 0x7FF) + 15 for address, data in delay_words
+                      if address < 0xFFF0 and address % 2 == 0)
+        delay_words.insert(len(delay_words) - 1, (2 * (config.trials // 8) * (config.channels // 32), 0))
+        entries += [LogEntry(UNIT_SB2, LOAD_ERROR_CODE, 0, largest), LogEntry(UNIT_CSR, TABLE_LOAD_ERROR_CODE, 0, 1)]
+        counts[(UNIT_SB2, LOAD_ERRORS, 0)] = 1
+        counts[(UNIT_CSR, DELAY_LOAD_ERROR, 0)] = 1
+    return plan_words, delay_words, entries, counts
+
+
+def ring_config_writes(settings: List[List[int]], model: Model) -> List[tuple]:
+    """Illegal ring geometries (K, D) written before the configuration, which then restores it."""
+    writes = []
+    for blocks, delay in settings:
+        writes.append((pmt_registers.MEM_RING_BLOCKS, blocks | delay << 8))
+        model.count(UNIT_MEM, CONFIG_ERROR, 0)
+        model.unit_log.append(LogEntry(UNIT_MEM, CONFIG_ERROR, 0, blocks << 8 | delay))
+    return writes
+
+
+# Responses and register block events of rejected writes
+RESP_SLVERR, RESP_DECERR = 2, 3
+WRITE_REJECTED, COMMIT_REJECTED = 0, 1
+WRITE_REJECTED_CODE, COMMIT_REJECTED_CODE = 0x01, 0x02
+UNMAPPED_BANK_OFFSET = 0x18
+# Core cycles for which the log is emptied while the held pipeline drains
+REJECT_LOG_DRAIN = 40000
+
+
+def commit_rejects(actions: List[str], model: Model) -> List[str]:
+    """Rejected writes placed around the writes of a mid-run commit of bank 0.
+
+    Before the bank is written: an unmapped address (DECERR, not counted) and a
+    register of the current bank 1. After its tables: a window write with three
+    strobes. After START: a window write and a second START, both while the
+    commit is pending, because the held stream keeps it pending. The ring service,
+    which empties the error log, pauses while the stream is held, so the log
+    is emptied while the pipeline drains, to keep room for these entries.
+    """
+    first = next(index for index, action in enumerate(actions) if action.startswith("write"))
+    commit_block = next(int(action.split()[2], 16) for action in actions
+                        if action.startswith(f"write {pmt_registers.COMMIT_BLOCK:04x}"))
+    start = next(index for index, action in enumerate(actions)
+                 if action.startswith(f"write {pmt_registers.COMMIT_CONTROL:04x}"))
+    current_bank = pmt_registers.SEARCH_BANK0 + pmt_registers.SEARCH_STRIDE + 0x04
+    before = [f"write_resp {pmt_registers.SEARCH_BANK0 + UNMAPPED_BANK_OFFSET:04x} 00000000 {RESP_DECERR}",
+              f"write_resp {current_bank:04x} 00000000 {RESP_SLVERR}"]
+    partial = [f"write_resp {pmt_registers.PLAN_WINDOW:04x} 00000000 {RESP_SLVERR} 7"]
+    pending = [f"write_resp {pmt_registers.PLAN_WINDOW + 4:04x} 00000000 {RESP_SLVERR}",
+               f"write_resp {pmt_registers.COMMIT_CONTROL:04x} {pmt_registers.COMMIT_START:08x} {RESP_SLVERR}"]
+    for address in (current_bank, pmt_registers.PLAN_WINDOW, pmt_registers.PLAN_WINDOW + 4):
+        model.unit_log.append(LogEntry(UNIT_CSR, WRITE_REJECTED_CODE, 0, address))
+        model.count(UNIT_CSR, WRITE_REJECTED, 0)
+    model.unit_log.append(LogEntry(UNIT_CSR, COMMIT_REJECTED_CODE, 0, commit_block))
+    model.count(UNIT_CSR, COMMIT_REJECTED, 0)
+    drained = [actions[0], f"log_drain {REJECT_LOG_DRAIN}"] + actions[1:]
+    first, start = first + 1, start + 1
+    return (drained[:first] + before + drained[first:start - 1] + partial + drained[start - 1:start + 1] + pending
+            + drained[start + 1:])
+
+
+def recommit(spec: dict, config: Config, model: Model, first_seq: int, packets) -> List[str]:
+    """Stream stopped inside block stop_block, then bank 1 reloaded and committed from block.
+
+    The stream stops after the commit of bank 0 has passed, so every beam-block
+    of the old bank 1 leaves the pipeline and STATUS.BANK_BUSY must clear
+    within bound cycles. Bank 1 then takes the settings of the case's
+    ``config`` and the tables of its band again.
+    """
+    third = copy.deepcopy(config)
+    third.override(spec.get("config", {}))
+    tables = pmt_tables.build_tables(third.f_low, third.f_high, third.channels, third.trials)
+    new_epoch = bool(spec.get("new_epoch", False))
+    block = ((first_seq >> 5) + spec["block"]) & 0x7FFFFFF
+    stop = (first_seq + 32 * spec["stop_block"] + spec.get("stop_spectrum", 8)) & 0xFFFFFFFF
+    hold = next(index for index, packet in enumerate(packets) if pmt_arith.serial(packet.seq, stop) >= 0)
+
+    def reload():
+        model.plans[1] = load_plan(tables["plan_words"], config.channels, pmt_tables.plan_budget(config.channels))
+        model.delays[1] = load_delays(tables["delay_words"], config.trials, config.channels // 32,
+                                      config.max_delay_blocks)
+        model.normalize_settings[1] = third.normalize
+        model.detect_settings[1] = third.detect
+
+    model.frame_hooks.setdefault(hold, []).append(reload)
+    model.reorder.third_commit = (block, new_epoch)
+    writes = pmt_registers.bank_writes(1, third, tables["plan_words"], tables["delay_words"], block, new_epoch)
+    return ([f"hold {hold}", f"bank_wait {spec.get('bound', 300000)}"]
+            + [f"write {address:04x} {data & 0xFFFFFFFF:08x}" for address, data in writes] + ["resume"])
+
+
 FAULT_COUNTERS = ((UNIT_MEM, (3, 4, 6, 7, 10, 11, 12, 13)), (UNIT_SB1, (1,)), (UNIT_SB2, (1,)))
 SRAM_FAULT_COUNTERS = ((UNIT_ROB, (5, 8, 12, 13)), (UNIT_NRM, (1, 4)), (UNIT_MEM, (1, 10, 11)), (UNIT_SB1, (1,)),
                        (UNIT_SB2, (1,)), (UNIT_CND, (3,)))
@@ -846,14 +1005,25 @@ def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
     if "faults" in case:
         packets = pmt_frames.inject_faults(packets, case["faults"]["probability"], channel_rng,
                                            case["faults"].get("kinds", pmt_frames.FAULTS))
+    if "frame_faults" in case or "source_moves" in case:
+        packets = frame_events(case, net, packets, first_seq)
     frames = [pmt_frames.build_frame(net, packet, config.channels // 256) for packet in packets]
 
     # Model
     dram_faults = case.get("dram_faults", [])
-    model = Model(config, net, tables["plan_words"], tables["delay_words"], first_seq, dram_faults)
+    plan_words, delay_words, load_entries, load_counts = failing_loads(case.get("table_errors", {}), config, tables)
+    model = Model(config, net, plan_words, delay_words, first_seq, dram_faults)
+    model.unit_log += load_entries
+    for key, value in load_counts.items():
+        model.count(*key, value)
+    pre_writes = ring_config_writes(case.get("ring_config_errors", []), model)
     actions = []
     if "commit" in case:
         actions += second_commit(case["commit"], config, model, first_seq, packets)
+        if case["commit"].get("rejects"):
+            actions = commit_rejects(actions, model)
+    if "recommit" in case:
+        actions += recommit(case["recommit"], config, model, first_seq, packets)
     scrub_counts = {}
     actions = [watch_event(event, model, first_seq) for event in case.get("watch", [])] + actions
     for event in case.get("ecc", []):
@@ -890,6 +1060,8 @@ def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
     if case.get("trace"):
         model.trace = []
     records = model.run(frames, times)
+    if case.get("log_ingest"):
+        model.unit_log += [LogEntry(UNIT_ING, code, beam, info) for code, beam, info in model.ingest.entries]
     if config.coincidence_built:
         model.unit_log += [LogEntry(UNIT_COI, code, beam, info) for code, beam, info in model.coincidence.log]
 
@@ -965,7 +1137,7 @@ def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
     # Files
     os.makedirs(folder, exist_ok=True)
     beats = pmt_frames.write_beat_file(os.path.join(folder, "mac_beats.txt"), frames, frame_gap)
-    writes = pmt_registers.configuration(net, config, tables["plan_words"], tables["delay_words"], first_seq >> 5)
+    writes = pre_writes + pmt_registers.configuration(net, config, plan_words, delay_words, first_seq >> 5)
     pmt_registers.write_file(os.path.join(folder, "registers.txt"), writes)
     if actions:
         with open(os.path.join(folder, "actions.txt"), "w") as handle:
@@ -1017,6 +1189,9 @@ def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
     if case.get("coincidence_errors"):
         with open(os.path.join(folder, "log_overflow.txt"), "w") as handle:
             handle.write(f"{model.coincidence.log_dropped}\n")
+    elif "log_overflow" in case:
+        with open(os.path.join(folder, "log_overflow.txt"), "w") as handle:
+            handle.write(f"{case['log_overflow']}\n")
     with open(os.path.join(folder, "counters.txt"), "w") as handle:
         for (unit, counter, beam), value in sorted(counter_values.items()):
             handle.write(f"{unit} {counter} {beam} {value}\n")

@@ -76,6 +76,9 @@ class Ingest:
         self.log: List[Tuple[str, int, int]] = []
         self.counts: Dict[Tuple[int, int], int] = {}
         self.admission_beam = 0
+        self.admission_info = 0
+        # Error-log events as (code, beam, info); DESTINATION_MAC drops are not logged
+        self.entries: List[Tuple[int, int, int]] = []
 
     def classify(self, frame: bytes, tuser: int) -> Tuple[Optional[str], Optional[Admitted]]:
         if tuser:
@@ -142,6 +145,7 @@ class Ingest:
                 data = frame[offset + 46:offset + 46 + 256]
                 return None, Admitted(beam, block, seq, data, vid, source_mac, index)
         self.admission_beam = beam
+        self.admission_info = vid << 16 | source_mac & 0xFFFF
         return "admission", None
 
     def receive(self, frame: bytes, tuser: int) -> Optional[Admitted]:
@@ -150,12 +154,18 @@ class Ingest:
             self.drops[reason] += 1
             beam = self.admission_beam if reason == "admission" else 0
             self._count(COUNTER_IDS[reason], beam)
+            if reason == "admission":
+                self.entries.append((COUNTER_IDS[reason], beam, self.admission_info))
+            elif reason != "destination_mac":
+                self.entries.append((COUNTER_IDS[reason], 0, min(len(frame), 0xFFFF)))
             return None
         previous = self.learned.get(admitted.beam)
         if previous is not None and previous != admitted.binding:
             self.source_moves += 1
             self._count(13, admitted.beam)
             self.log.append(("source_move", admitted.beam, admitted.binding))
+            self.entries.append((13, admitted.beam,
+                                 previous << 24 | admitted.binding << 16 | admitted.source_mac & 0xFFFF))
         self.learned[admitted.beam] = admitted.binding
         self.accepted += 1
         self._count(0, admitted.beam)

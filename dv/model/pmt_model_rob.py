@@ -124,6 +124,8 @@ class Reorder:
         self.queue_log: List[tuple] = []
         # Block and NEW_EPOCH of a commit of bank 0 written in mid-run
         self.second_commit: Optional[tuple] = None
+        # Block and NEW_EPOCH of a later commit of bank 1, reloaded after the second
+        self.third_commit: Optional[tuple] = None
 
     # ------------------------------------------------------------------------------
     # Bookkeeping
@@ -137,6 +139,8 @@ class Reorder:
     def _bank(self, seq: int) -> int:
         # The commit of bank 1 is written before traffic, so it passes before the first
         # resynchronization and every token carries the new current bank
+        if self.third_commit is not None and serial(seq >> 5, self.third_commit[0], 27) >= 0:
+            return 1
         if self.second_commit is not None and serial(seq >> 5, self.second_commit[0], 27) >= 0:
             return 0
         return 1
@@ -202,6 +206,8 @@ class Reorder:
         if epoch:
             state.epoch_seq = None
         if self.second_commit is not None and self.second_commit[1] and seq == (self.second_commit[0] << 5):
+            epoch = True
+        if self.third_commit is not None and self.third_commit[1] and seq == (self.third_commit[0] << 5):
             epoch = True
         out.append(SlotToken(beam, seq, epoch, self._bank(seq), present != 0, present, data))
         if present != (1 << self.channel_blocks) - 1:

@@ -4,14 +4,17 @@
 # =============================================================================
 """Writes the files of one end-to-end test case with the reference model.
 
-    python3 dv/tb/pmt_tb_cases.py CASE.json FOLDER [--cut-frame K] [--no-coincidence]
+    python3 dv/tb/pmt_tb_cases.py CASE.json FOLDER [--cut-frame K | --cut-frames K1,K2] [--no-coincidence]
+        [--no-records]
 
 Without --cut-frame this is the reference model's own case writer. With it,
 the beat file still holds every frame, because the testbench sends frame K up
 to a MAC reset, but records.txt is the model's answer for the stream without
 frame K, which the MAC reset destroys, and triggers.txt and counters.txt
-follow suit. --no-coincidence writes the answer of the build without the
-coincidence unit.
+follow suit. --cut-frames K1,K2 leaves out several frames in the same way.
+--no-coincidence writes the answer of the build without the coincidence
+unit. --no-records fails unless the model gives no record and no trigger
+message, for a stream that must pass without any.
 
 A case may hold an "expect" entry that states what the test is about:
 triggers (number of trigger messages), vetoed_beams (beams with a vetoed
@@ -44,14 +47,20 @@ import pmt_tables  # noqa: E402
 
 def records_without(case: dict, built: dict, folder: str, cut_frame: int):
     """Model records and model for the beat file's frames with one frame left out."""
+    return records_without_frames(case, built, folder, [cut_frame])
+
+
+def records_without_frames(case: dict, built: dict, folder: str, cut_frames):
+    """Model records and model for the beat file's frames with the given frames left out."""
     config = built["config"]
     path = os.path.join(folder, "mac_beats.txt")
     frames = pmt_frames.read_beat_file(path)
     times = pmt_frames.read_beat_times(path, pmt_model.CORE_PER_MAC_CYCLE)
-    if not 0 <= cut_frame < len(frames):
-        raise SystemExit(f"cut frame {cut_frame} outside the {len(frames)} frames of the case")
-    del frames[cut_frame]
-    del times[cut_frame]
+    for cut_frame in sorted(set(cut_frames), reverse=True):
+        if not 0 <= cut_frame < len(frames):
+            raise SystemExit(f"cut frame {cut_frame} outside the {len(frames)} frames of the case")
+        del frames[cut_frame]
+        del times[cut_frame]
     net = pmt_frames.Network(num_beams=config.beams, beam_vid=case.get("vid"))
     tables = pmt_tables.build_tables(config.f_low, config.f_high, config.channels, config.trials)
     first_seq = case.get("first_seq", 0) & 0xFFFFFFFF
@@ -143,6 +152,9 @@ def main(argv=None) -> int:
     parser.add_argument("case", help="test case description (JSON)")
     parser.add_argument("folder", help="output folder")
     parser.add_argument("--cut-frame", type=int, help="frame cut by a MAC reset, from 0")
+    parser.add_argument("--cut-frames", help="frames cut by MAC resets, from 0, separated by commas")
+    parser.add_argument("--no-records", action="store_true",
+                        help="fail unless the model gives no record and no trigger message")
     parser.add_argument("--no-coincidence", action="store_true", help="build without the coincidence unit")
     args = parser.parse_args(argv)
 
@@ -153,11 +165,15 @@ def main(argv=None) -> int:
     built = pmt_model.build_case(case, args.folder)
     if "ring_watch" in case:
         ring_watch(case, built, args.folder)
-    if args.cut_frame is None:
+    if args.no_records and (any(built["records"]) or built["model"].trigger_messages()):
+        raise SystemExit("the case gives records or trigger messages, but it must give none")
+    cuts = [args.cut_frame] if args.cut_frame is not None else []
+    cuts += [int(frame) for frame in args.cut_frames.split(",")] if args.cut_frames else []
+    if not cuts:
         check_expectations(case, built["model"], args.folder)
         return 0
 
-    records, model = records_without(case, built, args.folder, args.cut_frame)
+    records, model = records_without_frames(case, built, args.folder, cuts)
     check_expectations(case, model, args.folder)
     write_counters(args.folder, model)
     pmt_model.write_triggers(args.folder, model)
@@ -167,7 +183,7 @@ def main(argv=None) -> int:
                 handle.write(f"{pmt_model.pack_record(record):064x}\n")
     full = built["summary"]["records_per_beam"]
     cut = [len(beam_records) for beam_records in records]
-    print(f"frame {args.cut_frame} left out: records per beam {cut} (all frames {full})")
+    print(f"frames {', '.join(map(str, cuts))} left out: records per beam {cut} (all frames {full})")
     return 0
 
 

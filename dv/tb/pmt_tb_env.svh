@@ -26,6 +26,10 @@ class pmt_tb_env;
   int                       truncated_info        = -1;
   int                       log_overflow          = -1;
 
+  // With truncated_max set, truncated_count is the lowest count allowed
+  int                       truncated_max         = -1;
+  int unsigned              truncated_seen;
+
   // A counter whose value depends on timing, so the model cannot give it,
   // which must count at least once in some beam (unit 0 = none)
   int unsigned              nonzero_unit;
@@ -151,6 +155,133 @@ class pmt_tb_env;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Resets close together
+  // ---------------------------------------------------------------------------
+  // Three MAC resets: the first in frame cut_frame, the second while TREADY is
+  // still low after the first (no beat of the next frame taken in between),
+  // the third in the cycle after the first beat of that frame is taken, which
+  // cuts it. A beat is offered in the first cycle after each.
+  localparam int unsigned HANDSHAKE_LIMIT = 64;
+
+  task automatic mac_resets_close(int unsigned cut_frame);
+    int unsigned     cut_before = mac.frames_cut;
+    longint unsigned accepted;
+    int unsigned     waited = 0;
+
+    if (mac.frames_done != cut_frame || mac.frame_beats == 0) begin
+      pmt_tb_log::error("env", $sformatf("the first MAC reset is not inside frame %0d", cut_frame));
+    end
+    mac_reset(12);
+
+    // Second reset two cycles into the handshake
+    accepted = mac.beats_accepted;
+    @(posedge mac_vif.clk);
+    mac_reset(6);
+    if (mac.beats_accepted != accepted || mac.frames_cut != cut_before + 1) begin
+      pmt_tb_log::error("env", $sformatf(
+                        "a beat was taken between the first and second MAC reset (%0d frames cut)",
+                        mac.frames_cut - cut_before
+                        ));
+    end
+
+    // Third reset as soon as TREADY has taken the offered beat
+    accepted = mac.beats_accepted;
+    while (mac.beats_accepted == accepted && waited < HANDSHAKE_LIMIT) begin
+      @(posedge mac_vif.clk);
+      waited++;
+    end
+    mac_reset(12);
+    pmt_tb_log::note("env", $sformatf(
+                     "third MAC reset after %0d beats of frame %0d, %0d mac_clk cycles after the second",
+                     mac.beats_accepted - accepted,
+                     cut_frame + 1,
+                     waited
+                     ));
+    if (mac.beats_accepted == accepted || mac.frames_cut != cut_before + 2) begin
+      pmt_tb_log::error("env", $sformatf(
+                        "the third MAC reset did not cut frame %0d (%0d beats taken, %0d frames cut)",
+                        cut_frame + 1,
+                        mac.beats_accepted - accepted,
+                        mac.frames_cut - cut_before
+                        ));
+    end
+  endtask
+
+  // A core reset inside a MAC reset. The MAC reset cuts the frame on the
+  // stream and outlasts the core reset by mac_after cycles, so that the
+  // counter clear has ended when the frame offered in its first cycle is
+  // counted. The stream then holds at the next frame start.
+  task automatic mac_and_core_reset(int unsigned core_cycles, int unsigned mac_after);
+    logic [31:0] id;
+    logic [ 1:0] resp;
+
+    @(posedge mac_vif.clk);
+    mac_vif.reset_n <= 1'b0;
+    mac.reset_begin();
+    pmt_tb_log::note(
+        "env", $sformatf(
+        "MAC reset in frame %0d, %0d frames cut so far", mac.frames_done, mac.frames_cut));
+    repeat (4) @(posedge mac_vif.clk);
+
+    software.pause();
+    @(posedge axil_vif.clk);
+    axil_vif.reset_n <= 1'b0;
+    pmt_tb_log::note("env", "core reset inside the MAC reset");
+    hold_cycles(core_cycles);
+    @(posedge axil_vif.clk);
+    axil_vif.reset_n <= 1'b1;
+    software.forget();
+    registers.read(REG_ID, id, resp, 1'b1);
+    if (resp !== RESP_OKAY || id !== CHIP_ID) begin
+      pmt_tb_log::error(
+          "env", $sformatf(
+          "ID read presented in the first cycle after the core reset gave 0x%h (%b)", id, resp));
+    end
+
+    repeat (mac_after) @(posedge mac_vif.clk);
+    mac.hold = 1'b1;
+    @(posedge mac_vif.clk);
+    mac_vif.reset_n <= 1'b1;
+    mac.reset_end();
+    pmt_tb_log::note("env", "MAC reset released after the core reset, next frame offered");
+  endtask
+
+  // Beats of a case on a core that is already configured. The case must give
+  // no record and no trigger message, so any that leaves the chip fails.
+  task automatic load_stream(string folder);
+    int unsigned beats;
+    int unsigned records;
+    int unsigned messages;
+
+    mac.hold = 1'b1;
+    wait_frame_start();
+    beats    = mac.load({folder, "/mac_beats.txt"});
+    records  = scoreboard.load({folder, "/records.txt"});
+    messages = trigger.load({folder, "/triggers.txt"});
+    if (records != 0 || messages != 0) begin
+      pmt_tb_log::error("env", $sformatf(
+                        "stream %s expects %0d records and %0d messages", folder, records, messages
+                        ));
+    end
+    pmt_tb_log::note("env", $sformatf("stream %s: %0d beats on the configured core", folder, beats
+                     ));
+    mac.hold = 1'b0;
+  endtask
+
+  // Expected counter value set or added after a case is loaded
+  function void expect_counter(int unsigned unit, int unsigned id, int unsigned beam,
+                               logic [31:0] value);
+    foreach (expected_counters[index]) begin
+      if (expected_counters[index].unit == unit && expected_counters[index].id == id &&
+          expected_counters[index].beam == beam) begin
+        expected_counters[index].value = value;
+        return;
+      end
+    end
+    expected_counters.push_back('{unit: unit, id: id, beam: beam, value: value});
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Configuration and traffic
   // ---------------------------------------------------------------------------
   task automatic apply_registers(string path);
@@ -259,6 +390,12 @@ class pmt_tb_env;
   //                     LPDDR5 model stalls PERCENT % of cycles from now on
   //   wait CYCLES       wait core cycles
   //   resume            release the stream
+  //   write_resp ADDR DATA RESP [STROBE]
+  //                     register write that must return RESP (decimal)
+  //   bank_wait CYCLES  wait until no commit is pending and STATUS.BANK_BUSY
+  //                     is clear, for at most CYCLES core cycles
+  //   log_drain CYCLES  empty the error log every 200 core cycles for CYCLES
+  //                     cycles, while the ring service is paused
   // The ring service pauses from hold to resume.
   string       inject_ram;
   int unsigned inject_bits;
@@ -366,6 +503,63 @@ class pmt_tb_env;
           software.enabled = 1'b1;
           mac.hold         = 1'b0;
           pmt_tb_log::note("env", "stream resumed");
+        end
+        "write_resp": begin
+          logic [31:0] strobe;
+          if ($sscanf(line, "write_resp %h %h %d", address, data, number) != 3) begin
+            pmt_tb_log::error("env", $sformatf("bad line in %s: %s", path, line));
+          end
+          if ($sscanf(line, "write_resp %h %h %d %h", address, data, number, strobe) != 4) begin
+            strobe = 32'hF;
+          end
+          registers.write(address[15:0], data, resp, strobe[3:0]);
+          if (resp !== 2'(number)) begin
+            pmt_tb_log::error("env", $sformatf(
+                              "write 0x%08h to 0x%04h (strobes %b) returned %b, expected %b",
+                              data,
+                              address[15:0],
+                              strobe[3:0],
+                              resp,
+                              2'(number)
+                              ));
+          end else begin
+            pmt_tb_log::note("env", $sformatf(
+                             "write to 0x%04h returned %b as expected", address[15:0], resp));
+          end
+        end
+        "log_drain": begin
+          int unsigned waited = 0;
+          void'($sscanf(line, "log_drain %d", number));
+          while (waited < number) begin
+            software.drain_log();
+            repeat (200) @(posedge axil_vif.clk);
+            waited += 200;
+          end
+          software.drain_log();
+        end
+        "bank_wait": begin
+          logic [31:0] status;
+          int unsigned waited = 0;
+          void'($sscanf(line, "bank_wait %d", number));
+          forever begin
+            registers.read_okay(REG_COMMIT_CONTROL, value);
+            registers.read_okay(REG_STATUS, status);
+            if (value[0] === 1'b0 && status[STATUS_BANK_BUSY] === 1'b0) break;
+            if (waited >= number) break;
+            repeat (100) @(posedge axil_vif.clk);
+            waited += 100;
+          end
+          if (value[0] !== 1'b0 || status[STATUS_BANK_BUSY] !== 1'b0) begin
+            pmt_tb_log::error("env", $sformatf(
+                              "bank still busy %0d cycles after the stream stopped: COMMIT_CONTROL 0x%08h, STATUS 0x%08h",
+                              waited,
+                              value,
+                              status
+                              ));
+          end else begin
+            pmt_tb_log::note("env", $sformatf(
+                             "commit passed and STATUS.BANK_BUSY clear after %0d cycles", waited));
+          end
         end
         default: pmt_tb_log::error("env", $sformatf("unknown step in %s: %s", path, line));
       endcase
@@ -588,11 +782,21 @@ class pmt_tb_env;
 
     read_counter(UNIT_ING, ING_TRUNCATED, 0, value, resp);
     $display("%s: ingest counted %0d truncated frames", phase, value);
-    if (truncated_count >= 0 && value !== 32'(truncated_count)) begin
+    if (truncated_count >= 0 && truncated_max < 0 && value !== 32'(truncated_count)) begin
       pmt_tb_log::error(
           "env", $sformatf(
           "%s: ingest counted %0d truncated frames, expected %0d", phase, value, truncated_count));
     end
+    if (truncated_max >= 0 && (value < 32'(truncated_count) || value > 32'(truncated_max))) begin
+      pmt_tb_log::error("env", $sformatf(
+                        "%s: ingest counted %0d truncated frames, expected %0d to %0d",
+                        phase,
+                        value,
+                        truncated_count,
+                        truncated_max
+                        ));
+    end
+    truncated_seen = value;
     if (scoreboard.allow_drops) check_drop_counters(phase);
     registers.read_okay(REG_STATUS, value);
     $display("%s: STATUS reads 0x%08h", phase, value);
@@ -609,12 +813,21 @@ class pmt_tb_env;
       pmt_tb_log::error("env", $sformatf(
                         "%s: LOG_OVERFLOW reads %0d, expected %0d", phase, value, log_overflow));
     end
-    if (truncated_info >= 0 && truncated_logged != 1) begin
+    if (truncated_info >= 0 && truncated_max < 0 && truncated_logged != 1) begin
       pmt_tb_log::error("env", $sformatf(
                         "%s: %0d TRUNCATED log entries with info %0d, expected one",
                         phase,
                         truncated_logged,
                         truncated_info
+                        ));
+    end
+    if (truncated_info >= 0 && truncated_max >= 0 && truncated_logged != truncated_seen) begin
+      pmt_tb_log::error("env", $sformatf(
+                        "%s: %0d TRUNCATED log entries with info %0d for %0d truncated frames",
+                        phase,
+                        truncated_logged,
+                        truncated_info,
+                        truncated_seen
                         ));
     end
   endtask

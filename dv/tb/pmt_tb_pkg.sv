@@ -22,6 +22,7 @@ package pmt_tb_pkg;
   localparam logic [15:0] REG_RING_CONSUMER = 16'h0130;
   localparam logic [15:0] REG_COUNTER_INDEX = 16'h0140;
   localparam logic [15:0] REG_COUNTER_DATA = 16'h0144;
+  localparam logic [15:0] REG_COUNTER_LOST = 16'h0148;
   localparam logic [15:0] REG_LOG_STATUS = 16'h0160;
   localparam logic [15:0] REG_LOG_HEAD = 16'h0164;
   localparam logic [15:0] REG_LOG_INFO = 16'h0168;
@@ -38,6 +39,7 @@ package pmt_tb_pkg;
 
   // Ingest counter and log code of a truncated frame
   localparam logic [7:0] ING_TRUNCATED = 8'd1;
+  localparam logic [7:0] ING_DESTINATION_MAC = 8'd4;
 
   // Counters of spectra lost at full load
   localparam logic [7:0] ROB_OVERRUN = 8'd5;

@@ -1115,6 +1115,9 @@ module tb_pmt_top #(
     int unsigned nonzero_unit = 0;
     int unsigned nonzero_id = 0;
     int unsigned ring_drops = 0;
+    string       case_c = "";
+    int unsigned nested_frame = 60;
+    int          truncated_max = -1;
 
     void'($value$plusargs("test=%s", test));
     void'($value$plusargs("case=%s", case_a));
@@ -1133,6 +1136,9 @@ module tb_pmt_top #(
     void'($value$plusargs("nonzero_id=%d", nonzero_id));
     void'($value$plusargs("ring_drops=%d", ring_drops));
     void'($value$plusargs("measure_frame=%d", measure_frame));
+    void'($value$plusargs("case_c=%s", case_c));
+    void'($value$plusargs("nested_frame=%d", nested_frame));
+    void'($value$plusargs("truncated_max=%d", truncated_max));
 
     mac_bus.reset_n       = 1'b0;
     axil_bus.reset_n      = 1'b0;
@@ -1142,6 +1148,7 @@ module tb_pmt_top #(
     env.quiet_limit       = quiet;
     env.truncated_count   = truncated_count;
     env.truncated_info    = truncated_info;
+    env.truncated_max     = truncated_max;
     env.nonzero_unit      = nonzero_unit;
     env.nonzero_id        = nonzero_id;
     env.built_coincidence = ENABLE_COINCIDENCE;
@@ -1186,6 +1193,36 @@ module tb_pmt_top #(
         env.wait_frame_start();
         env.load_case(case_b);
         env.finish_traffic("after the core reset");
+      end
+
+      // MAC resets close together, checked to the end of case a; then a core
+      // reset inside a MAC reset in the stream of case b, which gives no
+      // record, and case c on the fresh core. The frame offered as the MAC
+      // reset ends reaches the unconfigured core and is dropped on its
+      // destination MAC.
+      "reset_mac_twice": begin
+        logic [31:0] counter_lost;
+        env.load_case(case_a);
+        env.wait_frame(cut_frame, cut_beat);
+        env.mac_resets_close(cut_frame);
+        env.finish_traffic("run");
+        env.load_stream(case_b);
+        env.wait_frame(nested_frame, cut_beat);
+        env.mac_and_core_reset(24, 300);
+        env.scoreboard.finish("before the core reset", 1'b1);
+        env.trigger.finish("before the core reset", 1'b1);
+        env.wait_frame_start();
+        env.load_case(case_c);
+        env.expect_counter(UNIT_ING, ING_DESTINATION_MAC, 0, 1);
+        env.truncated_count = 0;
+        env.truncated_max   = -1;
+        env.truncated_info  = -1;
+        env.finish_traffic("after the core reset");
+        env.registers.read_okay(REG_COUNTER_LOST, counter_lost);
+        if (counter_lost != 0) begin
+          pmt_tb_log::error("test", $sformatf(
+                            "COUNTER_LOST reads %0d after the core reset", counter_lost));
+        end
       end
 
       // Stream at the full-load pace, then the trigger latency

@@ -664,6 +664,60 @@ top_commit_band_ARGS  := +test=stream +case=$(call TB_DIR,top_commit_band) +trun
                       +lpddr5_seed=42 +lpddr5_stall=20
 
 # -----------------------------------------------------------------------------
+# Resets close together, bank release with the stream stopped, register faults
+# -----------------------------------------------------------------------------
+TOP_TESTS += top_reset_mac_twice top_bank_busy_stop top_config_faults
+
+# Three MAC resets in frame 401 (beam 1, spectrum 100): at beat 12, again two
+# cycles after it while TREADY is still low, and again once the first beat of
+# frame 402 is taken, which cuts that frame. Frame 402 may be dropped before the
+# parser sees it, so one or two truncated frames are counted. Then a core reset
+# inside a MAC reset in frame 60 of stream b, and case c on the fresh core.
+top_reset_mac_twice_TOP   := $(TB_TOP)
+top_reset_mac_twice_FILES := $(TB_FILES)
+top_reset_mac_twice_RTL   := $(TB_RTL)
+top_reset_mac_twice_SIZE  := reduced
+top_reset_mac_twice_PRE   := $(TB_CASES) dv/tests/cases/top_reset_mac_twice/case_a.json \
+                             $(call TB_DIR,top_reset_mac_twice)/a --cut-frames 401,402 \
+                             && $(TB_CASES) dv/tests/cases/top_reset_mac_twice/case_b.json \
+                             $(call TB_DIR,top_reset_mac_twice)/b --no-records \
+                             && $(TB_CASES) dv/tests/cases/top_reset_mac_twice/case_c.json \
+                             $(call TB_DIR,top_reset_mac_twice)/c
+top_reset_mac_twice_ARGS  := +test=reset_mac_twice +case=$(call TB_DIR,top_reset_mac_twice)/a \
+                             +case_b=$(call TB_DIR,top_reset_mac_twice)/b +case_c=$(call TB_DIR,top_reset_mac_twice)/c \
+                             +cut_frame=401 +cut_beat=12 +nested_frame=60 +truncated_count=1 +truncated_max=2 \
+                             +truncated_info=1 +seed=72 +lpddr5_seed=72 +lpddr5_stall=20
+
+# Threshold 12 sigma in bank 0 from block 6; the stream stops at spectrum 8 of
+# block 6, where STATUS.BANK_BUSY must clear, and bank 1 is loaded again with
+# 9 sigma and committed from block 8
+top_bank_busy_stop_TOP   := $(TB_TOP)
+top_bank_busy_stop_FILES := $(TB_FILES)
+top_bank_busy_stop_RTL   := $(TB_RTL)
+top_bank_busy_stop_SIZE  := reduced
+top_bank_busy_stop_PRE   := $(TB_CASES) dv/tests/cases/top_bank_busy_stop/case.json $(call TB_DIR,top_bank_busy_stop)
+top_bank_busy_stop_ARGS  := +test=stream +case=$(call TB_DIR,top_bank_busy_stop) +truncated_count=0 +seed=73 \
+                            +lpddr5_seed=73 +lpddr5_stall=20
+
+# Known issue: STATUS.BANK_BUSY is released only by a retired beam-block of the
+# committed bank, so it never clears while the stream is stopped
+KNOWN_ISSUES += top_bank_busy_stop
+
+# Plan and delay loads of bank 1 that fail their seal, so blocks 0 to 4 run
+# without tables, an illegal ring geometry before the first spectrum, two
+# frames with a bad IPv4 header checksum and a source move of beam 2, then
+# bank 0 committed from block 5 with a register write of the current bank,
+# an unmapped write, a window write with three strobes, a window write and a
+# second commit while the commit is pending
+top_config_faults_TOP   := $(TB_TOP)
+top_config_faults_FILES := $(TB_FILES)
+top_config_faults_RTL   := $(TB_RTL)
+top_config_faults_SIZE  := reduced
+top_config_faults_PRE   := $(TB_CASES) dv/tests/cases/top_config_faults/case.json $(call TB_DIR,top_config_faults)
+top_config_faults_ARGS  := +test=stream +case=$(call TB_DIR,top_config_faults) +truncated_count=0 +seed=74 \
+                           +lpddr5_seed=74 +lpddr5_stall=20
+
+# -----------------------------------------------------------------------------
 # Long runs outside CI
 # -----------------------------------------------------------------------------
 # Full per-beam size at full load: 72 blocks of four beams with pulses across
