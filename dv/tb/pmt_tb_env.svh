@@ -157,11 +157,12 @@ class pmt_tb_env;
   // ---------------------------------------------------------------------------
   // Resets close together
   // ---------------------------------------------------------------------------
-  // Three MAC resets: the first in frame cut_frame, the second while TREADY is
-  // still low after the first (no beat of the next frame taken in between),
-  // the third in the cycle after the first beat of that frame is taken, which
-  // cuts it. A beat is offered in the first cycle after each.
+  // MAC resets: the first in frame cut_frame, two more while TREADY is still
+  // low after the reset before (no beat of the next frame taken in between),
+  // and the last in the cycle after the first beat of that frame is taken,
+  // which cuts it. A beat is offered in the first cycle after each.
   localparam int unsigned HANDSHAKE_LIMIT = 64;
+  localparam int unsigned HANDSHAKE_RESETS[2] = '{1, 4};
 
   task automatic mac_resets_close(int unsigned cut_frame);
     int unsigned     cut_before = mac.frames_cut;
@@ -173,18 +174,21 @@ class pmt_tb_env;
     end
     mac_reset(12);
 
-    // Second reset two cycles into the handshake
-    accepted = mac.beats_accepted;
-    @(posedge mac_vif.clk);
-    mac_reset(6);
-    if (mac.beats_accepted != accepted || mac.frames_cut != cut_before + 1) begin
-      pmt_tb_log::error("env", $sformatf(
-                        "a beat was taken between the first and second MAC reset (%0d frames cut)",
-                        mac.frames_cut - cut_before
-                        ));
+    // Resets two and five cycles into the handshake of the one before
+    foreach (HANDSHAKE_RESETS[index]) begin
+      accepted = mac.beats_accepted;
+      repeat (HANDSHAKE_RESETS[index]) @(posedge mac_vif.clk);
+      mac_reset(6);
+      if (mac.beats_accepted != accepted || mac.frames_cut != cut_before + 1) begin
+        pmt_tb_log::error("env", $sformatf(
+                          "a beat was taken before the MAC reset %0d cycles into the handshake (%0d frames cut)",
+                          HANDSHAKE_RESETS[index] + 1,
+                          mac.frames_cut - cut_before
+                          ));
+      end
     end
 
-    // Third reset as soon as TREADY has taken the offered beat
+    // Last reset as soon as TREADY has taken the offered beat
     accepted = mac.beats_accepted;
     while (mac.beats_accepted == accepted && waited < HANDSHAKE_LIMIT) begin
       @(posedge mac_vif.clk);
@@ -192,14 +196,14 @@ class pmt_tb_env;
     end
     mac_reset(12);
     pmt_tb_log::note("env", $sformatf(
-                     "third MAC reset after %0d beats of frame %0d, %0d mac_clk cycles after the second",
+                     "last MAC reset after %0d beats of frame %0d, %0d mac_clk cycles after the one before",
                      mac.beats_accepted - accepted,
                      cut_frame + 1,
                      waited
                      ));
     if (mac.beats_accepted == accepted || mac.frames_cut != cut_before + 2) begin
       pmt_tb_log::error("env", $sformatf(
-                        "the third MAC reset did not cut frame %0d (%0d beats taken, %0d frames cut)",
+                        "the last MAC reset did not cut frame %0d (%0d beats taken, %0d frames cut)",
                         cut_frame + 1,
                         mac.beats_accepted - accepted,
                         mac.frames_cut - cut_before

@@ -668,11 +668,12 @@ top_commit_band_ARGS  := +test=stream +case=$(call TB_DIR,top_commit_band) +trun
 # -----------------------------------------------------------------------------
 TOP_TESTS += top_reset_mac_twice top_bank_busy_stop top_config_faults
 
-# Three MAC resets in frame 401 (beam 1, spectrum 100): at beat 12, again two
-# cycles after it while TREADY is still low, and again once the first beat of
-# frame 402 is taken, which cuts that frame. Frame 402 may be dropped before the
-# parser sees it, so one or two truncated frames are counted. Then a core reset
-# inside a MAC reset in frame 60 of stream b, and case c on the fresh core.
+# MAC resets from frame 401 (beam 1, spectrum 100): at beat 12, two cycles
+# after it and five cycles after that, each while TREADY is still low, and
+# again once the first beat of frame 402 is taken, which cuts that frame. Frame
+# 402 may be dropped before the parser sees it, so one or two truncated frames
+# are counted. Then a core reset inside a MAC reset in frame 60 of stream b,
+# and case c on the fresh core.
 top_reset_mac_twice_TOP   := $(TB_TOP)
 top_reset_mac_twice_FILES := $(TB_FILES)
 top_reset_mac_twice_RTL   := $(TB_RTL)
