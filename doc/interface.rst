@@ -234,13 +234,13 @@ AXI4-Stream protocol specifications.
      - Byte strobes honoured per register
    * - s_axil_b*: bresp, bvalid, bready
      - 2
-     - OKAY, or SLVERR for an unmapped address
+     - OKAY, SLVERR for a rejected write, DECERR for an address outside the map (Registers, section 1)
    * - s_axil_ar*: araddr, arvalid, arready
      - address 16
      - Byte address
    * - s_axil_r*: rdata, rresp, rvalid, rready
      - data 32
-     - OKAY, or SLVERR for an unmapped address
+     - OKAY, SLVERR for an uncorrectable counter word, DECERR for an address outside the map (Registers, section 1)
 
 4. Candidate record
 ===================
