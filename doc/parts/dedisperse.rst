@@ -443,6 +443,10 @@ Code   Event               Info
 0x07   table repaired      bit 16 bank, bits 15:0 table address of the word
 =====  ==================  ============================================================
 
+The beam field holds the beam of the beam-block being processed for codes 0x04 and 0x05, and 0 for
+codes 0x03 and 0x07, which concern a table rather than a beam. A corrupted tile-buffer or window-cache
+word gives one 0x04 entry for every read of it.
+
 A reset clears every control state: tokens in flight are lost and both banks
 become invalid. No port accepts or offers a transfer during the reset (ready
 and valid outputs are low while reset is high). After the reset the unit
