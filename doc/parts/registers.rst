@@ -163,7 +163,7 @@ Bit  Field            Content
 6    PLAN_ERROR       pmt_sb1 reports a load error
 7    DELAY_ERROR      pmt_sb2 reports a load error
 8    READY            every unit has cleared its RAMs after reset (section 10)
-9    BANK_BUSY        beam-blocks of the inactive bank are still in flight
+9    BANK_BUSY        the bank that a commit replaces is still in use
                       (section 4.2)
 ==== ================ ========================================================
 
@@ -305,16 +305,45 @@ current from a given block onward. The steps are:
    cycle. In the next cycle ``current_bank`` has flipped, ``commit_pending`` is low, IRQ_STATUS.COMMIT
    is set and the CSR counter COMMIT_DONE counts.
 
-After the flip, the old bank is the inactive bank, but beam-blocks already in flight still use it.
-Every unit takes the beam-blocks of a beam in order, and pmt_cnd is the last unit that reads the
-search settings, so the old bank is free once pmt_cnd has finished one beam-block of the committed
-bank on every beam. STATUS.BANK_BUSY shows this. It is set when a commit is accepted, and each
-beam's mark is set when pmt_cnd retires (``block_retired``) a beam-block of that beam whose bank is
-the committed one. A retirement that comes before the flip counts as well. BANK_BUSY clears in the
-cycle after the last beam's mark is set, and never before the flip. It resets to 0. If the stream
-stops, BANK_BUSY stays set until beam-blocks flow again or the core is reset. In addition, pmt_sb1
-and pmt_sb2 show on ``bank_busy`` of their table ports (PLAN_BUSY and DELAY_BUSY) while a token
-accepted by them uses the inactive bank.
+After the flip, the old bank (the one that was current when the commit was accepted) is the
+inactive bank, but work already in flight still uses it. STATUS.BANK_BUSY is set when a commit is
+accepted and guards the old bank until it is free. It clears by whichever of the two rules below is
+met first, and never before the flip. It resets to 0.
+
+The drain rule follows the work of each bank through the ports that pmt_csr observes, and a count
+per bank holds what is in the pipeline:
+
+* A slot token is in the pipeline from the first cycle in which pmt_rob presents it
+  (``slot_valid`` high), under the bank of its ``bank`` field. It leaves when pmt_nrm hands the
+  last beat of its spectrum to pmt_mem (``valid``, ``ready`` and ``last`` high), unless that
+  spectrum starts a beam-block.
+* A spectrum starts a beam-block when its sequence index (sequence modulo 32) is 0, when it carries
+  ``epoch_start``, or when it is the first spectrum of its beam after reset. The slot then stays in
+  the pipeline as that beam-block, under the bank of this spectrum.
+* A beam-block leaves when pmt_cnd retires it (``block_retired`` with its ``retired_bank``). It also
+  leaves when the next beam-block of its beam starts before it has reached sequence index 31,
+  because pmt_mem never passes such a partial beam-block to stage 1.
+
+The old bank is drained in cycle c when ``commit_pending`` is low in cycle c and, at the end of
+cycle c, pmt_rob presents no slot token of the old bank and the count of the old bank is zero. The
+ports are registered inside pmt_csr, so BANK_BUSY reads 0 from cycle c + 3 on. After the flip
+pmt_rob stamps every new token with the new bank, so a beam-block that arrives after the lock has
+cleared never uses the old bank and does not set BANK_BUSY again.
+
+The retirement rule covers a running stream. Every unit takes the beam-blocks of a beam in order,
+and pmt_cnd is the last unit that reads the search settings, so the old bank is also free once
+pmt_cnd has finished one beam-block of the committed bank on every beam. Each beam's mark is set
+when pmt_cnd retires a beam-block of that beam whose bank is the committed one, and a retirement
+that comes before the flip counts as well. BANK_BUSY then clears in the cycle after the last
+beam's mark is set, or in the cycle after the flip if every mark is already set.
+
+When the stream stops after a flip, the drain rule clears BANK_BUSY once the last beam-block of the
+old bank has retired, so software can load the inactive bank between observations without a core
+reset. Note that a beam-block belongs to the bank of its first spectrum. If the stream stops in the
+middle of a beam-block that started under the old bank, which can happen when COMMIT_BLOCK was
+already passed at the commit, the old bank stays locked until that beam-block completes or the core
+is reset. In addition, pmt_sb1 and pmt_sb2 show on ``bank_busy`` of their table ports (PLAN_BUSY and
+DELAY_BUSY) while a token accepted by them uses the inactive bank.
 
 4.3 Rejected writes
 ...................
@@ -541,6 +570,16 @@ rams_cleared           in        logic                          every unit has c
 block_retired          in        logic                          one cycle: pmt_cnd ended a beam-block
 retired_beam           in        beam_t                         beam of that beam-block
 retired_bank           in        logic                          bank of that beam-block
+slot_valid             in        logic                          ``valid`` of the slot port (pmt_rob)
+slot_ready             in        logic                          ``ready`` of the slot port (pmt_nrm)
+slot_bank              in        logic                          ``bank`` of the presented slot token
+spectrum_valid         in        logic                          ``valid`` of the spectrum port (pmt_nrm)
+spectrum_ready         in        logic                          ``ready`` of the spectrum port (pmt_mem)
+spectrum_last          in        logic                          ``last`` of the spectrum port
+spectrum_beam          in        beam_t                         ``beam`` of the spectrum
+spectrum_index         in        sample_index_t                 ``seq`` modulo 32 of the spectrum
+spectrum_epoch         in        logic                          ``epoch_start`` of the spectrum
+spectrum_bank          in        logic                          ``bank`` of the spectrum
 stage2_busy            in        logic                          stage 2 busy in this cycle
 dma_interrupt          in        logic                          one cycle: pmt_dma interrupt request
 ring_producer          in        logic [31:0]                   producer index from pmt_dma
@@ -551,7 +590,8 @@ ring_consumer          out       logic [31:0]                   RING_CONSUMER to
 ---------
 
 A core reset returns every register to its reset value, empties the error log, clears any pending
-commit, sets CURRENT_BANK to 0, clears BANK_BUSY and starts the counter clear. The configuration
+commit, sets CURRENT_BANK to 0, clears BANK_BUSY and the in-flight counts of both banks and starts the
+counter clear. The configuration
 outputs show the reset values from the first clock edge in reset. The log ports do not raise
 ``ready`` and the table ports do not write during reset. There is no other clock domain in pmt_csr.
 

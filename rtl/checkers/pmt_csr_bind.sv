@@ -33,3 +33,13 @@ bind pmt_csr_counters pmt_csr_counter_checker #(
     .read_done    (read_done),
     .read_waiting (read_waiting)
 );
+
+bind pmt_csr_commit pmt_csr_commit_checker #(
+    .IN_FLIGHT_W(IN_FLIGHT_W)
+) u_checker (
+    .clk           (clk),
+    .reset         (reset),
+    .in_flight     (in_flight),
+    .commit_pending(commit_pending),
+    .bank_locked   (bank_locked)
+);

@@ -46,6 +46,17 @@ module pmt_csr
     input  logic                                   block_retired,
     input  beam_t                                  retired_beam,
     input  logic                                   retired_bank,
+    // Bank use seen on the slot and spectrum ports
+    input  logic                                   slot_valid,
+    input  logic                                   slot_ready,
+    input  logic                                   slot_bank,
+    input  logic                                   spectrum_valid,
+    input  logic                                   spectrum_ready,
+    input  logic                                   spectrum_last,
+    input  beam_t                                  spectrum_beam,
+    input  sample_index_t                          spectrum_index,
+    input  logic                                   spectrum_epoch,
+    input  logic                                   spectrum_bank,
     // Table loading
            pmt_table_if.loader                     plan_table,
            pmt_table_if.loader                     delay_table,
@@ -297,6 +308,9 @@ module pmt_csr
   logic [CSR_ADDR_W-1:0] rejected_address;
   logic                  commit_rejected;
   logic                  commit_applied;
+  logic                  commit_accept;
+  logic                  accept_new_epoch;
+  logic                  bank_locked;
   logic                  rams_ready;
 
   pmt_csr_regs #(
@@ -319,15 +333,13 @@ module pmt_csr
       .cfg_search          (cfg_search),
       .cfg_memory          (cfg_memory),
       .cfg_output          (cfg_output),
-      .commit_pending      (commit_pending),
       .commit_block        (commit_block),
+      .commit_accept       (commit_accept),
+      .accept_new_epoch    (accept_new_epoch),
+      .commit_pending      (commit_pending),
       .commit_new_epoch    (commit_new_epoch),
       .current_bank        (current_bank),
-      .commit_passed       (commit_passed),
-      .commit_applied      (commit_applied),
-      .block_retired       (block_retired),
-      .retired_beam        (retired_beam),
-      .retired_bank        (retired_bank),
+      .bank_locked         (bank_locked),
       .plan_write_valid    (plan_table.write_valid),
       .plan_write_address  (plan_table.write_address),
       .plan_write_data     (plan_table.write_data),
@@ -372,6 +384,35 @@ module pmt_csr
       .log_count           (log_count),
       .log_overflow_clear  (log_overflow_clear),
       .log_overflow_count  (log_overflow_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Commit and bank lock
+  // ---------------------------------------------------------------------------
+  pmt_csr_commit u_commit (
+      .clk             (clk),
+      .reset           (reset),
+      .commit_accept   (commit_accept),
+      .accept_new_epoch(accept_new_epoch),
+      .commit_passed   (commit_passed),
+      .commit_applied  (commit_applied),
+      .commit_pending  (commit_pending),
+      .commit_new_epoch(commit_new_epoch),
+      .current_bank    (current_bank),
+      .bank_locked     (bank_locked),
+      .block_retired   (block_retired),
+      .retired_beam    (retired_beam),
+      .retired_bank    (retired_bank),
+      .slot_valid      (slot_valid),
+      .slot_ready      (slot_ready),
+      .slot_bank       (slot_bank),
+      .spectrum_valid  (spectrum_valid),
+      .spectrum_ready  (spectrum_ready),
+      .spectrum_last   (spectrum_last),
+      .spectrum_beam   (spectrum_beam),
+      .spectrum_index  (spectrum_index),
+      .spectrum_epoch  (spectrum_epoch),
+      .spectrum_bank   (spectrum_bank)
   );
 
   // ---------------------------------------------------------------------------

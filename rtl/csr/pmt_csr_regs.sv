@@ -1,5 +1,5 @@
 // =============================================================================
-// pmt_csr_regs.sv : register file, commit and table windows
+// pmt_csr_regs.sv : register file and table windows
 // =============================================================================
 
 module pmt_csr_regs
@@ -30,15 +30,13 @@ module pmt_csr_regs
     output cfg_memory_t                        cfg_memory,
     output cfg_output_t                        cfg_output,
     // Commit
-    output logic                               commit_pending,
     output block_t                             commit_block,
-    output logic                               commit_new_epoch,
-    output logic                               current_bank,
-    input  logic                               commit_passed,
-    output logic                               commit_applied,
-    input  logic                               block_retired,
-    input  beam_t                              retired_beam,
-    input  logic                               retired_bank,
+    output logic                               commit_accept,
+    output logic                               accept_new_epoch,
+    input  logic                               commit_pending,
+    input  logic                               commit_new_epoch,
+    input  logic                               current_bank,
+    input  logic                               bank_locked,
     // Table loading
     output logic                               plan_write_valid,
     output logic         [               15:0] plan_write_address,
@@ -149,8 +147,6 @@ module pmt_csr_regs
   logic [31:0] search_view;
   logic [31:0] binding_view;
   logic [31:0] log_head_view;
-
-  logic        bank_locked;
 
   assign status_view = {
     22'h0,
@@ -389,7 +385,6 @@ module pmt_csr_regs
   // ---------------------------------------------------------------------------
   logic write_ok;
 
-  assign commit_applied = commit_passed && commit_pending;
   assign write_ok = do_write && mapped && !write_reject;
 
   always_ff @(posedge clk) begin
@@ -564,52 +559,6 @@ module pmt_csr_regs
   end
 
   // ---------------------------------------------------------------------------
-  // Commit
-  // ---------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
-    if (reset) begin
-      commit_pending   <= 1'b0;
-      commit_new_epoch <= 1'b0;
-      current_bank     <= 1'b0;
-    end else begin
-      if (commit_applied) begin
-        commit_pending <= 1'b0;
-        current_bank   <= !current_bank;
-      end else if (commit_start && !commit_reject) begin
-        commit_pending   <= 1'b1;
-        commit_new_epoch <= command[1];
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Lock of the old bank until every beam has retired a committed beam-block
-  // ---------------------------------------------------------------------------
-  logic [NUM_BEAMS-1:0] retired_marks;
-  logic                 target_bank;
-
-  always_ff @(posedge clk) begin
-    if (reset) begin
-      retired_marks <= '1;
-      target_bank   <= 1'b0;
-      bank_locked   <= 1'b0;
-    end else begin
-      if (commit_start && !commit_reject) begin
-        retired_marks <= '0;
-        target_bank   <= !current_bank;
-        bank_locked   <= 1'b1;
-      end else begin
-        if (block_retired && retired_bank == target_bank) begin
-          retired_marks[retired_beam] <= 1'b1;
-        end
-        if ((&retired_marks) && !commit_pending) begin
-          bank_locked <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // RAM clears after reset
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
@@ -657,6 +606,8 @@ module pmt_csr_regs
   assign write_rejected = do_write && write_reject;
   assign rejected_address = access_address;
   assign commit_rejected = commit_reject;
+  assign commit_accept = commit_start && !commit_reject;
+  assign accept_new_epoch = command[1];
   assign irq_force = (write_ok && access_address == PMT_REG_IRQ_FORCE) ? command : '0;
   assign irq_clear = (write_ok && access_address == PMT_REG_IRQ_STATUS) ? command : '0;
   assign log_pop = write_ok && access_address == PMT_REG_LOG_POP;

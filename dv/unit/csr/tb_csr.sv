@@ -123,47 +123,57 @@ module tb_csr;
   // ---------------------------------------------------------------------------
   // Design under test
   // ---------------------------------------------------------------------------
-  logic                clk = 1'b0;
-  logic                reset;
-  logic         [15:0] s_axil_awaddr;
-  logic                s_axil_awvalid;
-  logic                s_axil_awready;
-  logic         [31:0] s_axil_wdata;
-  logic         [ 3:0] s_axil_wstrb;
-  logic                s_axil_wvalid;
-  logic                s_axil_wready;
-  logic         [ 1:0] s_axil_bresp;
-  logic                s_axil_bvalid;
-  logic                s_axil_bready;
-  logic         [15:0] s_axil_araddr;
-  logic                s_axil_arvalid;
-  logic                s_axil_arready;
-  logic         [31:0] s_axil_rdata;
-  logic         [ 1:0] s_axil_rresp;
-  logic                s_axil_rvalid;
-  logic                s_axil_rready;
-  logic                irq;
+  logic                 clk = 1'b0;
+  logic                 reset;
+  logic          [15:0] s_axil_awaddr;
+  logic                 s_axil_awvalid;
+  logic                 s_axil_awready;
+  logic          [31:0] s_axil_wdata;
+  logic          [ 3:0] s_axil_wstrb;
+  logic                 s_axil_wvalid;
+  logic                 s_axil_wready;
+  logic          [ 1:0] s_axil_bresp;
+  logic                 s_axil_bvalid;
+  logic                 s_axil_bready;
+  logic          [15:0] s_axil_araddr;
+  logic                 s_axil_arvalid;
+  logic                 s_axil_arready;
+  logic          [31:0] s_axil_rdata;
+  logic          [ 1:0] s_axil_rresp;
+  logic                 s_axil_rvalid;
+  logic                 s_axil_rready;
+  logic                 irq;
 
-  cfg_network_t        cfg_network;
-  binding_t            bindings         [BINDING_ENTRIES];
-  cfg_reorder_t        cfg_reorder;
-  cfg_search_t         cfg_search       [              2];
-  cfg_memory_t         cfg_memory;
-  cfg_output_t         cfg_output;
-  logic                commit_pending;
-  block_t              commit_block;
-  logic                commit_new_epoch;
-  logic                current_bank;
-  logic                commit_passed;
-  logic                block_retired;
-  beam_t               retired_beam;
-  logic                retired_bank;
-  logic                rams_cleared;
-  logic                fatal_error;
-  logic                stage2_busy;
-  logic                dma_interrupt;
-  logic         [31:0] ring_producer;
-  logic         [31:0] ring_consumer;
+  cfg_network_t         cfg_network;
+  binding_t             bindings         [BINDING_ENTRIES];
+  cfg_reorder_t         cfg_reorder;
+  cfg_search_t          cfg_search       [              2];
+  cfg_memory_t          cfg_memory;
+  cfg_output_t          cfg_output;
+  logic                 commit_pending;
+  block_t               commit_block;
+  logic                 commit_new_epoch;
+  logic                 current_bank;
+  logic                 commit_passed;
+  logic                 block_retired;
+  beam_t                retired_beam;
+  logic                 retired_bank;
+  logic                 slot_valid;
+  logic                 slot_ready;
+  logic                 slot_bank;
+  logic                 spectrum_valid;
+  logic                 spectrum_ready;
+  logic                 spectrum_last;
+  beam_t                spectrum_beam;
+  sample_index_t        spectrum_index;
+  logic                 spectrum_epoch;
+  logic                 spectrum_bank;
+  logic                 rams_cleared;
+  logic                 fatal_error;
+  logic                 stage2_busy;
+  logic                 dma_interrupt;
+  logic          [31:0] ring_producer;
+  logic          [31:0] ring_consumer;
 
   pmt_table_if plan_table ();
   pmt_table_if delay_table ();
@@ -208,6 +218,16 @@ module tb_csr;
       .block_retired   (block_retired),
       .retired_beam    (retired_beam),
       .retired_bank    (retired_bank),
+      .slot_valid      (slot_valid),
+      .slot_ready      (slot_ready),
+      .slot_bank       (slot_bank),
+      .spectrum_valid  (spectrum_valid),
+      .spectrum_ready  (spectrum_ready),
+      .spectrum_last   (spectrum_last),
+      .spectrum_beam   (spectrum_beam),
+      .spectrum_index  (spectrum_index),
+      .spectrum_epoch  (spectrum_epoch),
+      .spectrum_bank   (spectrum_bank),
       .plan_table      (plan_table.loader),
       .delay_table     (delay_table.loader),
       .count_ing       (count_port[0].sink),
@@ -407,6 +427,16 @@ module tb_csr;
     block_retired  = 1'b0;
     retired_beam   = '0;
     retired_bank   = 1'b0;
+    slot_valid     = 1'b0;
+    slot_ready     = 1'b0;
+    slot_bank      = 1'b0;
+    spectrum_valid = 1'b0;
+    spectrum_ready = 1'b0;
+    spectrum_last  = 1'b0;
+    spectrum_beam  = '0;
+    spectrum_index = '0;
+    spectrum_epoch = 1'b0;
+    spectrum_bank  = 1'b0;
     rams_cleared   = 1'b1;
     fatal_error    = 1'b0;
     stage2_busy    = 1'b0;
@@ -654,6 +684,38 @@ module tb_csr;
     block_retired = 1'b0;
   endtask
 
+  task automatic pass_slot(input logic bank);
+    @(negedge clk);
+    slot_valid = 1'b1;
+    slot_ready = 1'b1;
+    slot_bank  = bank;
+    @(negedge clk);
+    slot_valid = 1'b0;
+    slot_ready = 1'b0;
+  endtask
+
+  task automatic pass_spectrum(input int beam, input int index, input logic epoch_start,
+                               input logic bank);
+    @(negedge clk);
+    spectrum_valid = 1'b1;
+    spectrum_ready = 1'b1;
+    spectrum_last  = 1'b1;
+    spectrum_beam  = beam_t'(beam);
+    spectrum_index = sample_index_t'(index);
+    spectrum_epoch = epoch_start;
+    spectrum_bank  = bank;
+    @(negedge clk);
+    spectrum_valid = 1'b0;
+    spectrum_ready = 1'b0;
+    spectrum_last  = 1'b0;
+  endtask
+
+  // One slot that reaches pmt_mem as a whole beam-block
+  task automatic enter_block(input int beam, input logic bank);
+    pass_slot(bank);
+    pass_spectrum(beam, 31, 1'b1, bank);
+  endtask
+
   task automatic test_commit();
     logic [31:0] value;
     logic [31:0] rejected_writes;
@@ -684,6 +746,15 @@ module tb_csr;
     write_expect(BANK1 + 16'h8, 32'h0000_0111, SLVERR);
     write_expect(PLAN_WINDOW, 32'h0000_0111, SLVERR);
 
+    // Beam-blocks stamped before the flip: one of bank 0 and one of bank 1 on
+    // every beam. A slot of bank 0 then waits at the pmt_rob port, so only the
+    // marks can end the lock.
+    enter_block(0, 1'b0);
+    for (int beam = 0; beam < NUM_BEAMS; beam++) enter_block(beam, 1'b1);
+    @(negedge clk);
+    slot_valid = 1'b1;
+    slot_bank  = 1'b0;
+
     // The commit lands
     @(negedge clk);
     commit_passed = 1'b1;
@@ -713,6 +784,14 @@ module tb_csr;
     read_value(STATUS, value);
     if (value[9] !== 1'b0) fail("STATUS.BANK_BUSY still set after every beam retired");
 
+    // The waiting slot goes through as a beam-block of its own and retires
+    slot_ready = 1'b1;
+    @(negedge clk);
+    slot_valid = 1'b0;
+    slot_ready = 1'b0;
+    pass_spectrum(1, 31, 1'b1, 1'b0);
+    retire(1, 1'b0);
+
     // Bank 1 is now current, bank 0 takes writes unless a table bank is busy
     write_expect(BANK1 + 16'h4, 32'h0, SLVERR);
     plan_busy = 1'b1;
@@ -729,7 +808,10 @@ module tb_csr;
     // before the flip count, so the lock ends with the flip
     write_expect(COMMIT_CONTROL, 32'h1, OKAY);
     if (commit_new_epoch !== 1'b0) fail("NEW_EPOCH not taken from the write");
-    for (int beam = 0; beam < NUM_BEAMS; beam++) retire(beam, 1'b0);
+    for (int beam = 0; beam < NUM_BEAMS; beam++) begin
+      enter_block(beam, 1'b0);
+      retire(beam, 1'b0);
+    end
     read_value(STATUS, value);
     if (value[9] !== 1'b1) fail("STATUS.BANK_BUSY low before the flip");
     repeat (3) @(negedge clk);
@@ -747,6 +829,106 @@ module tb_csr;
       fail($sformatf("WRITE_REJECTED %0d, expected 10", rejected_writes));
     read_counter(11, 1, 0, value);
     if (value !== 32'd3) fail($sformatf("COMMIT_REJECTED %0d, expected 3", value));
+    read_counter(11, 19, 0, value);
+    if (value !== 32'd2) fail($sformatf("COMMIT_DONE %0d, expected 2", value));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test: lock of the old bank while the stream is stopped
+  // ---------------------------------------------------------------------------
+  task automatic expect_bank_busy(input logic expected, input string message);
+    logic [31:0] value;
+    read_value(STATUS, value);
+    if (value[9] !== expected) fail(message);
+  endtask
+
+  task automatic flip_commit();
+    @(negedge clk);
+    commit_passed = 1'b1;
+    @(negedge clk);
+    commit_passed = 1'b0;
+  endtask
+
+  task automatic test_bank_lock();
+    logic [31:0] value;
+    write_expect(BANK1 + 16'h8, 32'h0000_0140, OKAY);
+    write_expect(COMMIT_BLOCK, 32'h0000_0100, OKAY);
+    write_expect(COMMIT_CONTROL, 32'h1, OKAY);
+
+    // Nothing in flight, but the lock holds until the flip
+    repeat (20) @(negedge clk);
+    expect_bank_busy(1'b1, "BANK_BUSY low before the flip");
+
+    // Bank 0 in flight at the flip: an open beam-block on beam 0 with one more
+    // slot inside pmt_nrm, and a slot waiting at the pmt_rob port
+    pass_slot(1'b0);
+    pass_slot(1'b0);
+    pass_spectrum(0, 0, 1'b0, 1'b0);
+    @(negedge clk);
+    slot_valid = 1'b1;
+    slot_bank  = 1'b0;
+    flip_commit();
+    if (current_bank !== 1'b1) fail("commit did not land");
+    repeat (20) @(negedge clk);
+    expect_bank_busy(1'b1, "BANK_BUSY low with bank 0 in flight");
+    write_expect(BANK0 + 16'h8, 32'h0000_0150, SLVERR);
+
+    // The second slot joins the open beam-block and the waiting one is taken
+    pass_spectrum(0, 1, 1'b0, 1'b0);
+    slot_ready = 1'b1;
+    @(negedge clk);
+    slot_valid = 1'b0;
+    slot_ready = 1'b0;
+    repeat (20) @(negedge clk);
+    expect_bank_busy(1'b1, "BANK_BUSY low with a bank 0 slot inside pmt_nrm");
+
+    // The waiting slot opens a beam-block on beam 1, which a new epoch of
+    // bank 1 cuts short, so it never reaches stage 1
+    pass_spectrum(1, 0, 1'b0, 1'b0);
+    pass_slot(1'b1);
+    pass_spectrum(1, 0, 1'b1, 1'b1);
+    repeat (20) @(negedge clk);
+    expect_bank_busy(1'b1, "BANK_BUSY low with a bank 0 beam-block before pmt_cnd");
+
+    // The last beam-block of bank 0 retires, and the lock ends two edges after
+    // the retirement is sampled, although no beam has retired one of bank 1
+    @(negedge clk);
+    block_retired = 1'b1;
+    retired_beam  = beam_t'(0);
+    retired_bank  = 1'b0;
+    @(negedge clk);
+    block_retired = 1'b0;
+    if (dut.bank_locked !== 1'b1) fail("lock ended with the retirement");
+    @(negedge clk);
+    if (dut.bank_locked !== 1'b1) fail("lock ended one edge after the retirement");
+    @(negedge clk);
+    if (dut.bank_locked !== 1'b0) fail("lock still set two edges after the retirement");
+
+    // A slot arriving as the lock ends carries bank 1 and leaves it clear
+    pass_slot(1'b1);
+    repeat (5) @(negedge clk);
+    expect_bank_busy(1'b0, "BANK_BUSY set by a slot of the current bank");
+    write_expect(BANK0 + 16'h8, 32'h0000_0150, OKAY);
+    write_expect(PLAN_PAGE, 32'h0, OKAY);
+    write_expect(PLAN_WINDOW, 32'h0000_0777, OKAY);
+    read_expect(BANK0 + 16'h8, 32'h0000_0150);
+
+    // The next commit back to bank 0 waits for bank 1 to drain in turn: the
+    // beam-block on beam 1 and the slot that arrived last
+    write_expect(COMMIT_CONTROL, 32'h1, OKAY);
+    expect_bank_busy(1'b1, "BANK_BUSY low after the second commit");
+    flip_commit();
+    if (current_bank !== 1'b0) fail("second commit did not land");
+    repeat (20) @(negedge clk);
+    expect_bank_busy(1'b1, "BANK_BUSY low with bank 1 in flight");
+    retire(1, 1'b1);
+    pass_spectrum(2, 0, 1'b0, 1'b1);
+    repeat (20) @(negedge clk);
+    expect_bank_busy(1'b1, "BANK_BUSY low with a bank 1 beam-block on beam 2");
+    retire(2, 1'b1);
+    repeat (4) @(negedge clk);
+    expect_bank_busy(1'b0, "BANK_BUSY set after bank 1 drained");
+    write_expect(BANK1 + 16'h8, 32'h0000_0160, OKAY);
     read_counter(11, 19, 0, value);
     if (value !== 32'd2) fail($sformatf("COMMIT_DONE %0d, expected 2", value));
   endtask
@@ -1394,6 +1576,7 @@ module tb_csr;
         test_reset_mid_access();
         test_ready();
       end
+      "bank_lock": test_bank_lock();
       "counters": test_counters();
       "log": test_log();
       default: fail({"unknown test ", test_name});
