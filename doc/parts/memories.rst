@@ -66,6 +66,7 @@ history               pmt_box   16 x (NT x beam + trial)   524,288    8,192     
 box statistics        pmt_box   NT x beam + trial          32,768     512       32
 cluster table         pmt_cnd   16 x beam + slot           512        64        172, 163
 counters              pmt_csr   NB x id + beam             1,024      128       32
+error log             pmt_csr   FIFO position              32         32        52
 ====================  ========  =========================  =========  ========  ========
 
 Where two data widths are given, the first is for the full size and the
@@ -112,6 +113,7 @@ cluster table       min_fraction (8), member_count (16), snr (16),
                     trial each), peak_seq, end_seq, start_seq (32 each),
                     continuation (1), state (2: 0 FREE, 1 OPEN, 2 CLOSED)
 counters            count (32 bits)
+error log           beam (8), code (8), unit (4), info (32)
 ==================  ===========================================================
 
 The indices that place a beam or a block in a word are defined as follows.
@@ -176,6 +178,9 @@ cluster table       at the restore of the beam,    the slot becomes FREE and its
                     follows one of another beam
 counters            by an increment or a read      the counter restarts (registers section
                                                    6.4)
+error log           when the entry moves up to     the entry is delivered as read, and the
+                    the two oldest, which are      error counts as a double-bit report of
+                    held in flops                  the register block (registers section 7.1)
 ==================  =============================  ==========================================
 
 The timing below decides whether an error that is placed while the block runs
@@ -252,6 +257,7 @@ record queue        g_coincidence.u_coi.u_decide.u_hold_ram.u_ram.storage
 beam-block queue    g_coincidence.u_coi.u_decide.u_group_queue.u_ram.u_ram.storage
 counters            u_csr.u_counters.g_bank[u - 1].u_bank.u_ram.u_ram.storage for
                     unit u
+error log           u_csr.u_log.u_fifo.u_ram.u_ram.storage
 ==================  ==============================================================
 
 The signals below, in the instances named, show a test when to place an
@@ -266,6 +272,8 @@ u_rob.u_queue_tag   write_pointer (exclusive, modulo P) hold entries behind the
                     and is written into the RAM at the next rising edge, while
                     staged is high and staged_address names the word, so an
                     error placed in the cycle of ram_write is overwritten
+u_csr.u_log.u_fifo  read_pointer and stored: the stored words from read_pointer on
+                    (modulo 32) hold the entries behind the two oldest
 u_sb1.u_fetch       slot_token[s] and slot_tile[s]: the tile in slot s, and
                     slot_loaded[s]: its reads have all been written
 u_sb2.u_issue       slot_started[q], slot_token[q] and slot_group[q]: cache slot q

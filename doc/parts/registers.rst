@@ -460,7 +460,7 @@ Id    Name                  Counts
 2     PLAN_LOAD_ERROR       rising edges of the plan table load error
 3     DELAY_LOAD_ERROR      rising edges of the delay table load error
 4-10  ECC_CORRECTED         single-bit corrections by scrub port: nrm, rob, sb1, sb2, box, cnd, csr
-11-17 ECC_UNCORRECTABLE     double-bit detections by scrub port, same order
+11-17 ECC_UNCORRECTABLE     double-bit detections by scrub port, same order (csr includes log reads)
 18    COUNTER_RESTARTED     counter words restarted after a double-bit error
 19    COMMIT_DONE           commits applied
 20    ECC_CORRECTED_COI     single-bit corrections by the scrub port of pmt_coi
@@ -489,13 +489,21 @@ LOG_INFO  31:0   INFO     info word of the oldest entry
 
 Software reads LOG_HEAD and LOG_INFO and then writes LOG_POP. A read never removes an entry.
 
+The entries are kept in a SECDED RAM of 32 words, and the two oldest are held in flops, so the
+head changes in the cycle after LOG_POP. The RAM is cleared in the 32 cycles after reset, which end
+well within the counter clear, and no entry enters the log meanwhile (section 7.2). The scrub tick
+reaches this RAM as well. A single-bit error is corrected when the entry is read. An entry read
+with a double-bit error is delivered as read, and the error counts and reports like a double-bit
+scrub report of the register block (section 8).
+
 7.2 Arbitration and overflow
 ............................
 
 Each of the ten unit log ports enters through a one-entry register, whose ``ready`` is high while
 it is empty, so neither ``valid`` nor ``ready`` passes through the arbiter, and a unit port takes
 at most one entry every other cycle. The ten registers and the register block's own entries are
-served round-robin, one entry per cycle, so a registered entry waits at most ten cycles. An entry is
+served round-robin, one entry per cycle, so a registered entry waits at most ten cycles. During the
+clear of the log RAM after reset none is served, and the entries wait in their registers. An entry is
 always taken from the served register. If the log is full in that cycle, even if LOG_POP is
 written in the same cycle, the entry is dropped, LOG_OVERFLOW counts it (saturating at 0xFFFFFFFF)
 and IRQ_STATUS.LOG_OVERFLOW is set. Any write to LOG_OVERFLOW clears it, and an entry dropped in
@@ -603,7 +611,7 @@ one cycle more for every increment made meanwhile (section 6.3).
 ========== =========================================== ======================= ========= =========
 Unit       RAMs                                        Cycles                  Reduced   Full
 ========== =========================================== ======================= ========= =========
-pmt_csr    counter banks                               32 x beams              128       1,024
+pmt_csr    counter banks, error log                    32 x beams              128       1,024
 pmt_nrm    statistics, spectrum buffer                 beams x channels / 2    512       16,384
 pmt_sb1    plan table (two copies), tiles, work        2 x PLAN_DEPTH          6,144     24,576
 pmt_sb2    delay table (two copies), window cache      larger of 2GS and 8S    256       8,192

@@ -1,6 +1,7 @@
 rtl/csr/pmt_csr_map_pkg.sv
 rtl/csr/pmt_csr_counter_bank.sv
 rtl/csr/pmt_csr_counters.sv
+rtl/csr/pmt_csr_log_fifo.sv
 rtl/csr/pmt_csr_log.sv
 rtl/csr/pmt_csr_axil.sv
 rtl/csr/pmt_csr_regs.sv

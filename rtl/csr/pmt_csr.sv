@@ -274,11 +274,15 @@ module pmt_csr
   logic         [               31:0] counter_lost;
   logic         [                3:0] own_scrub_corrected;
   logic         [                3:0] own_scrub_uncorrectable;
+  logic         [                3:0] counter_scrub_corrected;
+  logic         [                3:0] counter_scrub_uncorrectable;
+  logic                               log_scrub_corrected;
+  logic                               log_scrub_uncorrectable;
   logic         [                3:0] counter_restarted;
   logic         [               31:0] counter_restarted_index;
-  scrub_count_t                       csr_event               [CSR_EVENTS];
-  logic                               own_event               [ OWN_KINDS];
-  logic         [               31:0] own_info                [ OWN_KINDS];
+  scrub_count_t                       csr_event                   [CSR_EVENTS];
+  logic                               own_event                   [ OWN_KINDS];
+  logic         [               31:0] own_info                    [ OWN_KINDS];
   logic                               log_pop;
   logic                               log_head_valid;
   log_event_t                         log_head;
@@ -476,8 +480,8 @@ module pmt_csr
       .read_value               (counter_read_value),
       .read_error               (counter_read_error),
       .scrub_tick               (scrub_tick),
-      .scrub_corrected_count    (own_scrub_corrected),
-      .scrub_uncorrectable_count(own_scrub_uncorrectable),
+      .scrub_corrected_count    (counter_scrub_corrected),
+      .scrub_uncorrectable_count(counter_scrub_uncorrectable),
       .ready                    (counters_ready),
       .lost_count               (counter_lost),
       .restarted_count          (counter_restarted),
@@ -488,22 +492,29 @@ module pmt_csr
   // Error log
   // ---------------------------------------------------------------------------
   pmt_csr_log u_log (
-      .clk           (clk),
-      .reset         (reset),
-      .log_valid     (log_valid),
-      .log_entry     (log_entry),
-      .log_ready     (log_ready),
-      .own_event     (own_event),
-      .own_info      (own_info),
-      .pop           (log_pop),
-      .head_valid    (log_head_valid),
-      .head          (log_head),
-      .count         (log_count),
-      .pushed        (log_pushed),
-      .dropped       (log_dropped),
-      .unit_dropped  (coi_log_dropped),
-      .overflow_clear(log_overflow_clear),
-      .overflow_count(log_overflow_count)
+      .clk                (clk),
+      .reset              (reset),
+      .log_valid          (log_valid),
+      .log_entry          (log_entry),
+      .log_ready          (log_ready),
+      .own_event          (own_event),
+      .own_info           (own_info),
+      .pop                (log_pop),
+      .head_valid         (log_head_valid),
+      .head               (log_head),
+      .count              (log_count),
+      .pushed             (log_pushed),
+      .dropped            (log_dropped),
+      .unit_dropped       (coi_log_dropped),
+      .overflow_clear     (log_overflow_clear),
+      .overflow_count     (log_overflow_count),
+      .scrub_tick         (scrub_tick),
+      .scrub_corrected    (log_scrub_corrected),
+      .scrub_uncorrectable(log_scrub_uncorrectable)
   );
+
+  // Reports of the counter banks and the log RAM together
+  assign own_scrub_corrected = counter_scrub_corrected + 4'(log_scrub_corrected);
+  assign own_scrub_uncorrectable = counter_scrub_uncorrectable + 4'(log_scrub_uncorrectable);
 
 endmodule

@@ -13,11 +13,11 @@ module pmt_csr_log
 ) (
     input  logic                         clk,
     input  logic                         reset,
-    input  logic                         log_valid     [UNIT_PORTS],
-    input  log_event_t                   log_entry     [UNIT_PORTS],
-    output logic                         log_ready     [UNIT_PORTS],
-    input  logic                         own_event     [ OWN_KINDS],
-    input  logic       [           31:0] own_info      [ OWN_KINDS],
+    input  logic                         log_valid          [UNIT_PORTS],
+    input  log_event_t                   log_entry          [UNIT_PORTS],
+    output logic                         log_ready          [UNIT_PORTS],
+    input  logic                         own_event          [ OWN_KINDS],
+    input  logic       [           31:0] own_info           [ OWN_KINDS],
     input  logic                         pop,
     output logic                         head_valid,
     output log_event_t                   head,
@@ -26,7 +26,10 @@ module pmt_csr_log
     output logic                         dropped,
     input  logic       [            1:0] unit_dropped,
     input  logic                         overflow_clear,
-    output logic       [           31:0] overflow_count
+    output logic       [           31:0] overflow_count,
+    input  logic                         scrub_tick,
+    output logic                         scrub_corrected,
+    output logic                         scrub_uncorrectable
 );
 
   // ---------------------------------------------------------------------------
@@ -118,12 +121,16 @@ module pmt_csr_log
     end
   end
 
+  // Nothing is served while the FIFO RAM is cleared after reset, so entries
+  // wait instead of being dropped
+  logic fifo_cleared;
+
   always_comb begin
     for (int port = 0; port < UNIT_PORTS; port++) begin
       log_ready[port] = !held_valid[port] && !reset;
-      request[port]   = held_valid[port];
+      request[port]   = held_valid[port] && fifo_cleared;
     end
-    request[UNIT_PORTS] = own_request && !reset;
+    request[UNIT_PORTS] = own_request && fifo_cleared && !reset;
   end
 
   pmt_rr_arb #(
@@ -156,19 +163,22 @@ module pmt_csr_log
   // ---------------------------------------------------------------------------
   // Log FIFO
   // ---------------------------------------------------------------------------
-  pmt_sync_fifo #(
-      .WIDTH($bits(log_event_t)),
+  pmt_csr_log_fifo #(
       .DEPTH(LOG_DEPTH)
   ) u_fifo (
-      .clk      (clk),
-      .reset    (reset),
-      .in_valid (grant != '0),
-      .in_ready (fifo_ready),
-      .in_data  (chosen),
-      .out_valid(head_valid),
-      .out_ready(pop),
-      .out_data (head),
-      .count    (count)
+      .clk                (clk),
+      .reset              (reset),
+      .in_valid           (grant != '0),
+      .in_ready           (fifo_ready),
+      .in_data            (chosen),
+      .out_valid          (head_valid),
+      .out_ready          (pop),
+      .out_data           (head),
+      .count              (count),
+      .cleared            (fifo_cleared),
+      .scrub_tick         (scrub_tick),
+      .scrub_corrected    (scrub_corrected),
+      .scrub_uncorrectable(scrub_uncorrectable)
   );
 
   always_ff @(posedge clk) begin

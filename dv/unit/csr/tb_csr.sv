@@ -1543,6 +1543,55 @@ module tb_csr;
     if (value !== 32'd1) fail("ECC_UNCORRECTABLE rob count");
     read_counter(11, 15, 0, value);
     if (value !== 32'd1) fail("ECC_UNCORRECTABLE box count");
+
+    test_log_errors();
+  endtask
+
+  // Errors placed in the log RAM behind the two entries held in flops: one bit
+  // is corrected, and two bits count as a double-bit report of the register block
+  task automatic flip_log_bit(input int address, input int bit_index);
+    dut.u_log.u_fifo.u_ram.u_ram.storage[address][bit_index] =
+        ~dut.u_log.u_fifo.u_ram.u_ram.storage[address][bit_index];
+  endtask
+
+  task automatic test_log_errors();
+    log_event_t        sent    [4];
+    log_event_t        entry;
+    logic              valid;
+    logic       [31:0] value;
+    int                address;
+
+    write_expect(SCRUB_INTERVAL, 32'h0, OKAY);
+    write_expect(IRQ_STATUS, 32'hFF, OKAY);
+    for (int i = 0; i < 4; i++) begin
+      sent[i] = '{unit: unit_id_t'(3), code: 8'(8'h20 + i), beam: 8'h0, info: 32'h1000 + i};
+      log_queue[2].push_back(sent[i]);
+    end
+    repeat (40) @(negedge clk);
+    read_expect(LOG_STATUS, 32'd4);
+    if (dut.u_log.u_fifo.stored !== 6'd2) fail("log entries not in the RAM as planned");
+    address = int'(dut.u_log.u_fifo.read_pointer);
+    flip_log_bit(address, 3);
+    flip_log_bit((address + 1) % 32, 5);
+    flip_log_bit((address + 1) % 32, 9);
+
+    for (int i = 0; i < 3; i++) begin
+      read_log_entry(entry, valid);
+      if (!valid || entry !== sent[i]) fail($sformatf("log entry %0d wrong after a RAM error", i));
+    end
+    read_log_entry(entry, valid);
+    if (!valid) fail("log entry with a double-bit error missing");
+    repeat (5) @(negedge clk);
+    read_value(IRQ_STATUS, value);
+    if (value[6] !== 1'b1) fail("ECC interrupt not set by a log RAM error");
+    read_counter(11, 10, 0, value);
+    if (value !== 32'd0) fail("ECC_CORRECTED csr count after a corrected log read");
+    read_counter(11, 17, 0, value);
+    if (value !== 32'd1) fail("ECC_UNCORRECTABLE csr count after a log RAM error");
+    read_expect(LOG_HEAD, 32'h800B_0400);
+    read_expect(LOG_INFO, 32'h40);
+    write_expect(LOG_POP, 32'h0, OKAY);
+    write_expect(SCRUB_INTERVAL, 32'h400, OKAY);
   endtask
 
   // ---------------------------------------------------------------------------
