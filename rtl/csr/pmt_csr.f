@@ -4,6 +4,7 @@ rtl/csr/pmt_csr_counters.sv
 rtl/csr/pmt_csr_log_fifo.sv
 rtl/csr/pmt_csr_log.sv
 rtl/csr/pmt_csr_axil.sv
+rtl/csr/pmt_csr_banks.sv
 rtl/csr/pmt_csr_regs.sv
 rtl/csr/pmt_csr_commit.sv
 rtl/csr/pmt_csr_events.sv

@@ -102,39 +102,32 @@ module pmt_csr_regs
   // ---------------------------------------------------------------------------
   // Stored registers
   // ---------------------------------------------------------------------------
-  logic [          31:0] scratch;
-  logic [           7:0] counter_beam;
-  logic [           4:0] counter_local;
-  logic [           3:0] counter_unit;
-  logic                  counter_auto;
-  logic [           3:0] plan_page;
-  logic [           3:0] delay_page;
+  logic [31:0] scratch;
+  logic [ 7:0] counter_beam;
+  logic [ 4:0] counter_local;
+  logic [ 3:0] counter_unit;
+  logic        counter_auto;
+  logic [ 3:0] plan_page;
+  logic [ 3:0] delay_page;
 
   // ---------------------------------------------------------------------------
   // Address decode
   // ---------------------------------------------------------------------------
-  logic                  is_search;
-  logic                  search_bank;
-  logic [           2:0] search_register;
-  logic                  is_mask;
-  logic [MASK_WORDS-1:0] mask_hit;
-  logic                  mask_bank;
-  logic [           4:0] mask_word;
-  logic                  is_binding;
-  logic [           3:0] binding_entry;
-  logic [           1:0] binding_register;
-  logic                  is_plan_window;
-  logic                  is_delay_window;
+  logic        is_search;
+  logic        search_bank;
+  logic        is_mask;
+  logic        mask_bank;
+  logic        is_binding;
+  logic        is_plan_window;
+  logic        is_delay_window;
 
-  assign search_register = access_address[4:2];
-  assign is_search = access_address[15:6] == PMT_REG_SEARCH_BANK0[15:6] && search_register <= 3'd5;
+  assign is_search = access_address[15:6] == PMT_REG_SEARCH_BANK0[15:6] &&
+      access_address[4:2] <= 3'd5;
   assign search_bank = access_address[5];
-  assign mask_word = access_address[6:2];
-  assign is_mask = access_address[15:8] == PMT_REG_CHANNEL_MASK0[15:8] && mask_hit != '0;
+  assign is_mask = access_address[15:8] == PMT_REG_CHANNEL_MASK0[15:8] &&
+      int'(access_address[6:2]) < MASK_WORDS;
   assign mask_bank = access_address[7];
   assign is_binding = access_address[15:8] == PMT_REG_BINDING0[15:8];
-  assign binding_entry = access_address[7:4];
-  assign binding_register = access_address[3:2];
   assign is_plan_window = access_address[15:14] == PMT_PLAN_WINDOW[15:14];
   assign is_delay_window = access_address[15:14] == PMT_DELAY_WINDOW[15:14];
 
@@ -145,6 +138,7 @@ module pmt_csr_regs
   logic        mapped;
   logic [31:0] status_view;
   logic [31:0] search_view;
+  logic [31:0] mask_view;
   logic [31:0] binding_view;
   logic [31:0] log_head_view;
 
@@ -161,55 +155,6 @@ module pmt_csr_regs
     commit_pending,
     fatal_error
   };
-
-  always_comb begin
-    cfg_search_t bank;
-    bank = cfg_search[search_bank];
-    case (search_register)
-      3'd0: begin
-        search_view = {
-          15'h0,
-          bank.normalize.zero_dm_enable,
-          1'b0,
-          bank.normalize.clip_level,
-          bank.normalize.variance_shift,
-          bank.normalize.mean_shift
-        };
-      end
-      3'd1: search_view = {bank.detect.trigger_threshold, bank.detect.candidate_threshold};
-      3'd2: begin
-        search_view = {
-          18'h0, bank.detect.hold_limit, bank.detect.baseline_shift, bank.detect.min_valid_fraction
-        };
-      end
-      3'd3: search_view = {8'h0, bank.detect.cluster_time_gap, bank.detect.cluster_trial_gap};
-      3'd4: search_view = bank.normalize.initial_variance;
-      default: search_view = {bank.detect.variance_reset, bank.detect.mean_reset};
-    endcase
-  end
-
-  logic [31:0] mask_view;
-
-  always_comb begin
-    mask_view = '0;
-    for (int word = 0; word < MASK_WORDS; word++) begin
-      mask_hit[word] = mask_word == 5'(unsigned'(word));
-      if (mask_hit[word]) begin
-        mask_view = cfg_search[mask_bank].normalize.channel_mask[32*word+:32];
-      end
-    end
-  end
-
-  always_comb begin
-    binding_t entry;
-    entry = bindings[binding_entry];
-    case (binding_register)
-      2'd0: binding_view = entry.source_mac[31:0];
-      2'd1: binding_view = {16'h0, entry.source_mac[47:32]};
-      2'd2: binding_view = {20'h0, entry.vid};
-      default: binding_view = {entry.valid, 15'h0, entry.beam_last, entry.beam_first};
-    endcase
-  end
 
   assign log_head_view = log_head_valid ?
       {1'b1, 11'h0, log_head.unit, log_head.code, log_head.beam} : 32'h0;
@@ -387,26 +332,37 @@ module pmt_csr_regs
 
   assign write_ok = do_write && mapped && !write_reject;
 
+  pmt_csr_banks u_banks (
+      .clk          (clk),
+      .reset        (reset),
+      .word_address (access_address[7:2]),
+      .write_data   (merged),
+      .search_write (write_ok && is_search),
+      .mask_write   (write_ok && is_mask),
+      .binding_write(write_ok && is_binding),
+      .cfg_search   (cfg_search),
+      .bindings     (bindings),
+      .search_view  (search_view),
+      .mask_view    (mask_view),
+      .binding_view (binding_view)
+  );
+
   always_ff @(posedge clk) begin
     if (reset) begin
-      scratch        <= '0;
-      scrub_interval <= RESET_SCRUB_INTERVAL;
-      irq_enable     <= '0;
-      measure_run    <= 1'b1;
-      counter_beam   <= '0;
-      counter_local  <= '0;
-      counter_unit   <= '0;
-      counter_auto   <= 1'b0;
-      plan_page      <= '0;
-      delay_page     <= '0;
-      ring_consumer  <= '0;
-      commit_block   <= '0;
+      scratch                              <= '0;
+      scrub_interval                       <= RESET_SCRUB_INTERVAL;
+      irq_enable                           <= '0;
+      measure_run                          <= 1'b1;
+      counter_beam                         <= '0;
+      counter_local                        <= '0;
+      counter_unit                         <= '0;
+      counter_auto                         <= 1'b0;
+      plan_page                            <= '0;
+      delay_page                           <= '0;
+      ring_consumer                        <= '0;
+      commit_block                         <= '0;
 
-      cfg_network    <= '0;
-
-      for (int entry = 0; entry < BINDING_ENTRIES; entry++) begin
-        bindings[entry] <= '0;
-      end
+      cfg_network                          <= '0;
 
       cfg_reorder                          <= '0;
       cfg_reorder.max_jump                 <= RESET_MAX_JUMP;
@@ -428,23 +384,6 @@ module pmt_csr_regs
       cfg_output.trial_shift               <= RESET_TRIAL_SHIFT;
       cfg_output.interrupt_coalesce_count  <= RESET_COALESCE_COUNT;
       cfg_output.interrupt_coalesce_cycles <= RESET_COALESCE_CYCLES;
-
-      for (int bank = 0; bank < 2; bank++) begin
-        cfg_search[bank]                            <= '0;
-        cfg_search[bank].normalize.mean_shift       <= RESET_MEAN_SHIFT;
-        cfg_search[bank].normalize.variance_shift   <= RESET_VARIANCE_SHIFT;
-        cfg_search[bank].normalize.clip_level       <= RESET_CLIP_LEVEL;
-        cfg_search[bank].detect.candidate_threshold <= RESET_CANDIDATE_THRESHOLD;
-        cfg_search[bank].detect.trigger_threshold   <= RESET_TRIGGER_THRESHOLD;
-        cfg_search[bank].detect.min_valid_fraction  <= RESET_MIN_VALID_FRACTION;
-        cfg_search[bank].detect.baseline_shift      <= RESET_BASELINE_SHIFT;
-        cfg_search[bank].detect.hold_limit          <= RESET_HOLD_LIMIT;
-        cfg_search[bank].detect.cluster_trial_gap   <= RESET_CLUSTER_TRIAL_GAP;
-        cfg_search[bank].detect.cluster_time_gap    <= RESET_CLUSTER_TIME_GAP;
-        cfg_search[bank].detect.mean_reset          <= RESET_MEAN_RESET;
-        cfg_search[bank].detect.variance_reset      <= RESET_VARIANCE_RESET;
-        cfg_search[bank].normalize.initial_variance <= RESET_INITIAL_VARIANCE;
-      end
     end else begin
       if (write_ok) begin
         case (access_address)
@@ -491,53 +430,7 @@ module pmt_csr_regs
           end
           PMT_REG_PLAN_PAGE:             plan_page <= merged[3:0];
           PMT_REG_DELAY_PAGE:            delay_page <= merged[3:0];
-          default: begin
-            if (is_search) begin
-              case (search_register)
-                3'd0: begin
-                  cfg_search[search_bank].normalize.mean_shift     <= merged[3:0];
-                  cfg_search[search_bank].normalize.variance_shift <= merged[7:4];
-                  cfg_search[search_bank].normalize.clip_level     <= merged[14:8];
-                  cfg_search[search_bank].normalize.zero_dm_enable <= merged[16];
-                end
-                3'd1: begin
-                  cfg_search[search_bank].detect.candidate_threshold <= signed'(merged[15:0]);
-                  cfg_search[search_bank].detect.trigger_threshold   <= signed'(merged[31:16]);
-                end
-                3'd2: begin
-                  cfg_search[search_bank].detect.min_valid_fraction <= merged[7:0];
-                  cfg_search[search_bank].detect.baseline_shift     <= merged[11:8];
-                  cfg_search[search_bank].detect.hold_limit         <= merged[13:12];
-                end
-                3'd3: begin
-                  cfg_search[search_bank].detect.cluster_trial_gap <= merged[15:0];
-                  cfg_search[search_bank].detect.cluster_time_gap  <= merged[23:16];
-                end
-                3'd4: cfg_search[search_bank].normalize.initial_variance <= merged;
-                default: begin
-                  cfg_search[search_bank].detect.mean_reset     <= merged[15:0];
-                  cfg_search[search_bank].detect.variance_reset <= merged[31:16];
-                end
-              endcase
-            end else if (is_mask) begin
-              for (int word = 0; word < MASK_WORDS; word++) begin
-                if (mask_hit[word]) begin
-                  cfg_search[mask_bank].normalize.channel_mask[32*word+:32] <= merged;
-                end
-              end
-            end else if (is_binding) begin
-              case (binding_register)
-                2'd0: bindings[binding_entry].source_mac[31:0] <= merged;
-                2'd1: bindings[binding_entry].source_mac[47:32] <= merged[15:0];
-                2'd2: bindings[binding_entry].vid <= merged[11:0];
-                default: begin
-                  bindings[binding_entry].beam_first <= merged[7:0];
-                  bindings[binding_entry].beam_last  <= merged[15:8];
-                  bindings[binding_entry].valid      <= merged[31];
-                end
-              endcase
-            end
-          end
+          default:                       ;
         endcase
       end
 
