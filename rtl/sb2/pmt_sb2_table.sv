@@ -139,7 +139,16 @@ module pmt_sb2_table (
     end
   end
 
-  assign delay_table.bank_busy = in_use[!delay_table.active_bank];
+  // Registered, so that no path runs from active_bank straight back to the
+  // register block. The lock of the register block covers the cycle of delay
+  // at a flip.
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      delay_table.bank_busy <= 1'b0;
+    end else begin
+      delay_table.bank_busy <= in_use[!delay_table.active_bank];
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Storage: first and second word of every group and subband, two copies each
