@@ -5,6 +5,13 @@ accumulators. This section gives the word layout of each memory, when its
 words are read, and what a double-bit error in one word damages, so that an
 error placed in one word of one beam has a known effect.
 
+Every RAM sits behind a wrapper (pmt_ram_1r1w with one read and one write
+port, pmt_ram_sp with one port). Read data appears in the cycle after the read
+and holds until the next read. A read of the word being written in the same
+cycle returns the old word. An array over 4,096 bits is tiled onto the
+platform macros in the layout, and so is a smaller 1R1W array whose instance
+sets MACRO_MIN_BITS below its size. The queues of pmt_mem set it to 0.
+
 1. Protection
 -------------
 
@@ -59,6 +66,7 @@ history               pmt_box   16 x (NT x beam + trial)   524,288    8,192     
 box statistics        pmt_box   NT x beam + trial          32,768     512       32
 cluster table         pmt_cnd   16 x beam + slot           512        64        172, 163
 counters              pmt_csr   NB x id + beam             1,024      128       32
+error log             pmt_csr   FIFO position              32         32        52
 ====================  ========  =========================  =========  ========  ========
 
 Where two data widths are given, the first is for the full size and the
@@ -105,6 +113,7 @@ cluster table       min_fraction (8), member_count (16), snr (16),
                     trial each), peak_seq, end_seq, start_seq (32 each),
                     continuation (1), state (2: 0 FREE, 1 OPEN, 2 CLOSED)
 counters            count (32 bits)
+error log           beam (8), code (8), unit (4), info (32)
 ==================  ===========================================================
 
 The indices that place a beam or a block in a word are defined as follows.
@@ -169,6 +178,9 @@ cluster table       at the restore of the beam,    the slot becomes FREE and its
                     follows one of another beam
 counters            by an increment or a read      the counter restarts (registers section
                                                    6.4)
+error log           when the entry moves up to     the entry is delivered as read, and the
+                    the two oldest, which are      error counts as a double-bit report of
+                    held in flops                  the register block (registers section 7.1)
 ==================  =============================  ==========================================
 
 The timing below decides whether an error that is placed while the block runs
@@ -245,6 +257,7 @@ record queue        g_coincidence.u_coi.u_decide.u_hold_ram.u_ram.storage
 beam-block queue    g_coincidence.u_coi.u_decide.u_group_queue.u_ram.u_ram.storage
 counters            u_csr.u_counters.g_bank[u - 1].u_bank.u_ram.u_ram.storage for
                     unit u
+error log           u_csr.u_log.u_fifo.u_ram.u_ram.storage
 ==================  ==============================================================
 
 The signals below, in the instances named, show a test when to place an
@@ -259,6 +272,8 @@ u_rob.u_queue_tag   write_pointer (exclusive, modulo P) hold entries behind the
                     and is written into the RAM at the next rising edge, while
                     staged is high and staged_address names the word, so an
                     error placed in the cycle of ram_write is overwritten
+u_csr.u_log.u_fifo  read_pointer and stored: the stored words from read_pointer on
+                    (modulo 32) hold the entries behind the two oldest
 u_sb1.u_fetch       slot_token[s] and slot_tile[s]: the tile in slot s, and
                     slot_loaded[s]: its reads have all been written
 u_sb2.u_issue       slot_started[q], slot_token[q] and slot_group[q]: cache slot q

@@ -46,6 +46,17 @@ module pmt_csr
     input  logic                                   block_retired,
     input  beam_t                                  retired_beam,
     input  logic                                   retired_bank,
+    // Bank use seen on the slot and spectrum ports
+    input  logic                                   slot_valid,
+    input  logic                                   slot_ready,
+    input  logic                                   slot_bank,
+    input  logic                                   spectrum_valid,
+    input  logic                                   spectrum_ready,
+    input  logic                                   spectrum_last,
+    input  beam_t                                  spectrum_beam,
+    input  sample_index_t                          spectrum_index,
+    input  logic                                   spectrum_epoch,
+    input  logic                                   spectrum_bank,
     // Table loading
            pmt_table_if.loader                     plan_table,
            pmt_table_if.loader                     delay_table,
@@ -263,11 +274,15 @@ module pmt_csr
   logic         [               31:0] counter_lost;
   logic         [                3:0] own_scrub_corrected;
   logic         [                3:0] own_scrub_uncorrectable;
+  logic         [                3:0] counter_scrub_corrected;
+  logic         [                3:0] counter_scrub_uncorrectable;
+  logic                               log_scrub_corrected;
+  logic                               log_scrub_uncorrectable;
   logic         [                3:0] counter_restarted;
   logic         [               31:0] counter_restarted_index;
-  scrub_count_t                       csr_event               [CSR_EVENTS];
-  logic                               own_event               [ OWN_KINDS];
-  logic         [               31:0] own_info                [ OWN_KINDS];
+  scrub_count_t                       csr_event                   [CSR_EVENTS];
+  logic                               own_event                   [ OWN_KINDS];
+  logic         [               31:0] own_info                    [ OWN_KINDS];
   logic                               log_pop;
   logic                               log_head_valid;
   log_event_t                         log_head;
@@ -297,6 +312,9 @@ module pmt_csr
   logic [CSR_ADDR_W-1:0] rejected_address;
   logic                  commit_rejected;
   logic                  commit_applied;
+  logic                  commit_accept;
+  logic                  accept_new_epoch;
+  logic                  bank_locked;
   logic                  rams_ready;
 
   pmt_csr_regs #(
@@ -319,15 +337,13 @@ module pmt_csr
       .cfg_search          (cfg_search),
       .cfg_memory          (cfg_memory),
       .cfg_output          (cfg_output),
-      .commit_pending      (commit_pending),
       .commit_block        (commit_block),
+      .commit_accept       (commit_accept),
+      .accept_new_epoch    (accept_new_epoch),
+      .commit_pending      (commit_pending),
       .commit_new_epoch    (commit_new_epoch),
       .current_bank        (current_bank),
-      .commit_passed       (commit_passed),
-      .commit_applied      (commit_applied),
-      .block_retired       (block_retired),
-      .retired_beam        (retired_beam),
-      .retired_bank        (retired_bank),
+      .bank_locked         (bank_locked),
       .plan_write_valid    (plan_table.write_valid),
       .plan_write_address  (plan_table.write_address),
       .plan_write_data     (plan_table.write_data),
@@ -372,6 +388,35 @@ module pmt_csr
       .log_count           (log_count),
       .log_overflow_clear  (log_overflow_clear),
       .log_overflow_count  (log_overflow_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Commit and bank lock
+  // ---------------------------------------------------------------------------
+  pmt_csr_commit u_commit (
+      .clk             (clk),
+      .reset           (reset),
+      .commit_accept   (commit_accept),
+      .accept_new_epoch(accept_new_epoch),
+      .commit_passed   (commit_passed),
+      .commit_applied  (commit_applied),
+      .commit_pending  (commit_pending),
+      .commit_new_epoch(commit_new_epoch),
+      .current_bank    (current_bank),
+      .bank_locked     (bank_locked),
+      .block_retired   (block_retired),
+      .retired_beam    (retired_beam),
+      .retired_bank    (retired_bank),
+      .slot_valid      (slot_valid),
+      .slot_ready      (slot_ready),
+      .slot_bank       (slot_bank),
+      .spectrum_valid  (spectrum_valid),
+      .spectrum_ready  (spectrum_ready),
+      .spectrum_last   (spectrum_last),
+      .spectrum_beam   (spectrum_beam),
+      .spectrum_index  (spectrum_index),
+      .spectrum_epoch  (spectrum_epoch),
+      .spectrum_bank   (spectrum_bank)
   );
 
   // ---------------------------------------------------------------------------
@@ -435,8 +480,8 @@ module pmt_csr
       .read_value               (counter_read_value),
       .read_error               (counter_read_error),
       .scrub_tick               (scrub_tick),
-      .scrub_corrected_count    (own_scrub_corrected),
-      .scrub_uncorrectable_count(own_scrub_uncorrectable),
+      .scrub_corrected_count    (counter_scrub_corrected),
+      .scrub_uncorrectable_count(counter_scrub_uncorrectable),
       .ready                    (counters_ready),
       .lost_count               (counter_lost),
       .restarted_count          (counter_restarted),
@@ -447,22 +492,29 @@ module pmt_csr
   // Error log
   // ---------------------------------------------------------------------------
   pmt_csr_log u_log (
-      .clk           (clk),
-      .reset         (reset),
-      .log_valid     (log_valid),
-      .log_entry     (log_entry),
-      .log_ready     (log_ready),
-      .own_event     (own_event),
-      .own_info      (own_info),
-      .pop           (log_pop),
-      .head_valid    (log_head_valid),
-      .head          (log_head),
-      .count         (log_count),
-      .pushed        (log_pushed),
-      .dropped       (log_dropped),
-      .unit_dropped  (coi_log_dropped),
-      .overflow_clear(log_overflow_clear),
-      .overflow_count(log_overflow_count)
+      .clk                (clk),
+      .reset              (reset),
+      .log_valid          (log_valid),
+      .log_entry          (log_entry),
+      .log_ready          (log_ready),
+      .own_event          (own_event),
+      .own_info           (own_info),
+      .pop                (log_pop),
+      .head_valid         (log_head_valid),
+      .head               (log_head),
+      .count              (log_count),
+      .pushed             (log_pushed),
+      .dropped            (log_dropped),
+      .unit_dropped       (coi_log_dropped),
+      .overflow_clear     (log_overflow_clear),
+      .overflow_count     (log_overflow_count),
+      .scrub_tick         (scrub_tick),
+      .scrub_corrected    (log_scrub_corrected),
+      .scrub_uncorrectable(log_scrub_uncorrectable)
   );
+
+  // Reports of the counter banks and the log RAM together
+  assign own_scrub_corrected = counter_scrub_corrected + 4'(log_scrub_corrected);
+  assign own_scrub_uncorrectable = counter_scrub_uncorrectable + 4'(log_scrub_uncorrectable);
 
 endmodule
