@@ -72,19 +72,22 @@ outcome of a reset of one domain alone is given in the next table.
    * - Reset
      - Effect
    * - mac_reset_n only
-     - s_axis_mac_tready is low from the first cycle of reset until the FIFO handshake ends (about ten cycles
-       after release). The core side discards the words of the frame in flight, counts it as truncated and
-       resumes at the next frame start. Core state (windows, statistics, rings, registers) is kept.
+     - s_axis_mac_tready is low from the first cycle of reset until the FIFO handshake ends, within the
+       bound of Ingest, section 7. The core side discards the words of the frame in flight, counts it as
+       truncated and resumes at the next frame start. Core state (windows, statistics, rings, registers) is
+       kept.
    * - reset_n only
      - Every core unit returns to its reset state and registers take their reset values. Every AXI manager
        drops its outstanding transactions with the subordinates, which are reset together with it.
-       s_axis_mac_tready is low until the FIFO handshake ends, so no MAC word is accepted while the core is in
-       reset. Frames in flight are lost and, after release, the parser starts at the next frame start.
+       s_axis_mac_tready is low until the FIFO handshake ends (Ingest, section 7), so no MAC word is accepted
+       while the core is in reset. Frames in flight are lost and, after release, the parser starts at the
+       next frame start.
    * - both
      - As for reset_n.
 
 No port accepts a transfer while the logic behind it is in reset. A transfer in the first cycle after a
-reset ends is accepted normally.
+reset ends is accepted normally, except on the MAC stream, where a beat offered then is accepted once the
+FIFO handshake has ended.
 
 After a core reset every unit clears its SECDED RAMs before it uses them, which takes 8,192 cycles at
 the reduced size and 524,288 cycles at full size (Registers, section 10). STATUS.READY rises when the

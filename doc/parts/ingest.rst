@@ -186,14 +186,17 @@ interface has no ready, so pmt_rob must take every cycle.
 
 Each MAC beat is written into the FIFO together with a start flag, set on the
 first beat after a beat with TLAST or after mac_reset. TREADY is high only
-while the FIFO write side is out of reset and has room. The FIFO holds 16
-words.
+while the FIFO write side is out of reset, out of its handshake and has room.
+The FIFO holds 16 words.
 
-The outcome of each reset alone is given in the next table. In both cases the
-FIFO is emptied and leaves reset only through its handshake, in which both
-pointers return to zero together, and TREADY is low until the handshake has
-ended. The first beat offered after that is taken in the first cycle in which
-TREADY is high.
+A reset of either domain empties the FIFO through a four-phase handshake that
+the MAC side leads. The MAC side stops writing and raises a request, and the
+core side holds with its read pointer at zero and acknowledges. Only then does
+the MAC side clear its write pointer and drop the request, and each side runs
+again once it has seen the other finish. A reset that arrives during a
+handshake joins it, so no word written before the last reset of either domain
+is read once the handshake that follows that reset has ended. The outcome of
+each reset alone is given in the next table.
 
 ==============  =====================================================================================
 Reset           Outcome
@@ -208,9 +211,21 @@ reset           Every core register returns to its reset value, including the le
                 flag. The core side discards it and counts it once as TRUNCATED (log info 0).
 ==============  =====================================================================================
 
-TREADY falls a few mac_clk cycles after the core reset rises, because the
-request crosses a synchronizer. Beats accepted in those cycles are lost with
-the FIFO contents, and the frame they belong to is counted as truncated.
+TREADY is low in every cycle of mac_reset. It is low from the fifth mac_clk
+cycle of a core reset at the latest, because the core reset crosses a
+synchronizer (make test-ing_frames checks it). Beats accepted before then are
+lost with the FIFO contents, and the frame they belong to is counted as
+truncated.
+
+Counting the first cycle after the last reset of either domain has ended as
+cycle 1, TREADY is high again no later than mac_clk cycle 14, which is also no
+later than clk cycle 15. It may rise in any cycle up to that bound. The bound
+holds when every reset is held for at least four cycles of both clocks and the
+clocks run at their nominal rates, from any phase (make test-common_async_fifo
+measures it). A beat offered in cycle 1 waits, with TVALID held, and is
+accepted in the first cycle in which TREADY is high. After mac_reset it is
+written with the start flag set. After a core reset alone it continues the
+frame position that the MAC side kept.
 
 8. Counters
 -----------

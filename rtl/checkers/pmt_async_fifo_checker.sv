@@ -5,7 +5,7 @@
 module pmt_async_fifo_checker #(
     parameter  int WIDTH      = 72,
     parameter  int DEPTH_LOG2 = 5,
-    localparam int COUNT_W    = DEPTH_LOG2 + 2
+    localparam int SLOTS_LOG2 = DEPTH_LOG2 + 2
 ) (
     input logic             wr_clk,
     input logic             wr_reset,
@@ -38,38 +38,83 @@ module pmt_async_fifo_checker #(
   // ---------------------------------------------------------------------------
   // Order across resets
   // ---------------------------------------------------------------------------
-  // Each side counts its transfers since its pointer last cleared. A word is
-  // kept with its write index, and the read side must find its own index
-  // there, so a stale, skipped or repeated word is caught.
-  logic [   COUNT_W-1:0] write_count;
-  logic [   COUNT_W-1:0] read_count;
-  logic [   COUNT_W-1:0] shadow_index[1 << DEPTH_LOG2];
-  logic [     WIDTH-1:0] shadow_data [1 << DEPTH_LOG2];
-  logic [DEPTH_LOG2-1:0] read_slot;
+  // Every written word gets a tag, the count of words written before it, and
+  // is kept in a shadow by tag. A write reset binds once the write side runs
+  // again, because until the read side has seen it, words written before it
+  // may still be read in order. A read reset binds at once. The first word
+  // read after the read side held must be the first one written after the
+  // write side last came out of its handshake. Tags are compared by their
+  // distance from the write count, so that their start value does not matter.
+  logic [          63:0] write_count;
+  logic [          63:0] reset_tag;
+  logic [          63:0] write_floor;
+  logic [          63:0] write_floor_now;
+  logic [          63:0] release_tag;
+  logic [          63:0] release_tag_now;
+  logic [          63:0] read_floor;
+  logic [          63:0] last_tag;
+  logic [          63:0] read_tag;
+  logic [          63:0] read_age;
+  logic                  has_read;
+  logic                  in_run;
+  logic [          63:0] shadow_tag      [1 << SLOTS_LOG2];
+  logic [     WIDTH-1:0] shadow_data     [1 << SLOTS_LOG2];
+  logic [SLOTS_LOG2-1:0] read_slot;
 
   always_ff @(posedge wr_clk) begin
-    if (wr_in_reset) begin
-      write_count <= '0;
-    end else if (wr_valid && wr_ready) begin
+    if (wr_valid && wr_ready) begin
       write_count <= write_count + 1'b1;
-      shadow_index[write_count[DEPTH_LOG2-1:0]] <= write_count;
-      shadow_data[write_count[DEPTH_LOG2-1:0]] <= wr_data;
+      shadow_tag[write_count[SLOTS_LOG2-1:0]] <= write_count;
+      shadow_data[write_count[SLOTS_LOG2-1:0]] <= wr_data;
+    end
+  end
+
+  assign write_floor_now = wr_in_reset ? write_floor : reset_tag;
+  assign release_tag_now = wr_in_reset ? write_count : release_tag;
+
+  always_ff @(posedge wr_clk) begin
+    if (wr_reset) reset_tag <= write_count;
+    write_floor <= write_floor_now;
+    release_tag <= release_tag_now;
+  end
+
+  always_ff @(posedge rd_clk) begin
+    if (rd_reset) read_floor <= write_count;
+  end
+
+  assign read_tag  = in_run ? last_tag + 1'b1 : release_tag_now;
+  assign read_slot = read_tag[SLOTS_LOG2-1:0];
+
+  assign read_age  = write_count - read_tag;
+
+  // A read reset may clear the last tag, because the read floor covers it
+  always_ff @(posedge rd_clk) begin
+    if (rd_reset) begin
+      has_read <= 1'b0;
+    end else if (rd_valid && rd_ready) begin
+      last_tag <= read_tag;
+      has_read <= 1'b1;
     end
   end
 
   always_ff @(posedge rd_clk) begin
     if (rd_in_reset) begin
-      read_count <= '0;
+      in_run <= 1'b0;
     end else if (rd_valid && rd_ready) begin
-      read_count <= read_count + 1'b1;
+      in_run <= 1'b1;
     end
   end
 
-  assign read_slot = read_count[DEPTH_LOG2-1:0];
+  read_written :
+  assert property (@(posedge rd_clk) rd_valid |->
+                   read_age != '0 && read_age <= write_count - write_floor_now &&
+                   read_age <= write_count - read_floor);
 
   read_in_order :
-  assert property (@(posedge rd_clk) disable iff (rd_reset || rd_in_reset)
-                   rd_valid |-> shadow_index[read_slot] == read_count &&
-                                shadow_data[read_slot] == rd_data);
+  assert property (@(posedge rd_clk) rd_valid |->
+                   shadow_tag[read_slot] == read_tag && shadow_data[read_slot] == rd_data);
+
+  read_not_repeated :
+  assert property (@(posedge rd_clk) rd_valid && has_read |-> read_age < write_count - last_tag);
 
 endmodule

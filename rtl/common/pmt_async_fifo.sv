@@ -26,6 +26,9 @@ module pmt_async_fifo #(
   localparam int DEPTH = 1 << DEPTH_LOG2;
   localparam int PTR_W = DEPTH_LOG2 + 1;
 
+  // Gray pointers a whole FIFO apart differ in their two top bits only
+  localparam logic [PTR_W-1:0] FULL_DIFFERENCE = PTR_W'(3) << (PTR_W - 2);
+
   function automatic logic [PTR_W-1:0] to_gray(input logic [PTR_W-1:0] value);
     return value ^ (value >> 1);
   endfunction
@@ -33,20 +36,21 @@ module pmt_async_fifo #(
   // ---------------------------------------------------------------------------
   // Reset handshake
   // ---------------------------------------------------------------------------
-  // Either reset parks both pointers at zero. The write side raises request
-  // while it holds, the read side acknowledges once its own pointer and the
-  // synchronized write pointer are both zero, and the write side runs again
-  // only after the acknowledge has dropped. Neither side moves meanwhile.
+  // The write side leads a four-phase handshake whenever it is reset or sees
+  // the read side hold. A reset returns only the state machine of its own side
+  // to the handshake and leaves request and acknowledge alone, because
+  // clearing either could withdraw half of a handshake that the other side
+  // has already answered, and a later request would then take that stale
+  // answer. Any power-up value of the two is a valid phase of the handshake.
   typedef enum logic [1:0] {
     WRITE_RUN,
-    WRITE_HOLD,
+    WRITE_HANDSHAKE,
     WRITE_RELEASE
   } write_state_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic {
     READ_RUN,
-    READ_HOLD,
-    READ_ACK
+    READ_HOLD
   } read_state_t;
 
   write_state_t write_state;
@@ -54,10 +58,11 @@ module pmt_async_fifo #(
 
   logic reset_request;
   logic reset_request_sync;
+  logic read_holding;
+  logic read_holding_sync;
   logic reset_ack;
   logic reset_ack_sync;
-  logic read_reset_request;
-  logic read_reset_request_sync;
+  logic read_release;
 
   logic [PTR_W-1:0] write_binary;
   logic [PTR_W-1:0] write_gray;
@@ -67,6 +72,7 @@ module pmt_async_fifo #(
   logic [PTR_W-1:0] read_gray_sync;
 
   logic write_fire;
+  logic write_clear;
   logic read_fire;
   logic full;
   logic empty;
@@ -75,23 +81,12 @@ module pmt_async_fifo #(
   // Write domain
   // ---------------------------------------------------------------------------
   pmt_sync_bit #(
-      .WIDTH      (1),
-      .RESET_VALUE(1'b0)
-  ) u_ack_sync (
+      .WIDTH(2)
+  ) u_read_side_sync (
       .clk  (wr_clk),
       .reset(1'b0),
-      .d    (reset_ack),
-      .q    (reset_ack_sync)
-  );
-
-  pmt_sync_bit #(
-      .WIDTH      (1),
-      .RESET_VALUE(1'b0)
-  ) u_read_request_sync (
-      .clk  (wr_clk),
-      .reset(1'b0),
-      .d    (read_reset_request),
-      .q    (read_reset_request_sync)
+      .d    ({read_holding, reset_ack}),
+      .q    ({read_holding_sync, reset_ack_sync})
   );
 
   pmt_sync_bit #(
@@ -103,26 +98,29 @@ module pmt_async_fifo #(
       .q    (read_gray_sync)
   );
 
+  // Request rises only once the acknowledge of the last one is seen low
   always_ff @(posedge wr_clk) begin
     if (wr_reset) begin
-      write_state   <= WRITE_HOLD;
-      reset_request <= 1'b1;
+      write_state <= WRITE_HANDSHAKE;
     end else begin
       case (write_state)
         WRITE_RUN: begin
-          if (read_reset_request_sync) begin
-            write_state   <= WRITE_HOLD;
-            reset_request <= 1'b1;
+          if (read_holding_sync) begin
+            write_state <= WRITE_HANDSHAKE;
           end
         end
-        WRITE_HOLD: begin
-          if (reset_ack_sync && read_gray_sync == '0) begin
+        WRITE_HANDSHAKE: begin
+          if (!reset_request) begin
+            reset_request <= !reset_ack_sync;
+          end else if (reset_ack_sync && read_gray_sync == '0 && write_binary == '0) begin
             write_state   <= WRITE_RELEASE;
             reset_request <= 1'b0;
           end
         end
         default: begin
-          if (!reset_ack_sync) begin
+          if (!reset_ack_sync && read_holding_sync) begin
+            write_state <= WRITE_HANDSHAKE;
+          end else if (!reset_ack_sync) begin
             write_state <= WRITE_RUN;
           end
         end
@@ -130,14 +128,18 @@ module pmt_async_fifo #(
     end
   end
 
-  assign full = write_gray == {~read_gray_sync[PTR_W-1:PTR_W-2], read_gray_sync[PTR_W-3:0]};
-  assign wr_ready = !wr_reset && (write_state == WRITE_RUN) && !read_reset_request_sync && !full;
-  assign wr_in_reset = wr_reset || (write_state != WRITE_RUN) || read_reset_request_sync;
+  assign full = (write_gray ^ read_gray_sync) == FULL_DIFFERENCE;
+  assign wr_in_reset = wr_reset || write_state != WRITE_RUN || read_holding_sync;
+  assign wr_ready = !wr_in_reset && !full;
   assign write_fire = wr_valid && wr_ready;
 
-  // The pointer clears in the same cycle as the request rises
+  // An acknowledge means the read side holds with its pointer at zero until
+  // it sees this pointer at zero too, so the pointer may clear on it. The
+  // request drops an edge after the clear.
+  assign write_clear = write_state == WRITE_HANDSHAKE && reset_ack_sync;
+
   always_ff @(posedge wr_clk) begin
-    if (wr_reset || write_state != WRITE_RUN || read_reset_request_sync) begin
+    if (write_clear) begin
       write_binary <= '0;
       write_gray   <= '0;
     end else if (write_fire) begin
@@ -159,8 +161,7 @@ module pmt_async_fifo #(
   // Read domain
   // ---------------------------------------------------------------------------
   pmt_sync_bit #(
-      .WIDTH      (1),
-      .RESET_VALUE(1'b1)
+      .WIDTH(1)
   ) u_request_sync (
       .clk  (rd_clk),
       .reset(1'b0),
@@ -177,11 +178,14 @@ module pmt_async_fifo #(
       .q    (write_gray_sync)
   );
 
+  // The read side answers only while holding, and holds until the request has
+  // dropped and the cleared write pointer has arrived
+  assign read_holding = read_state == READ_HOLD;
+  assign read_release = reset_ack && !reset_request_sync && write_gray_sync == '0;
+
   always_ff @(posedge rd_clk) begin
     if (rd_reset) begin
-      read_state         <= READ_HOLD;
-      reset_ack          <= 1'b0;
-      read_reset_request <= 1'b1;
+      read_state <= READ_HOLD;
     end else begin
       case (read_state)
         READ_RUN: begin
@@ -189,15 +193,10 @@ module pmt_async_fifo #(
             read_state <= READ_HOLD;
           end
         end
-        READ_HOLD: begin
-          if (reset_request_sync && write_gray_sync == '0) begin
-            read_state         <= READ_ACK;
-            reset_ack          <= 1'b1;
-            read_reset_request <= 1'b0;
-          end
-        end
         default: begin
-          if (!reset_request_sync) begin
+          if (!reset_ack) begin
+            reset_ack <= reset_request_sync;
+          end else if (read_release) begin
             read_state <= READ_RUN;
             reset_ack  <= 1'b0;
           end

@@ -73,7 +73,78 @@ module tb_async_fifo;
     end
   end
 
+  // Write side ready again after each reset. Cycle 1 is the first write clock
+  // cycle after the reset ends, and resets held for four cycles or more are
+  // held to the limit.
+  localparam int READY_LIMIT = 14;
+
+  logic write_reset_seen = 1'b0;
+  logic read_reset_seen = 1'b0;
+  bit long_reset;
+  bit waiting_ready = 1'b0;
+  int ready_cycle;
+  int latest_ready = 0;
+  int earliest_ready = 1000;
+  bit timing_write_side;
+  int latest_by_side[2] = '{0, 0};
+  int earliest_by_side[2] = '{1000, 1000};
+  int resets_timed = 0;
+
+  always @(posedge wr_clk) begin
+    write_reset_seen <= wr_reset;
+    read_reset_seen  <= rd_reset;
+    if ((write_reset_seen && !wr_reset) || (read_reset_seen && !rd_reset)) begin
+      timing_write_side = write_reset_seen;
+      waiting_ready = 1'b1;
+      ready_cycle = 0;
+    end
+    if (waiting_ready && !wr_reset && !rd_reset) begin
+      ready_cycle++;
+      if (wr_ready) begin
+        waiting_ready = 1'b0;
+        if (long_reset) begin
+          resets_timed++;
+          if (ready_cycle > latest_ready) latest_ready = ready_cycle;
+          if (ready_cycle < earliest_ready) earliest_ready = ready_cycle;
+          if (ready_cycle > latest_by_side[timing_write_side])
+            latest_by_side[timing_write_side] = ready_cycle;
+          if (ready_cycle < earliest_by_side[timing_write_side])
+            earliest_by_side[timing_write_side] = ready_cycle;
+          if (ready_cycle > READY_LIMIT) begin
+            $display("%t: ready again only in cycle %0d after a reset", $time, ready_cycle);
+            errors++;
+          end
+        end
+      end
+    end
+  end
+
+  // The same in read clock cycles
+  logic write_reset_seen_read = 1'b0;
+  logic read_reset_seen_read = 1'b0;
+  bit   waiting_ready_read = 1'b0;
+  int   ready_cycle_read;
+  int   latest_ready_read = 0;
+
+  always @(posedge rd_clk) begin
+    write_reset_seen_read <= wr_reset;
+    read_reset_seen_read  <= rd_reset;
+    if ((write_reset_seen_read && !wr_reset) || (read_reset_seen_read && !rd_reset)) begin
+      waiting_ready_read = 1'b1;
+      ready_cycle_read   = 0;
+    end
+    if (waiting_ready_read && !wr_reset && !rd_reset) begin
+      ready_cycle_read++;
+      if (wr_ready) begin
+        waiting_ready_read = 1'b0;
+        if (long_reset && ready_cycle_read > latest_ready_read)
+          latest_ready_read = ready_cycle_read;
+      end
+    end
+  end
+
   task automatic pulse_reset(input bit write_side, input int cycles);
+    long_reset = cycles >= 4;
     if (write_side) begin
       @(posedge wr_clk);
       wr_reset <= 1'b1;
@@ -99,10 +170,14 @@ module tb_async_fifo;
       pulse_reset(round % 2 == 0, $urandom_range(1, 6));
     end
     repeat (400) @(posedge rd_clk);
-    if (received < 2000 || first_after_reset < 40) begin
-      $display("only %0d words and %0d first-cycle writes", received, first_after_reset);
+    if (received < 2000 || first_after_reset < 40 || resets_timed < 10) begin
+      $display("only %0d words, %0d first-cycle writes and %0d timed resets", received,
+               first_after_reset, resets_timed);
       errors++;
     end
+    $display("ready again in cycles %0d to %0d after a write reset, %0d to %0d after a read reset",
+             earliest_by_side[1], latest_by_side[1], earliest_by_side[0], latest_by_side[0]);
+    $display("ready again by read clock cycle %0d", latest_ready_read);
     if (errors != 0) begin
       $display("TEST FAILED: %0d errors", errors);
       $fatal(1);

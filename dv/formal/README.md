@@ -20,10 +20,20 @@ The proofs below are run by `make formal`. "Induction" marks an unbounded proof 
 | dma | pmt_dma | default | abc pdr | induction | `record_always_ready` |
 | mem_read_port | pmt_mem_read_port (window ID) | package size | abc pdr | induction | `outstanding_limit` |
 | rob_owner | pmt_rob_owner | reduced (68 buffers) | abc pdr | induction | `offered_in_range`, `taken_once` |
-| async_fifo.lead1 | pmt_async_fifo | WIDTH 4, DEPTH_LOG2 2 | smtbmc yices | depth 40 | `write_blocked_in_reset`, `read_blocked_in_reset`, `read_in_order` |
-| async_fifo.lead2 | pmt_async_fifo | WIDTH 4, DEPTH_LOG2 2 | abc pdr | induction | as above, known issue |
+| async_fifo.bounded | pmt_async_fifo | WIDTH 3, DEPTH_LOG2 1 | abc bmc3 | depth 40 | `write_blocked_in_reset`, `read_blocked_in_reset`, `read_written`, `read_in_order`, `read_not_repeated` |
 
 The flip positions of the SECDED proof are free and distinct, and the data word is free. DEPTH 3 is included for the FIFO because the pointer wrap differs from a power of two. The read port is proved at the package size because `MAX_OUTSTANDING` and the queue depth are package constants. Each of the two read IDs is limited to 16 bursts, which bounds the total at 32.
+
+The async FIFO harness writes a tag into every word, the count of words written before it, which never resets. Ages count the words written since an event and saturate, so that the proof needs no wide counters. The properties are the following.
+
+| Property | Rule |
+|----------|------|
+| `write_blocked_in_reset`, `read_blocked_in_reset` | No side offers a transfer while it is in reset or in the handshake. |
+| `read_written` | A word offered to the read side was written, after the last read reset and after the last write reset that the read side has been through. |
+| `read_in_order` | Since the read side last held, every word read is the next tag after the one before. |
+| `read_not_repeated` | Every word read was written after the last word read. |
+
+A write reset binds the read side only once the write side runs again. Until the read side has seen the request, it may still read, in order, words that were written before that reset, and the handshake then discards the rest.
 
 ## 3. Assumptions
 
@@ -34,9 +44,7 @@ The harnesses assume the following about their free inputs.
 | every proof | Reset is asserted in the first cycle. |
 | secded | The two flip positions lie inside the code word and differ. |
 | rob_owner | A take comes only with an offered candidate. No queue entry is lost in both copies, because the repair that follows releases buffers named only inside the owner. |
-| async_fifo | Each reset arrives through pmt_reset_sync, and both reset requests are held until each clock has ticked four times. |
-| async_fifo.lead1 | The edge counts of the two clocks never differ by more than one. |
-| async_fifo.lead2 | The edge counts of the two clocks never differ by more than two. |
+| async_fifo | Both resets are asserted until each clock has ticked four times. The two clocks are otherwise free, so either may tick or not in any solver step, and both resets are free in every step. A synchronizer is its two flops, so a bit that resolves a cycle late is not modelled. |
 
 ## 4. Checker twins
 
@@ -49,11 +57,11 @@ Each property above has its concurrent twin in the bound checker that is listed 
 | Grant rules and fairness | pmt_rr_arb_checker |
 | Record input always ready | pmt_dma_checker (`record_ready` rule) |
 | Outstanding reads per ID | pmt_mem_checker (`tile_outstanding_limit`, `window_outstanding_limit`) |
-| Reset blocking and order across resets | pmt_async_fifo_checker |
+| Reset blocking, words read written since the last resets, order, no repeat | pmt_async_fifo_checker (`read_written`, `read_in_order`, `read_not_repeated`) |
 | Buffer offered in range and taken only when not held | pmt_rob_owner_checker, which also follows the repair of lost entries |
 
 The reorder checker also asserts that a buffer left free for three cycles with no take is offered (`free_offered`). Its proof (abc pdr) did not finish within 240 s when it was tried, and k-induction to depth 8 was undecided, so it runs in simulation only.
 
 ## 5. Known issue
 
-With the clocks allowed two edges apart, `async_fifo.lead2` fails `read_in_order` after 62 steps. An acknowledge still in the synchronizer from an earlier handshake releases the write side before the read side has cleared. A word is written, the write side is reset again, and the read side leaves its handshake with the stale write pointer and reads an entry that was never written.
+The async FIFO proof is bounded, and its depth does not cover two complete handshakes. With both clocks ticking every second step, 40 steps give 20 edges of each clock. The power-up reset takes 4 of them, and a handshake after a reset takes up to 14 write clock cycles and 15 read clock cycles (Ingest, section 7), so the depth covers one handshake at a clock ratio of one and less at any other. The unbounded task (`async_fifo.unbounded`, abc pdr) found no counterexample in 49 frames but was still open after 15 minutes, and the bounded task takes about 3 minutes at depth 40 on an idle machine, each further step costing about 10 seconds more.
