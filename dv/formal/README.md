@@ -64,4 +64,4 @@ The reorder checker also asserts that a buffer left free for three cycles with n
 
 ## 5. Known issue
 
-The async FIFO proof is bounded, and its depth does not cover two complete handshakes. With both clocks ticking every second step, 40 steps give 20 edges of each clock. The power-up reset takes 4 of them, and a handshake after a reset takes up to 14 write clock cycles and 15 read clock cycles (Ingest, section 7), so the depth covers one handshake at a clock ratio of one and less at any other. The unbounded task (`async_fifo.unbounded`, abc pdr) found no counterexample in 49 frames but was still open after 15 minutes, and the bounded task takes about 3 minutes at depth 40 on an idle machine, each further step costing about 10 seconds more.
+The async FIFO proof is bounded, and its depth does not cover two complete handshakes. With both clocks ticking every second step, 40 steps give 20 edges of each clock. The power-up reset takes 4 of them, and a handshake after a reset takes up to 14 write clock cycles and 15 read clock cycles (Ingest, section 7), so the depth covers one handshake at a clock ratio of one and less at any other. The unbounded task (`async_fifo.unbounded`, abc pdr) found no counterexample in 49 frames but was still open after 15 minutes, and each further step of the bounded task costs more than the one before (`make formal-async_fifo.bounded` took 267 s of wall time at depth 40 on a loaded machine).
