@@ -17,7 +17,5 @@ FORMAL_PROOFS += mem_read_port
 # Reorder buffer ownership at the reduced size, the smallest the package has
 FORMAL_PROOFS += rob_owner
 
-# Async FIFO across resets of either side, with both clocks free at any ratio.
-# The unbounded task of the same file does not close within the time limit,
-# so only the bounded one runs here (Formal proofs, section 5).
-FORMAL_PROOFS += async_fifo.bounded
+# Async FIFO across resets of either side, with both clocks free at any ratio
+FORMAL_PROOFS += async_fifo.unbounded

@@ -20,11 +20,11 @@ The proofs below are run by `make formal`. "Induction" marks an unbounded proof 
 | dma | pmt_dma | default | abc pdr | induction | `record_always_ready` |
 | mem_read_port | pmt_mem_read_port (window ID) | package size | abc pdr | induction | `outstanding_limit` |
 | rob_owner | pmt_rob_owner | reduced (68 buffers) | abc pdr | induction | `offered_in_range`, `taken_once` |
-| async_fifo.bounded | pmt_async_fifo | WIDTH 3, DEPTH_LOG2 1 | abc bmc3 | depth 40 | `write_blocked_in_reset`, `read_blocked_in_reset`, `read_written`, `read_in_order`, `read_not_repeated` |
+| async_fifo.unbounded | pmt_async_fifo | WIDTH 3, DEPTH_LOG2 1 | abc pdr | induction | `write_blocked_in_reset`, `read_blocked_in_reset`, `read_written`, `read_in_order`, `read_not_repeated` |
 
 The flip positions of the SECDED proof are free and distinct, and the data word is free. DEPTH 3 is included for the FIFO because the pointer wrap differs from a power of two. The read port is proved at the package size because `MAX_OUTSTANDING` and the queue depth are package constants. Each of the two read IDs is limited to 16 bursts, which bounds the total at 32.
 
-The async FIFO harness writes a tag into every word, the count of words written before it, which never resets. Ages count the words written since an event and saturate, so that the proof needs no wide counters. The properties are the following.
+The async FIFO is proved at DEPTH_LOG2 1, because the reset handshake does not depend on the depth and the proof at DEPTH_LOG2 2 was still open after 15 minutes. Its harness writes a tag into every word, the count of words written before it, which never resets. Ages count the words written since an event and saturate, so that the proof needs no wide counters. The properties are the following.
 
 | Property | Rule |
 |----------|------|
@@ -62,6 +62,6 @@ Each property above has its concurrent twin in the bound checker that is listed 
 
 The reorder checker also asserts that a buffer left free for three cycles with no take is offered (`free_offered`). Its proof (abc pdr) did not finish within 240 s when it was tried, and k-induction to depth 8 was undecided, so it runs in simulation only.
 
-## 5. Known issue
+## 5. Run time
 
-The async FIFO proof is bounded, and its depth does not cover two complete handshakes. With both clocks ticking every second step, 40 steps give 20 edges of each clock. The power-up reset takes 4 of them, and a handshake after a reset takes up to 14 write clock cycles and 15 read clock cycles (Ingest, section 7), so the depth covers one handshake at a clock ratio of one and less at any other. The unbounded task (`async_fifo.unbounded`, abc pdr) found no counterexample in 49 frames but was still open after 15 minutes, and each further step of the bounded task costs more than the one before (`make formal-async_fifo.bounded` took 267 s of wall time at depth 40 on a loaded machine).
+The async FIFO proof is the longest of the set. On a loaded machine it took 889 s of wall time and 587 s of CPU time, within the 1,200 s limit but above the five minutes aimed at. The same file has a bounded task (`async_fifo.bounded`, abc bmc3, depth 40) for a quick check after a change, which took 267 s of wall time. It is not run by `make formal`, because 40 steps cover only about one handshake at a clock ratio of one.
