@@ -410,7 +410,12 @@ Id  Counter                Counts
 
 The log codes of both units are listed next. Bits 15:0 of the info field hold bits 15:0 of the
 block, bits 31:16 are given in the table, and the beam field holds the beam. A log entry waits in
-a queue of four entries for the log port, and the unit holds its input while that queue is full.
+a queue of four entries for the log port. pmt_cnd holds its input while that queue is full.
+pmt_box does not take sample 0 of a trial while three or more entries are queued, and its input
+is held meanwhile. The history and statistics read of a trial is issued when sample 0 of the trial
+before it is taken (for the first trial of a beam-block, while its own sample 0 waits) and under
+the same limit. Such a read can log two entries (history_ecc and statistics_ecc) and cannot be
+held once issued, so the limit leaves room for both.
 
 ====  =======  =================  ==============================================================
 Unit  Code     Name               Info bits 31:16

@@ -343,15 +343,21 @@ def write_scenario(name, outdir):
         emit_block(0, 24, lost=(17,))
         emit_block(1, 24)
     elif name == "log_hold":
-        # Two history errors logged while the log port is held (P 1 to P 0). The queue
-        # then holds two of its four entries, so the rest of the beam-block must go on.
+        # Three history errors logged while the log port is held. Two queued entries
+        # leave room for a trial, so the unit must go on to trial 49 and then hold
+        # sample 0 of trial 50, whose history read queued the third. The testbench
+        # releases the port once the results have stopped there (W beam block trial).
         for block in range(20, 23):
             for beam in range(2):
                 emit_block(beam, block, epoch=int(block == 20))
         stim.append("P 1")
         stim.append("D H 0 17 1 3 2")
         stim.append("D H 0 40 0 0 2")
-        emit_block(0, 23, lost=(17, 40))
+        stim.append("D H 0 50 0 2 2")
+        stim.append("D H 0 51 0 1 2")
+        stim.append("D T 0 52 2")
+        stim.append("W 0 23 50")
+        emit_block(0, 23, lost=(17, 40, 50, 51), stats_lost=(52,))
         emit_block(1, 23)
         stim.append("P 0")
         emit_block(0, 24, lost=(17,))

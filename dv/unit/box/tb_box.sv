@@ -192,6 +192,49 @@ module tb_box;
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Log hold: the unit must stop just before a given trial
+  // ---------------------------------------------------------------------------
+  // With the log port held, results of the trial must not appear, and once the
+  // results stop the last one must be sample 31 of the trial before it.
+  bit hold_expected = 1'b0;
+  int hold_beam;
+  int hold_block;
+  int hold_trial;
+  int last_beam = -1;
+  int last_block = -1;
+  int last_trial = -1;
+  int last_sample = -1;
+  int quiet_cycles = 0;
+
+  localparam int HOLD_QUIET_CYCLES = 400;
+
+  always @(posedge clk) begin
+    if (!reset && box.valid && box.ready) begin
+      if (hold_expected && log_held && int'(box.beam) == hold_beam &&
+          int'(box.block) == hold_block && int'(box.trial) >= hold_trial) begin
+        fail($sformatf("trial %0d taken with three log entries queued", int'(box.trial)));
+      end
+      last_beam   = int'(box.beam);
+      last_block  = int'(box.block);
+      last_trial  = int'(box.trial);
+      last_sample = int'(box.sample);
+      quiet_cycles = 0;
+    end else begin
+      quiet_cycles++;
+    end
+    if (hold_expected && log_held && quiet_cycles >= HOLD_QUIET_CYCLES &&
+        last_beam == hold_beam && last_block == hold_block) begin
+      if (last_beam != hold_beam || last_block != hold_block || last_trial != hold_trial - 1 ||
+          last_sample != BLOCK_SPECTRA - 1) begin
+        fail($sformatf("held after beam %0d block %0d trial %0d sample %0d", last_beam,
+                       last_block, last_trial, last_sample));
+      end
+      hold_expected = 1'b0;
+      log_held = 1'b0;
+    end
+  end
+
   always @(posedge clk) begin
     box.ready <= full_rate ? 1'b1 : ($urandom_range(7) != 0);
     log.ready <= !log_held && (full_rate || $urandom_range(3) != 0);
@@ -332,7 +375,11 @@ module tb_box;
       end else if (line.substr(0, 0) == "P") begin
         int held;
         void'($sscanf(line, "P %d", held));
+        if (hold_expected) fail("no hold with three log entries queued");
         log_held = held != 0;
+      end else if (line.substr(0, 0) == "W") begin
+        void'($sscanf(line, "W %d %d %d", hold_beam, hold_block, hold_trial));
+        hold_expected = 1'b1;
       end
     end
     fine.valid <= 1'b0;

@@ -45,7 +45,7 @@ box_full_SIZE  := full
 box_full_PRE   := python3 dv/unit/box/box_model.py full $(BUILD)/test/box_full
 box_full_ARGS  := +dir=build/test/box_full
 
-# Log port held while two entries wait in the four-entry queue
+# Log port held: the unit goes on with two entries queued and holds sample 0 with three
 UNIT_TESTS += box_log_hold
 
 box_log_hold_TOP   := tb_box
