@@ -23,6 +23,9 @@ module pmt_box
   localparam int OUTSTANDING_W = $clog2(OUTPUT_DEPTH + 1);
   localparam int LOG_DEPTH = 4;
   localparam int COUNTERS = 4;
+  localparam int CONTEXTS = 4;
+  localparam int SLOT_W = $clog2(CONTEXTS);
+  localparam int TAG_W = SLOT_W + 1;
   localparam fine_trial_t LAST_TRIAL = fine_trial_t'(NUM_FINE_TRIALS - 1);
   localparam sample_index_t LAST_SAMPLE = sample_index_t'(BLOCK_SPECTRA - 1);
 
@@ -39,14 +42,18 @@ module pmt_box
   } fine_entry_t;
 
   typedef struct packed {
-    beam_t                 beam;
-    block_t                block;
-    logic                  bank;
-    logic                  epoch_start;
-    fine_trial_t           trial;
-    sample_index_t sample;
-    logic                  first;
-    logic                  last;
+    beam_t       beam;
+    block_t      block;
+    logic        bank;
+    logic        epoch_start;
+    fine_trial_t trial;
+  } context_t;
+
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    sample_index_t    sample;
+    logic             first;
+    logic             last;
   } meta_t;
 
   typedef struct packed {
@@ -100,6 +107,36 @@ module pmt_box
 
   assign head_bad = head.value.invalid || (int'(head.value.count) > NUM_CHANNELS);
   assign head_sample = head_bad ? '{invalid: 1'b1, count: '0, sum: '0} : head.value;
+
+  // ---------------------------------------------------------------------------
+  // Trial contexts
+  // ---------------------------------------------------------------------------
+  // Samples in flight carry only a tag, and the fields fixed for a trial are
+  // kept once. A context is reused only after a result of a later one has left.
+  context_t             contexts       [CONTEXTS];
+  context_t             head_context;
+  logic                 context_valid;
+  logic     [TAG_W-1:0] context_next;
+  logic     [TAG_W-1:0] context_current;
+  logic     [TAG_W-1:0] context_oldest;
+  logic     [TAG_W-1:0] context_used;
+  logic                 context_new;
+  logic                 context_room;
+  logic     [TAG_W-1:0] head_tag;
+
+  assign head_context = '{
+          beam: head.beam,
+          block: head.block,
+          bank: head.bank,
+          epoch_start: head.epoch_start,
+          trial: head.trial
+      };
+
+  assign context_current = context_next - 1'b1;
+  assign context_used = context_next - context_oldest;
+  assign context_new = !context_valid || head_context != contexts[context_current[SLOT_W-1:0]];
+  assign context_room = int'(context_used) < CONTEXTS;
+  assign head_tag = context_new ? context_next : context_current;
 
   // ---------------------------------------------------------------------------
   // Per-beam history state
@@ -158,7 +195,8 @@ module pmt_box
   assign credit_ok = int'(outstanding) < OUTPUT_DEPTH;
   assign log_room = int'(log_count) <= LOG_DEPTH - 2;
 
-  assign pop = head_valid && credit_ok && (!trial_start || (prefetch_match && log_room));
+  assign pop = head_valid && credit_ok && (!context_new || context_room) &&
+               (!trial_start || (prefetch_match && log_room));
 
   // Next trial of the same beam-block while this one streams in
   assign start_next = pop && trial_start && head.trial != LAST_TRIAL;
@@ -326,6 +364,9 @@ module pmt_box
   // Sample stage, aligned with the running sums
   logic          sample_valid;
   meta_t         sample_meta;
+  beam_t         sample_beam;
+  fine_trial_t   sample_trial;
+  logic          sample_bank;
   fine_sample_t  sample_value;
   box_mean_t     sample_mean;
   box_variance_t sample_variance;
@@ -342,16 +383,10 @@ module pmt_box
 
   always_ff @(posedge clk) begin
     if (pop) begin
-      sample_meta <= '{
-          beam: head.beam,
-          block: head.block,
-          bank: head.bank,
-          epoch_start: head.epoch_start,
-          trial: head.trial,
-          sample : head.sample,
-          first: head.first,
-          last: head.last
-      };
+      sample_meta <= '{tag: head_tag, sample: head.sample, first: head.first, last: head.last};
+      sample_beam <= head.beam;
+      sample_trial <= head.trial;
+      sample_bank <= head.bank;
       sample_value <= head_sample;
       sample_mean <= trial_start ? loaded_mean : active_mean;
       sample_variance <= trial_start ? loaded_variance : active_variance;
@@ -380,8 +415,8 @@ module pmt_box
   end
 
   always_ff @(posedge clk) begin
-    history_write_beam       <= sample_meta.beam;
-    history_write_trial      <= sample_meta.trial;
+    history_write_beam       <= sample_beam;
+    history_write_trial      <= sample_trial;
     history_write_half       <= sample_half;
     history_write_word       <= sample_meta.sample[4:2];
     history_write_samples[0] <= word_buffer[0];
@@ -405,9 +440,9 @@ module pmt_box
       .in_valid      (sample_valid),
       .sample        (sample_value),
       .sample_index  (sample_meta.sample),
-      .beam          (sample_meta.beam),
-      .trial         (sample_meta.trial),
-      .bank          (sample_meta.bank),
+      .beam          (sample_beam),
+      .trial         (sample_trial),
+      .bank          (sample_bank),
       .mean          (sample_mean),
       .variance      (sample_variance),
       .hold          (sample_hold),
@@ -443,7 +478,7 @@ module pmt_box
         .box_bad      (box_bad[i]),
         .mean         (sample_mean),
         .variance     (sample_variance),
-        .min_fraction (cfg_search[sample_meta.bank].detect.min_valid_fraction),
+        .min_fraction (cfg_search[sample_bank].detect.min_valid_fraction),
         .out_valid    (snr_valid[i]),
         .out_box_valid(snr_box_valid[i]),
         .out_snr      (snr_value[i]),
@@ -484,12 +519,14 @@ module pmt_box
   // ---------------------------------------------------------------------------
   // Events of the trial, for the statistics hold
   // ---------------------------------------------------------------------------
-  meta_t result_meta;
-  logic  result_event;
+  meta_t    result_meta;
+  context_t result_context;
+  logic     result_event;
 
   assign result_meta = meta_delay[RESULT_LATENCY-1];
+  assign result_context = contexts[result_meta.tag[SLOT_W-1:0]];
   assign result_event = best_snr_valid &&
-      best_snr >= cfg_search[result_meta.bank].detect.candidate_threshold;
+      best_snr >= cfg_search[result_context.bank].detect.candidate_threshold;
 
   always_ff @(posedge clk) begin
     if (reset) begin
@@ -508,8 +545,9 @@ module pmt_box
   // ---------------------------------------------------------------------------
   // Output queue with credits for every sample in flight
   // ---------------------------------------------------------------------------
-  result_t result;
-  result_t output_entry;
+  result_t  result;
+  result_t  output_entry;
+  context_t output_context;
   logic    output_valid;
   logic    output_pop;
   logic    output_room;
@@ -539,6 +577,7 @@ module pmt_box
   );
 
   assign output_pop = output_valid && box.ready;
+  assign output_context = contexts[output_entry.meta.tag[SLOT_W-1:0]];
 
   always_ff @(posedge clk) begin
     if (reset) begin
@@ -548,12 +587,37 @@ module pmt_box
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Context allocation and release
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      context_valid  <= 1'b0;
+      context_next   <= '0;
+      context_oldest <= '0;
+    end else begin
+      if (pop && context_new) begin
+        context_valid <= 1'b1;
+        context_next  <= context_next + 1'b1;
+      end
+      if (output_pop) begin
+        context_oldest <= output_entry.meta.tag;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop && context_new) begin
+      contexts[context_next[SLOT_W-1:0]] <= head_context;
+    end
+  end
+
   assign box.valid          = output_valid;
-  assign box.beam           = output_entry.meta.beam;
-  assign box.block          = output_entry.meta.block;
-  assign box.bank           = output_entry.meta.bank;
-  assign box.epoch_start    = output_entry.meta.epoch_start;
-  assign box.trial          = output_entry.meta.trial;
+  assign box.beam           = output_context.beam;
+  assign box.block          = output_context.block;
+  assign box.bank           = output_context.bank;
+  assign box.epoch_start    = output_context.epoch_start;
+  assign box.trial          = output_context.trial;
   assign box.sample         = output_entry.meta.sample;
   assign box.first          = output_entry.meta.first;
   assign box.last           = output_entry.meta.last;
