@@ -4,4 +4,5 @@ rtl/box/pmt_box_snr.sv
 rtl/box/pmt_box_select.sv
 rtl/box/pmt_box_report.sv
 rtl/box/pmt_box_stats.sv
+rtl/box/pmt_box_output.sv
 rtl/box/pmt_box.sv

@@ -42,27 +42,11 @@ module pmt_box
   } fine_entry_t;
 
   typedef struct packed {
-    beam_t       beam;
-    block_t      block;
-    logic        bank;
-    logic        epoch_start;
-    fine_trial_t trial;
-  } context_t;
-
-  typedef struct packed {
     logic [TAG_W-1:0] tag;
     sample_index_t    sample;
     logic             first;
     logic             last;
   } meta_t;
-
-  typedef struct packed {
-    meta_t                 meta;
-    width_index_t          width_index;
-    snr_t                  snr;
-    logic                  snr_valid;
-    logic [FRACTION_W-1:0] valid_fraction;
-  } result_t;
 
   // ---------------------------------------------------------------------------
   // Input queue and sample clean-up
@@ -107,36 +91,6 @@ module pmt_box
 
   assign head_bad = head.value.invalid || (int'(head.value.count) > NUM_CHANNELS);
   assign head_sample = head_bad ? '{invalid: 1'b1, count: '0, sum: '0} : head.value;
-
-  // ---------------------------------------------------------------------------
-  // Trial contexts
-  // ---------------------------------------------------------------------------
-  // Samples in flight carry only a tag, and the fields fixed for a trial are
-  // kept once. A context is reused only after a result of a later one has left.
-  context_t             contexts       [CONTEXTS];
-  context_t             head_context;
-  logic                 context_valid;
-  logic     [TAG_W-1:0] context_next;
-  logic     [TAG_W-1:0] context_current;
-  logic     [TAG_W-1:0] context_oldest;
-  logic     [TAG_W-1:0] context_used;
-  logic                 context_new;
-  logic                 context_room;
-  logic     [TAG_W-1:0] head_tag;
-
-  assign head_context = '{
-          beam: head.beam,
-          block: head.block,
-          bank: head.bank,
-          epoch_start: head.epoch_start,
-          trial: head.trial
-      };
-
-  assign context_current = context_next - 1'b1;
-  assign context_used = context_next - context_oldest;
-  assign context_new = !context_valid || head_context != contexts[context_current[SLOT_W-1:0]];
-  assign context_room = int'(context_used) < CONTEXTS;
-  assign head_tag = context_new ? context_next : context_current;
 
   // ---------------------------------------------------------------------------
   // Per-beam history state
@@ -187,6 +141,9 @@ module pmt_box
   logic                                    start_newer;
   logic          [                    1:0] head_age;
   logic          [      OUTSTANDING_W-1:0] outstanding;
+  logic          [      OUTSTANDING_W-1:0] output_count;
+  logic                                    context_ready;
+  logic          [              TAG_W-1:0] head_tag;
   logic          [$clog2(LOG_DEPTH+1)-1:0] log_count;
 
   assign trial_start = head.sample == '0;
@@ -195,7 +152,7 @@ module pmt_box
   assign credit_ok = int'(outstanding) < OUTPUT_DEPTH;
   assign log_room = int'(log_count) <= LOG_DEPTH - 2;
 
-  assign pop = head_valid && credit_ok && (!context_new || context_room) &&
+  assign pop = head_valid && credit_ok && context_ready &&
                (!trial_start || (prefetch_match && log_room));
 
   // Next trial of the same beam-block while this one streams in
@@ -248,6 +205,10 @@ module pmt_box
   fine_trial_t          lost_trial;
   scrub_count_t         ecc_corrected;
   scrub_count_t         ecc_uncorrectable;
+  scrub_count_t         output_corrected;
+  scrub_count_t         output_uncorrectable;
+  logic                 history_cleared;
+  logic                 output_cleared;
 
   pmt_box_history u_history (
       .clk                      (clk),
@@ -297,11 +258,12 @@ module pmt_box
       .scrub_tick               (scrub.tick),
       .ecc_corrected            (ecc_corrected),
       .ecc_uncorrectable        (ecc_uncorrectable),
-      .cleared                  (cleared)
+      .cleared                  (history_cleared)
   );
 
-  assign scrub.corrected     = ecc_corrected;
-  assign scrub.uncorrectable = ecc_uncorrectable;
+  assign scrub.corrected     = ecc_corrected + output_corrected;
+  assign scrub.uncorrectable = ecc_uncorrectable + output_uncorrectable;
+  assign cleared             = history_cleared && output_cleared;
 
   // ---------------------------------------------------------------------------
   // Trial context and per-beam state
@@ -519,14 +481,15 @@ module pmt_box
   // ---------------------------------------------------------------------------
   // Events of the trial, for the statistics hold
   // ---------------------------------------------------------------------------
-  meta_t    result_meta;
-  context_t result_context;
-  logic     result_event;
+  meta_t       result_meta;
+  beam_t       result_beam;
+  fine_trial_t result_trial;
+  logic        result_bank;
+  logic        result_event;
 
   assign result_meta = meta_delay[RESULT_LATENCY-1];
-  assign result_context = contexts[result_meta.tag[SLOT_W-1:0]];
   assign result_event = best_snr_valid &&
-      best_snr >= cfg_search[result_context.bank].detect.candidate_threshold;
+      best_snr >= cfg_search[result_bank].detect.candidate_threshold;
 
   always_ff @(posedge clk) begin
     if (reset) begin
@@ -543,41 +506,44 @@ module pmt_box
   end
 
   // ---------------------------------------------------------------------------
-  // Output queue with credits for every sample in flight
+  // Result queue with credits for every sample in flight
   // ---------------------------------------------------------------------------
-  result_t  result;
-  result_t  output_entry;
-  context_t output_context;
-  logic    output_valid;
-  logic    output_pop;
-  logic    output_room;
-  logic [$clog2(OUTPUT_DEPTH+1)-1:0] output_count;
+  logic output_pop;
 
-  assign result = '{
-          meta: result_meta,
-          width_index: best_width_index,
-          snr: best_snr,
-          snr_valid: best_snr_valid,
-          valid_fraction: best_fraction
-      };
-
-  pmt_sync_fifo #(
-      .WIDTH($bits(result_t)),
-      .DEPTH(OUTPUT_DEPTH)
-  ) u_output_queue (
-      .clk      (clk),
-      .reset    (reset),
-      .in_valid (best_valid),
-      .in_ready (output_room),
-      .in_data  (result),
-      .out_valid(output_valid),
-      .out_ready(box.ready),
-      .out_data (output_entry),
-      .count    (output_count)
+  pmt_box_output #(
+      .CONTEXTS    (CONTEXTS),
+      .OUTPUT_DEPTH(OUTPUT_DEPTH)
+  ) u_output (
+      .clk               (clk),
+      .reset             (reset),
+      .pop               (pop),
+      .head_beam         (head.beam),
+      .head_block        (head.block),
+      .head_bank         (head.bank),
+      .head_epoch_start  (head.epoch_start),
+      .head_trial        (head.trial),
+      .context_ready     (context_ready),
+      .head_tag          (head_tag),
+      .result_valid      (best_valid),
+      .result_tag        (result_meta.tag),
+      .result_sample     (result_meta.sample),
+      .result_first      (result_meta.first),
+      .result_last       (result_meta.last),
+      .result_snr_valid  (best_snr_valid),
+      .result_width_index(best_width_index),
+      .result_snr        (best_snr),
+      .result_fraction   (best_fraction),
+      .result_beam       (result_beam),
+      .result_trial      (result_trial),
+      .result_bank       (result_bank),
+      .output_pop        (output_pop),
+      .queued            (output_count),
+      .box               (box),
+      .scrub_tick        (scrub.tick),
+      .ecc_corrected     (output_corrected),
+      .ecc_uncorrectable (output_uncorrectable),
+      .cleared           (output_cleared)
   );
-
-  assign output_pop = output_valid && box.ready;
-  assign output_context = contexts[output_entry.meta.tag[SLOT_W-1:0]];
 
   always_ff @(posedge clk) begin
     if (reset) begin
@@ -586,45 +552,6 @@ module pmt_box
       outstanding <= outstanding + OUTSTANDING_W'(pop) - OUTSTANDING_W'(output_pop);
     end
   end
-
-  // ---------------------------------------------------------------------------
-  // Context allocation and release
-  // ---------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
-    if (reset) begin
-      context_valid  <= 1'b0;
-      context_next   <= '0;
-      context_oldest <= '0;
-    end else begin
-      if (pop && context_new) begin
-        context_valid <= 1'b1;
-        context_next  <= context_next + 1'b1;
-      end
-      if (output_pop) begin
-        context_oldest <= output_entry.meta.tag;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pop && context_new) begin
-      contexts[context_next[SLOT_W-1:0]] <= head_context;
-    end
-  end
-
-  assign box.valid          = output_valid;
-  assign box.beam           = output_context.beam;
-  assign box.block          = output_context.block;
-  assign box.bank           = output_context.bank;
-  assign box.epoch_start    = output_context.epoch_start;
-  assign box.trial          = output_context.trial;
-  assign box.sample         = output_entry.meta.sample;
-  assign box.first          = output_entry.meta.first;
-  assign box.last           = output_entry.meta.last;
-  assign box.width_index    = output_entry.width_index;
-  assign box.snr            = output_entry.snr;
-  assign box.snr_valid      = output_entry.snr_valid;
-  assign box.valid_fraction = output_entry.valid_fraction;
 
   // ---------------------------------------------------------------------------
   // Counters and error log
