@@ -221,24 +221,40 @@ The inverse square root takes the square of its seed and the product of the seed
 table index from the seed table, so each lane multiplies only the low ten bits of the normalized
 X. The steps and results are those of the section "Inverse square root".
 
-The three arrays of pmt_box outside its RAMs stay in flops. They are listed in the next table at
-the full size.
+Two small RAMs hold the rest of the working set. Both are SECDED-protected 1R1W register files
+on the platform macros, and their words are listed in the next table at the full size.
 
-====================  ===============  ======  ===========================================
-Array                 Entries          Bits    Reason for flops
-====================  ===============  ======  ===========================================
-prefetched history    64 samples       1,728   filled four samples per cycle during the
-                                               prefetch and copied whole at a trial start
-window history        64 samples       1,728   loaded whole at a trial start and read at
-                                               seven taps in every cycle
-output queue          24 results       1,896   79-bit results (73 at the reduced size),
-                                               one written and one read per cycle
-====================  ===============  ======  ===========================================
+==============  =====  ===================  ====================================================
+RAM             Words  Word                 Use
+==============  =====  ===================  ====================================================
+trial copy      32     4 samples, 108 bits  every history word of the prefetch, in two halves of
+                                            16 words, one for the trial in progress and one for
+                                            the next trial
+result queue    32     28 bits              width_index, snr, snr_valid and valid_fraction of
+                                            up to 24 results waiting for the box port
+==============  =====  ===================  ====================================================
 
-Each array is below the 4,096 bits from which the RAM wrapper places a macro. Behind a wrapper it
-would therefore still be flops, with the same write enables and read multiplexer, and would gain
-check bits and a decoder. The two history arrays also need a whole-array load in one cycle, which
-no RAM offers.
+Word p of a trial copy holds history samples 4p to 4p + 3 (x(4p - 64) to x(4p - 61)). The boxes of
+64 and 32 samples drop x(s - 64) and x(s - 32) at sample s, which are history samples s and
+32 + s, so each reads one copy word every four samples. The boxes of up to 16 samples drop samples
+from a 16-sample register loaded at the trial start with the newest 16 history samples, which the
+prefetch also keeps in flops. The sample fields of each queued result (sample, first, last) stay
+in flops, and the fields that are fixed for a trial (beam, block, bank, epoch_start and trial) are
+kept once per trial in a table of four entries.
+
+The arrays of pmt_box that remain in flops are listed in the next table at the full size.
+
+=====================  ==========  =====  ===============================================
+Array                  Entries     Bits   Reason for flops
+=====================  ==========  =====  ===============================================
+prefetched tail        16 samples  432    filled four samples per cycle during the
+                                          prefetch and copied whole at a trial start
+newest samples         16 samples  432    loaded whole at a trial start and read at five
+                                          taps in every cycle
+copy words             4 words     432    the current and next word of each stream
+sample fields          24 entries  240    written and read beside the result queue
+trial contexts         4 entries   176    read by every queued result
+=====================  ==========  =====  ===============================================
 
 4. Clustering (pmt_cnd)
 -----------------------
@@ -382,6 +398,14 @@ follows.
   because such words are not read.
 - Statistics: the entry is replaced by the reset values of section 3.4, with h = 0, for that
   block, counted and logged.
+- Trial copy: a double-bit error in a copy word makes the box of 64 samples (a word of samples
+  0 to 31) or of 32 samples (samples 32 to 63) invalid from the first sample that drops a sample
+  of that word to the end of the trial. No other box and no later trial is affected.
+- Result queue: a result whose word has a double-bit error leaves as if no box were valid
+  (section 3.7), with its sample fields intact.
+
+Errors in the trial copy and the result queue are reported on the scrub port only, and are neither
+counted in the table below nor logged.
 - Cluster table: a saved slot whose word has a double-bit error on restore becomes FREE and its
   cluster is lost without a record. Each lost slot is counted, and one log entry per restore names
   the lost slots.
@@ -464,7 +488,12 @@ Requests that meet on one resource have the outcomes below.
   trials and never address one word in the same cycle. A trial's writes end long before the same
   trial of the next beam-block is read, because at least 127 other trials lie in between. The scrub
   step runs only in a cycle with neither read nor write, and a write to the scrubbed word wins
-  over its write-back.
+  over its write-back. The same scrub rule holds for the trial copy and the result queue.
+- Trial copy: the prefetch writes the half that the trial in progress does not read. The first
+  words of the next trial are read only after its prefetch has ended and the trial in progress has
+  read its last word.
+- Result queue: an entry is read at the earliest in the cycle after it was written, and the
+  credits keep the write pointer from reaching an entry that has not been read.
 - Cluster table RAM: the save of one beam and the restore of another use different words. A
   beam-block of the beam whose table is loaded needs no save or restore.
 - An event that matches several OPEN slots joins the lowest-numbered one (section 4.2). Events of
@@ -477,7 +506,8 @@ and restarts every record_sequence at 0. Neither unit asserts ready while in res
 
 After reset both units write every word of their RAMs with zeros, one word per cycle, so that the
 scrubber never reads an unwritten word. pmt_box clears its history (beams x trials x 16 words) and,
-in the same cycles, its statistics, and pmt_cnd clears its saved tables (beams x 16 words). Neither
+in the same cycles, its statistics, its trial copy and its result queue, and pmt_cnd clears its
+saved tables (beams x 16 words). Neither
 unit reads a RAM or takes a result from its input queue until its clear has ended, so its input
 is held once the queue is full. The output ``cleared`` of each unit rises when its clear has ended.
 

@@ -24,6 +24,7 @@ module pmt_box
   localparam int LOG_DEPTH = 4;
   localparam int COUNTERS = 4;
   localparam int CONTEXTS = 4;
+  localparam int TAIL_SAMPLES = 16;
   localparam int SLOT_W = $clog2(CONTEXTS);
   localparam int TAG_W = SLOT_W + 1;
   localparam fine_trial_t LAST_TRIAL = fine_trial_t'(NUM_FINE_TRIALS - 1);
@@ -118,7 +119,15 @@ module pmt_box
   logic                                    ready_bank;
   logic          [                    1:0] ready_age;
   logic                                    ready_newer;
-  fine_sample_t                            loaded_history  [ MAX_BOX_WIDTH];
+  fine_sample_t                            loaded_tail     [  TAIL_SAMPLES];
+  logic                                    loaded_lost;
+  logic                                    ready_copy;
+  logic                                    stream_ready;
+  logic                                    stream_copy;
+  logic                                    copy_read;
+  logic          [                    4:0] copy_read_address;
+  logic          [     4*$bits(fine_sample_t)-1:0] copy_read_data;
+  logic                                    copy_read_lost;
   box_sum_t                                loaded_sum      [NUM_BOX_WIDTHS];
   box_count_t                              loaded_count    [NUM_BOX_WIDTHS];
   box_bad_t                                loaded_bad      [NUM_BOX_WIDTHS];
@@ -153,6 +162,7 @@ module pmt_box
   assign log_room = int'(log_count) <= LOG_DEPTH - 2;
 
   assign pop = head_valid && credit_ok && context_ready &&
+               (head.sample[1:0] != 2'd0 || stream_ready) &&
                (!trial_start || (prefetch_match && log_room));
 
   // Next trial of the same beam-block while this one streams in
@@ -222,6 +232,7 @@ module pmt_box
       .start_bank               (start_bank),
       .start_age                (start_age),
       .start_newer_half         (start_newer),
+      .start_copy               (!stream_copy),
       .busy                     (prefetch_busy),
       .ready                    (prefetch_ready),
       .release_trial            ((pop && trial_start) || discard),
@@ -231,7 +242,9 @@ module pmt_box
       .ready_bank               (ready_bank),
       .ready_age                (ready_age),
       .ready_newer_half         (ready_newer),
-      .history                  (loaded_history),
+      .ready_copy               (ready_copy),
+      .ready_lost               (loaded_lost),
+      .tail                     (loaded_tail),
       .initial_sum              (loaded_sum),
       .initial_count            (loaded_count),
       .initial_bad              (loaded_bad),
@@ -244,6 +257,10 @@ module pmt_box
       .history_write_half       (history_write_half),
       .history_write_word       (history_write_word),
       .history_write_samples    (history_write_samples),
+      .copy_read                (copy_read),
+      .copy_read_address        (copy_read_address),
+      .copy_read_data           (copy_read_data),
+      .copy_read_lost           (copy_read_lost),
       .statistics_write         (statistics_write),
       .statistics_write_beam    (statistics_write_beam),
       .statistics_write_trial   (statistics_write_trial),
@@ -309,18 +326,32 @@ module pmt_box
   box_count_t box_count[NUM_BOX_WIDTHS];
   box_bad_t   box_bad  [NUM_BOX_WIDTHS];
 
-  pmt_box_window u_window (
-      .clk         (clk),
-      .advance     (pop),
-      .load        (trial_start),
-      .sample      (head_sample),
-      .load_history(loaded_history),
-      .load_sum    (loaded_sum),
-      .load_count  (loaded_count),
-      .load_bad    (loaded_bad),
-      .box_sum     (box_sum),
-      .box_count   (box_count),
-      .box_bad     (box_bad)
+  pmt_box_window #(
+      .TAIL_SAMPLES(TAIL_SAMPLES)
+  ) u_window (
+      .clk              (clk),
+      .reset            (reset),
+      .advance          (pop),
+      .load             (trial_start),
+      .sample           (head_sample),
+      .sample_index     (head.sample),
+      .load_tail        (loaded_tail),
+      .load_lost        (loaded_lost),
+      .load_sum         (loaded_sum),
+      .load_count       (loaded_count),
+      .load_bad         (loaded_bad),
+      .box_sum          (box_sum),
+      .box_count        (box_count),
+      .box_bad          (box_bad),
+      .prefetch_ready   (prefetch_ready),
+      .ready_copy       (ready_copy),
+      .flush            (discard),
+      .stream_ready     (stream_ready),
+      .stream_copy      (stream_copy),
+      .copy_read        (copy_read),
+      .copy_read_address(copy_read_address),
+      .copy_read_data   (copy_read_data),
+      .copy_read_lost   (copy_read_lost)
   );
 
   // Sample stage, aligned with the running sums

@@ -4,7 +4,10 @@
 
 module pmt_box_history
   import pmt_pkg::*;
-(
+#(
+    parameter  int TAIL_SAMPLES = 16,
+    localparam int COPY_ADDR_W  = 5
+) (
     input logic        clk,
     input logic        reset,
     input cfg_search_t cfg_search[2],
@@ -18,6 +21,7 @@ module pmt_box_history
     input  logic               start_bank,
     input  logic        [ 1:0] start_age,
     input  logic               start_newer_half,
+    input  logic               start_copy,
     output logic               busy,
     output logic               ready,
     input  logic               release_trial,
@@ -29,7 +33,9 @@ module pmt_box_history
     output logic                ready_bank,
     output logic          [1:0] ready_age,
     output logic                ready_newer_half,
-    output fine_sample_t        history         [ MAX_BOX_WIDTH],
+    output logic                ready_copy,
+    output logic                ready_lost,
+    output fine_sample_t        tail            [     TAIL_SAMPLES],
     output box_sum_t            initial_sum     [NUM_BOX_WIDTHS],
     output box_count_t          initial_count   [NUM_BOX_WIDTHS],
     output box_bad_t            initial_bad     [NUM_BOX_WIDTHS],
@@ -52,6 +58,12 @@ module pmt_box_history
     input box_mean_t     statistics_write_mean,
     input box_variance_t statistics_write_variance,
     input box_hold_t     statistics_write_hold,
+
+    // Trial copy read, one word of four samples
+    input  logic                              copy_read,
+    input  logic [       COPY_ADDR_W-1:0] copy_read_address,
+    output logic [4*$bits(fine_sample_t)-1:0] copy_read_data,
+    output logic                          copy_read_lost,
 
     // Double-bit error reports, one cycle each
     output logic               history_lost,
@@ -76,6 +88,7 @@ module pmt_box_history
   localparam int STATISTICS_DEPTH = 1 << STATISTICS_ADDR_W;
   localparam int STATISTICS_DATA_W = $bits(box_hold_t) + 32;
   localparam int READS = 16;
+  localparam int COPY_DEPTH = 1 << COPY_ADDR_W;
 
   localparam fine_sample_t LOST_SAMPLE = '{invalid: 1'b1, count: '0, sum: '0};
 
@@ -94,6 +107,7 @@ module pmt_box_history
   logic               request_bank;
   logic        [ 1:0] request_age;
   logic               request_newer_half;
+  logic               request_copy;
   logic               complete;
 
   logic               fetching;
@@ -136,6 +150,7 @@ module pmt_box_history
       request_bank       <= start_bank;
       request_age        <= start_age;
       request_newer_half <= start_newer_half;
+      request_copy       <= start_copy;
     end
   end
 
@@ -145,12 +160,14 @@ module pmt_box_history
   assign ready_bank       = request_bank;
   assign ready_age        = request_age;
   assign ready_newer_half = request_newer_half;
+  assign ready_copy       = request_copy;
 
   // ---------------------------------------------------------------------------
   // Clear after reset, statistics in the first words of the history sweep
   // ---------------------------------------------------------------------------
   logic [HISTORY_ADDR_W-1:0] clear_address;
   logic                      statistics_clear;
+  logic                      copy_clear;
 
   always_ff @(posedge clk) begin
     if (reset) begin
@@ -165,6 +182,7 @@ module pmt_box_history
   end
 
   assign statistics_clear = clearing && clear_address < HISTORY_ADDR_W'(STATISTICS_DEPTH);
+  assign copy_clear = clearing && clear_address < HISTORY_ADDR_W'(COPY_DEPTH);
 
   // ---------------------------------------------------------------------------
   // Memories
@@ -239,7 +257,7 @@ module pmt_box_history
   logic                return_used;
   fine_sample_t        word_samples    [ WORD_SAMPLES];
   logic                word_lost;
-  fine_sample_t        history_buffer  [MAX_BOX_WIDTH];
+  fine_sample_t        tail_buffer     [ TAIL_SAMPLES];
   logic                lost_flag;
   box_mean_t           mean_buffer;
   box_variance_t       variance_buffer;
@@ -268,16 +286,53 @@ module pmt_box_history
 
   assign word_lost = return_used && history_read_uncorrectable;
 
+  // The newest words arrive first and also fill the tail for the narrow boxes
   always_ff @(posedge clk) begin
-    if (return_valid) begin
-      for (int j = 0; j < MAX_BOX_WIDTH - WORD_SAMPLES; j++) begin
-        history_buffer[j] <= history_buffer[j+WORD_SAMPLES];
+    if (return_valid && int'(return_index) < TAIL_SAMPLES / WORD_SAMPLES) begin
+      for (int j = 0; j < TAIL_SAMPLES - WORD_SAMPLES; j++) begin
+        tail_buffer[j] <= tail_buffer[j+WORD_SAMPLES];
       end
       for (int i = 0; i < WORD_SAMPLES; i++) begin
-        history_buffer[MAX_BOX_WIDTH-1-i] <= word_samples[i];
+        tail_buffer[TAIL_SAMPLES-1-i] <= word_samples[i];
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Trial copy: every word of the prefetch, read back as two streams
+  // ---------------------------------------------------------------------------
+  // Word p holds history samples 4p to 4p + 3, oldest first. The prefetch
+  // writes the half that the trial in progress does not read.
+  logic [HISTORY_DATA_W-1:0] copy_write_data;
+  logic                      copy_read_corrected;
+  logic                      copy_scrub_corrected;
+  logic                      copy_scrub_uncorrectable;
+
+  always_comb begin
+    for (int i = 0; i < WORD_SAMPLES; i++) begin
+      copy_write_data[i*SAMPLE_W+:SAMPLE_W] = word_samples[i];
+    end
+  end
+
+  pmt_ecc_ram #(
+      .DATA_W        (HISTORY_DATA_W),
+      .DEPTH         (COPY_DEPTH),
+      .MACRO_MIN_BITS(0)
+  ) u_copy_ram (
+      .clk                (clk),
+      .reset              (reset),
+      .write_enable       (return_valid || copy_clear),
+      .write_address      (copy_clear ? COPY_ADDR_W'(clear_address) : {request_copy, ~return_index}),
+      .write_data         (copy_clear ? '0 : copy_write_data),
+      .read_enable        (copy_read),
+      .read_address       (copy_read_address),
+      .read_data          (copy_read_data),
+      .read_corrected     (copy_read_corrected),
+      .read_uncorrectable (copy_read_lost),
+      .scrub_tick         (scrub_tick),
+      .scrub_corrected    (copy_scrub_corrected),
+      .scrub_uncorrectable(copy_scrub_uncorrectable)
+  );
 
   // Statistics entry, or the epoch values
   assign reset_mean = box_mean_t'(cfg_search[request_bank].detect.mean_reset);
@@ -394,8 +449,8 @@ module pmt_box_history
   // Prefetched trial, wholly invalid after a double-bit error
   // ---------------------------------------------------------------------------
   always_comb begin
-    for (int j = 0; j < MAX_BOX_WIDTH; j++) begin
-      history[j] = lost_flag ? LOST_SAMPLE : history_buffer[j];
+    for (int j = 0; j < TAIL_SAMPLES; j++) begin
+      tail[j] = lost_flag ? LOST_SAMPLE : tail_buffer[j];
     end
     for (int i = 0; i < NUM_BOX_WIDTHS; i++) begin
       initial_sum[i]   = lost_flag ? box_sum_t'(0) : initial_sum_buffer[i];
@@ -404,7 +459,8 @@ module pmt_box_history
     end
   end
 
-  assign mean     = mean_buffer;
+  assign ready_lost = lost_flag;
+  assign mean       = mean_buffer;
   assign variance = variance_buffer;
   assign hold     = hold_buffer;
 
@@ -422,25 +478,29 @@ module pmt_box_history
     end
   end
 
-  // Reports of both RAMs leave one per cycle, so each one counts
-  logic [3:0] ecc_fixes;
-  logic [3:0] ecc_losses;
+  // Reports of the three RAMs leave one per cycle, so each one counts
+  logic [5:0] ecc_fixes;
+  logic [5:0] ecc_losses;
 
   assign ecc_fixes = {
     return_used && history_read_corrected,
     statistics_read_corrected,
+    copy_read_corrected,
     history_scrub_corrected,
-    statistics_scrub_corrected
+    statistics_scrub_corrected,
+    copy_scrub_corrected
   };
   assign ecc_losses = {
     word_lost,
     statistics_read_uncorrectable,
+    copy_read_lost,
     history_scrub_uncorrectable,
-    statistics_scrub_uncorrectable
+    statistics_scrub_uncorrectable,
+    copy_scrub_uncorrectable
   };
 
   pmt_scrub_report #(
-      .SOURCES(4)
+      .SOURCES(6)
   ) u_scrub_report (
       .clk             (clk),
       .reset           (reset),
