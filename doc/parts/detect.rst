@@ -404,8 +404,8 @@ follows.
 - Result queue: a result whose word has a double-bit error leaves as if no box were valid
   (section 3.7), with its sample fields intact.
 
-Errors in the trial copy and the result queue are reported on the scrub port only, and are neither
-counted in the table below nor logged.
+Errors in the trial copy and the result queue are reported on the scrub port only, which the
+register block counts and logs. They have no counter or log code of pmt_box.
 - Cluster table: a saved slot whose word has a double-bit error on restore becomes FREE and its
   cluster is lost without a record. Each lost slot is counted, and one log entry per restore names
   the lost slots.

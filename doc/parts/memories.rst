@@ -64,6 +64,8 @@ accumulators          pmt_sb2   trial                      8          8         
 history               pmt_box   16 x (NT x beam + trial)   524,288    8,192     108
                                 + 8 x half + word
 box statistics        pmt_box   NT x beam + trial          32,768     512       32
+trial copy            pmt_box   16 x half + word           32         32        108
+box result queue      pmt_box   queue position             32         32        28
 cluster table         pmt_cnd   16 x beam + slot           512        64        172, 163
 counters              pmt_csr   NB x id + beam             1,024      128       32
 ====================  ========  =========================  =========  ========  ========
@@ -131,6 +133,10 @@ The indices that place a beam or a block in a word are defined as follows.
   a beam after reset (n = 0, 1, ...) writes half (n + 1) mod 2, and it reads
   the other half for the beam-block before it and its own half for the one
   before that.
+- Trial copy: word p of a half holds history samples 4p to 4p + 3 of one
+  trial. The prefetch writes the half that the trial in progress does not read.
+- Box result queue: width index, snr, snr_valid and valid fraction of one
+  result, written in the order of the results.
 - Cluster table: the 16 words of a beam hold its slots 0 to 15 as they were at
   the last save of the beam.
 - Counters: id and beam of the counter, in the RAM of its unit.
@@ -171,6 +177,10 @@ history             at the start of each trial of  the trial history is invalid 
                     a beam-block of age 1 or 2     beam-block (detection section 5)
 box statistics      at the start of each trial of  reset values for that trial and
                     a beam-block of age 1 or 2     beam-block (detection section 5)
+trial copy          once by its trial, four        the box of 64 or 32 samples is invalid to
+                    samples before it is needed    the end of the trial (detection section 5)
+box result queue    once, before the result        the result leaves with no valid box
+                    leaves                         (detection section 5)
 cluster table       at the restore of the beam,    the slot becomes FREE and its cluster is
                     when a beam-block of it        lost (detection section 5)
                     follows one of another beam
@@ -246,6 +256,8 @@ window parameters   u_sb2.u_sum.u_params.u_ram.storage
 delay table         u_sb2.u_table.u_first.g_copy[c].u_copy.u_ram.storage and u_second
 history             u_box.u_history.u_history_ram.u_ram.storage
 box statistics      u_box.u_history.u_statistics_ram.u_ram.storage
+trial copy          u_box.u_history.u_copy_ram.u_ram.storage
+box result queue    u_box.u_output.u_outcome_ram.u_ram.storage
 cluster table       u_cnd.u_table_ram.u_ram.storage
 coincidence map     g_coincidence.u_coi.u_map.u_ram.u_ram.storage
 record queue        g_coincidence.u_coi.u_decide.u_hold_ram.u_ram.storage

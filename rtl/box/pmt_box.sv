@@ -43,10 +43,10 @@ module pmt_box
   } fine_entry_t;
 
   typedef struct packed {
-    logic [TAG_W-1:0] tag;
-    sample_index_t    sample;
-    logic             first;
-    logic             last;
+    logic [TAG_W-1:0]      tag;
+    sample_index_t sample;
+    logic                  first;
+    logic                  last;
   } meta_t;
 
   // ---------------------------------------------------------------------------
@@ -96,64 +96,64 @@ module pmt_box
   // ---------------------------------------------------------------------------
   // Per-beam history state
   // ---------------------------------------------------------------------------
-  logic          [                    1:0] beam_age        [     NUM_BEAMS];
-  logic                                    beam_newer      [     NUM_BEAMS];
-  logic                                    beam_seen       [     NUM_BEAMS];
+  logic          [                       1:0] beam_age          [     NUM_BEAMS];
+  logic                                       beam_newer        [     NUM_BEAMS];
+  logic                                       beam_seen         [     NUM_BEAMS];
 
   // Context of the trial being processed, taken from its prefetch
-  logic                                    active_bank;
-  logic          [                    1:0] active_age;
-  logic                                    active_newer;
-  box_mean_t                               active_mean;
-  box_variance_t                           active_variance;
-  box_hold_t                               active_hold;
+  logic                                       active_bank;
+  logic          [                       1:0] active_age;
+  logic                                       active_newer;
+  box_mean_t                                  active_mean;
+  box_variance_t                              active_variance;
+  box_hold_t                                  active_hold;
 
   // ---------------------------------------------------------------------------
   // Prefetch control
   // ---------------------------------------------------------------------------
-  logic                                    prefetch_busy;
-  logic                                    prefetch_ready;
-  beam_t                                   ready_beam;
-  fine_trial_t                             ready_trial;
-  logic                                    ready_first;
-  logic                                    ready_bank;
-  logic          [                    1:0] ready_age;
-  logic                                    ready_newer;
-  fine_sample_t                            loaded_tail     [  TAIL_SAMPLES];
-  logic                                    loaded_lost;
-  logic                                    ready_copy;
-  logic                                    stream_ready;
-  logic                                    stream_copy;
-  logic                                    copy_read;
-  logic          [                    4:0] copy_read_address;
-  logic          [     4*$bits(fine_sample_t)-1:0] copy_read_data;
-  logic                                    copy_read_lost;
-  box_sum_t                                loaded_sum      [NUM_BOX_WIDTHS];
-  box_count_t                              loaded_count    [NUM_BOX_WIDTHS];
-  box_bad_t                                loaded_bad      [NUM_BOX_WIDTHS];
-  box_mean_t                               loaded_mean;
-  box_variance_t                           loaded_variance;
-  box_hold_t                               loaded_hold;
+  logic                                       prefetch_busy;
+  logic                                       prefetch_ready;
+  beam_t                                      ready_beam;
+  fine_trial_t                                ready_trial;
+  logic                                       ready_first;
+  logic                                       ready_bank;
+  logic          [                       1:0] ready_age;
+  logic                                       ready_newer;
+  fine_sample_t                               loaded_tail       [  TAIL_SAMPLES];
+  logic                                       loaded_lost;
+  logic                                       ready_copy;
+  logic                                       stream_ready;
+  logic                                       stream_copy;
+  logic                                       copy_read;
+  logic          [                       4:0] copy_read_address;
+  logic          [4*$bits(fine_sample_t)-1:0] copy_read_data;
+  logic                                       copy_read_lost;
+  box_sum_t                                   loaded_sum        [NUM_BOX_WIDTHS];
+  box_count_t                                 loaded_count      [NUM_BOX_WIDTHS];
+  box_bad_t                                   loaded_bad        [NUM_BOX_WIDTHS];
+  box_mean_t                                  loaded_mean;
+  box_variance_t                              loaded_variance;
+  box_hold_t                                  loaded_hold;
 
-  logic                                    trial_start;
-  logic                                    prefetch_match;
-  logic                                    credit_ok;
-  logic                                    log_room;
-  logic                                    start_next;
-  logic                                    start_head;
-  logic                                    discard;
-  logic                                    start;
-  fine_trial_t                             start_trial;
-  logic                                    start_first;
-  logic                                    start_bank;
-  logic          [                    1:0] start_age;
-  logic                                    start_newer;
-  logic          [                    1:0] head_age;
-  logic          [      OUTSTANDING_W-1:0] outstanding;
-  logic          [      OUTSTANDING_W-1:0] output_count;
-  logic                                    context_ready;
-  logic          [              TAG_W-1:0] head_tag;
-  logic          [$clog2(LOG_DEPTH+1)-1:0] log_count;
+  logic                                       trial_start;
+  logic                                       prefetch_match;
+  logic                                       credit_ok;
+  logic                                       log_room;
+  logic                                       start_next;
+  logic                                       start_head;
+  logic                                       discard;
+  logic                                       start;
+  fine_trial_t                                start_trial;
+  logic                                       start_first;
+  logic                                       start_bank;
+  logic          [                       1:0] start_age;
+  logic                                       start_newer;
+  logic          [                       1:0] head_age;
+  logic          [         OUTSTANDING_W-1:0] outstanding;
+  logic          [         OUTSTANDING_W-1:0] output_count;
+  logic                                       context_ready;
+  logic          [                 TAG_W-1:0] head_tag;
+  logic          [   $clog2(LOG_DEPTH+1)-1:0] log_count;
 
   assign trial_start = head.sample == '0;
   assign prefetch_match = prefetch_ready && ready_beam == head.beam && ready_trial == head.trial &&
@@ -334,7 +334,7 @@ module pmt_box
       .advance          (pop),
       .load             (trial_start),
       .sample           (head_sample),
-      .sample_index     (head.sample),
+      .sample_position  (head.sample[1:0]),
       .load_tail        (loaded_tail),
       .load_lost        (loaded_lost),
       .load_sum         (loaded_sum),
@@ -376,7 +376,7 @@ module pmt_box
 
   always_ff @(posedge clk) begin
     if (pop) begin
-      sample_meta <= '{tag: head_tag, sample: head.sample, first: head.first, last: head.last};
+      sample_meta <= '{tag: head_tag, sample : head.sample, first: head.first, last: head.last};
       sample_beam <= head.beam;
       sample_trial <= head.trial;
       sample_bank <= head.bank;

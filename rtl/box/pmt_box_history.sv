@@ -35,7 +35,7 @@ module pmt_box_history
     output logic                ready_newer_half,
     output logic                ready_copy,
     output logic                ready_lost,
-    output fine_sample_t        tail            [     TAIL_SAMPLES],
+    output fine_sample_t        tail            [  TAIL_SAMPLES],
     output box_sum_t            initial_sum     [NUM_BOX_WIDTHS],
     output box_count_t          initial_count   [NUM_BOX_WIDTHS],
     output box_bad_t            initial_bad     [NUM_BOX_WIDTHS],
@@ -61,9 +61,9 @@ module pmt_box_history
 
     // Trial copy read, one word of four samples
     input  logic                              copy_read,
-    input  logic [       COPY_ADDR_W-1:0] copy_read_address,
+    input  logic [           COPY_ADDR_W-1:0] copy_read_address,
     output logic [4*$bits(fine_sample_t)-1:0] copy_read_data,
-    output logic                          copy_read_lost,
+    output logic                              copy_read_lost,
 
     // Double-bit error reports, one cycle each
     output logic               history_lost,
@@ -255,9 +255,9 @@ module pmt_box_history
   logic                return_valid;
   logic          [3:0] return_index;
   logic                return_used;
-  fine_sample_t        word_samples    [ WORD_SAMPLES];
+  fine_sample_t        word_samples    [WORD_SAMPLES];
   logic                word_lost;
-  fine_sample_t        tail_buffer     [ TAIL_SAMPLES];
+  fine_sample_t        tail_buffer     [TAIL_SAMPLES];
   logic                lost_flag;
   box_mean_t           mean_buffer;
   box_variance_t       variance_buffer;
@@ -319,18 +319,18 @@ module pmt_box_history
       .DEPTH         (COPY_DEPTH),
       .MACRO_MIN_BITS(0)
   ) u_copy_ram (
-      .clk                (clk),
-      .reset              (reset),
-      .write_enable       (return_valid || copy_clear),
-      .write_address      (copy_clear ? COPY_ADDR_W'(clear_address) : {request_copy, ~return_index}),
-      .write_data         (copy_clear ? '0 : copy_write_data),
-      .read_enable        (copy_read),
-      .read_address       (copy_read_address),
-      .read_data          (copy_read_data),
-      .read_corrected     (copy_read_corrected),
-      .read_uncorrectable (copy_read_lost),
-      .scrub_tick         (scrub_tick),
-      .scrub_corrected    (copy_scrub_corrected),
+      .clk(clk),
+      .reset(reset),
+      .write_enable(return_valid || copy_clear),
+      .write_address(copy_clear ? COPY_ADDR_W'(clear_address) : {request_copy, ~return_index}),
+      .write_data(copy_clear ? '0 : copy_write_data),
+      .read_enable(copy_read),
+      .read_address(copy_read_address),
+      .read_data(copy_read_data),
+      .read_corrected(copy_read_corrected),
+      .read_uncorrectable(copy_read_lost),
+      .scrub_tick(scrub_tick),
+      .scrub_corrected(copy_scrub_corrected),
       .scrub_uncorrectable(copy_scrub_uncorrectable)
   );
 
@@ -461,8 +461,8 @@ module pmt_box_history
 
   assign ready_lost = lost_flag;
   assign mean       = mean_buffer;
-  assign variance = variance_buffer;
-  assign hold     = hold_buffer;
+  assign variance   = variance_buffer;
+  assign hold       = hold_buffer;
 
   // ---------------------------------------------------------------------------
   // Error reports

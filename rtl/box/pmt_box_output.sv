@@ -14,32 +14,32 @@ module pmt_box_output
     input logic reset,
 
     // Context of the sample at the input head
-    input  logic                      pop,
-    input  beam_t                     head_beam,
-    input  block_t                    head_block,
-    input  logic                      head_bank,
-    input  logic                      head_epoch_start,
-    input  fine_trial_t               head_trial,
-    output logic                      context_ready,
-    output logic          [TAG_W-1:0] head_tag,
+    input  logic                    pop,
+    input  beam_t                   head_beam,
+    input  block_t                  head_block,
+    input  logic                    head_bank,
+    input  logic                    head_epoch_start,
+    input  fine_trial_t             head_trial,
+    output logic                    context_ready,
+    output logic        [TAG_W-1:0] head_tag,
 
     // Best box of a sample
-    input  logic                               result_valid,
-    input  logic          [       TAG_W-1:0]   result_tag,
-    input  sample_index_t                      result_sample,
-    input  logic                               result_first,
-    input  logic                               result_last,
-    input  logic                               result_snr_valid,
-    input  width_index_t                       result_width_index,
-    input  snr_t                               result_snr,
-    input  logic          [  FRACTION_W-1:0]   result_fraction,
-    output beam_t                              result_beam,
-    output fine_trial_t                        result_trial,
-    output logic                               result_bank,
-    output logic                               output_pop,
+    input  logic                                       result_valid,
+    input  logic          [                 TAG_W-1:0] result_tag,
+    input  sample_index_t                              result_sample,
+    input  logic                                       result_first,
+    input  logic                                       result_last,
+    input  logic                                       result_snr_valid,
+    input  width_index_t                               result_width_index,
+    input  snr_t                                       result_snr,
+    input  logic          [            FRACTION_W-1:0] result_fraction,
+    output beam_t                                      result_beam,
+    output fine_trial_t                                result_trial,
+    output logic                                       result_bank,
+    output logic                                       output_pop,
     output logic          [$clog2(OUTPUT_DEPTH+1)-1:0] queued,
 
-           pmt_box_if.source box,
+    pmt_box_if.source box,
 
     // Scrub pacing, ECC reports and the clear after reset
     input  logic         scrub_tick,
@@ -61,10 +61,10 @@ module pmt_box_output
   } context_t;
 
   typedef struct packed {
-    logic [TAG_W-1:0] tag;
-    sample_index_t    sample;
-    logic             first;
-    logic             last;
+    logic [TAG_W-1:0]      tag;
+    sample_index_t sample;
+    logic                  first;
+    logic                  last;
   } meta_t;
 
   typedef struct packed {
@@ -79,9 +79,8 @@ module pmt_box_output
   // ---------------------------------------------------------------------------
   // Samples in flight carry only a tag, and the fields fixed for a trial are
   // kept once. A context is reused only after a result of a later one has left.
-  context_t             contexts       [CONTEXTS];
+  context_t             contexts        [CONTEXTS];
   context_t             head_context;
-  context_t             result_context;
   context_t             output_context;
   logic                 context_valid;
   logic     [TAG_W-1:0] context_next;
@@ -127,10 +126,9 @@ module pmt_box_output
     end
   end
 
-  assign result_context = contexts[result_tag[SLOT_W-1:0]];
-  assign result_beam    = result_context.beam;
-  assign result_trial   = result_context.trial;
-  assign result_bank    = result_context.bank;
+  assign result_beam  = contexts[result_tag[SLOT_W-1:0]].beam;
+  assign result_trial = contexts[result_tag[SLOT_W-1:0]].trial;
+  assign result_bank  = contexts[result_tag[SLOT_W-1:0]].bank;
 
   // ---------------------------------------------------------------------------
   // Sample fields in flops
@@ -161,17 +159,17 @@ module pmt_box_output
   // ---------------------------------------------------------------------------
   // The clear after reset ends long before the first result, because the
   // history clear that holds the input is far longer.
-  logic                  clearing;
-  logic [RAM_ADDR_W-1:0] clear_address;
-  logic [RAM_ADDR_W-1:0] write_pointer;
-  logic [RAM_ADDR_W-1:0] read_pointer;
-  logic [  QUEUED_W-1:0] unread;
-  logic                  read_issue;
-  outcome_t              read_outcome;
-  logic                  read_corrected;
-  logic                  read_uncorrectable;
-  logic                  scrub_corrected;
-  logic                  scrub_uncorrectable;
+  logic                      clearing;
+  logic     [RAM_ADDR_W-1:0] clear_address;
+  logic     [RAM_ADDR_W-1:0] write_pointer;
+  logic     [RAM_ADDR_W-1:0] read_pointer;
+  logic     [  QUEUED_W-1:0] unread;
+  logic                      read_issue;
+  outcome_t                  read_outcome;
+  logic                      read_corrected;
+  logic                      read_uncorrectable;
+  logic                      scrub_corrected;
+  logic                      scrub_uncorrectable;
 
   always_ff @(posedge clk) begin
     if (reset) begin
@@ -192,20 +190,20 @@ module pmt_box_output
       .DEPTH         (RAM_DEPTH),
       .MACRO_MIN_BITS(0)
   ) u_outcome_ram (
-      .clk               (clk),
-      .reset             (reset),
-      .write_enable      (result_valid || clearing),
-      .write_address     (clearing ? clear_address : write_pointer),
+      .clk(clk),
+      .reset(reset),
+      .write_enable(result_valid || clearing),
+      .write_address(clearing ? clear_address : write_pointer),
       .write_data        (clearing ? '0 : {
         result_snr_valid, result_width_index, result_snr, result_fraction
       }),
-      .read_enable       (read_issue),
-      .read_address      (read_pointer),
-      .read_data         (read_outcome),
-      .read_corrected    (read_corrected),
+      .read_enable(read_issue),
+      .read_address(read_pointer),
+      .read_data(read_outcome),
+      .read_corrected(read_corrected),
       .read_uncorrectable(read_uncorrectable),
-      .scrub_tick        (scrub_tick),
-      .scrub_corrected   (scrub_corrected),
+      .scrub_tick(scrub_tick),
+      .scrub_corrected(scrub_corrected),
       .scrub_uncorrectable(scrub_uncorrectable)
   );
 
@@ -215,14 +213,14 @@ module pmt_box_output
   // A word is taken in the cycle after its read, because a scrub read may
   // replace the RAM output after that. Reads in flight and the two registers
   // never hold more than two words.
-  logic     read_fresh;
-  logic     skid_valid;
-  outcome_t skid_outcome;
-  logic     output_valid;
-  outcome_t output_outcome;
-  outcome_t fresh_outcome;
-  logic     output_load;
-  logic [1:0] held;
+  logic           read_fresh;
+  logic           skid_valid;
+  outcome_t       skid_outcome;
+  logic           output_valid;
+  outcome_t       output_outcome;
+  outcome_t       fresh_outcome;
+  logic           output_load;
+  logic     [1:0] held;
 
   assign output_pop = output_valid && box.ready;
   assign output_load = !output_valid || output_pop;

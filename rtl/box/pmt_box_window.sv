@@ -8,34 +8,33 @@ module pmt_box_window
     parameter  int TAIL_SAMPLES = 16,
     localparam int WORD_W       = 4 * $bits(fine_sample_t)
 ) (
-    input  logic                clk,
-    input  logic                reset,
-    input  logic                advance,
-    input  logic                load,
-    input  fine_sample_t        sample,
-    input  sample_index_t       sample_index,
-    input  fine_sample_t        load_tail   [  TAIL_SAMPLES],
-    input  logic                load_lost,
-    input  box_sum_t            load_sum    [NUM_BOX_WIDTHS],
-    input  box_count_t          load_count  [NUM_BOX_WIDTHS],
-    input  box_bad_t            load_bad    [NUM_BOX_WIDTHS],
-    output box_sum_t            box_sum     [NUM_BOX_WIDTHS],
-    output box_count_t          box_count   [NUM_BOX_WIDTHS],
-    output box_bad_t            box_bad     [NUM_BOX_WIDTHS],
+    input  logic               clk,
+    input  logic               reset,
+    input  logic               advance,
+    input  logic               load,
+    input  fine_sample_t       sample,
+    input  logic         [1:0] sample_position,
+    input  fine_sample_t       load_tail      [  TAIL_SAMPLES],
+    input  logic               load_lost,
+    input  box_sum_t           load_sum       [NUM_BOX_WIDTHS],
+    input  box_count_t         load_count     [NUM_BOX_WIDTHS],
+    input  box_bad_t           load_bad       [NUM_BOX_WIDTHS],
+    output box_sum_t           box_sum        [NUM_BOX_WIDTHS],
+    output box_count_t         box_count      [NUM_BOX_WIDTHS],
+    output box_bad_t           box_bad        [NUM_BOX_WIDTHS],
 
     // Trial copy streams
-    input  logic                prefetch_ready,
-    input  logic                ready_copy,
-    input  logic                flush,
-    output logic                stream_ready,
-    output logic                stream_copy,
-    output logic                copy_read,
-    output logic [         4:0] copy_read_address,
-    input  logic [  WORD_W-1:0] copy_read_data,
-    input  logic                copy_read_lost
+    input  logic              prefetch_ready,
+    input  logic              ready_copy,
+    input  logic              flush,
+    output logic              stream_ready,
+    output logic              stream_copy,
+    output logic              copy_read,
+    output logic [       4:0] copy_read_address,
+    input  logic [WORD_W-1:0] copy_read_data,
+    input  logic              copy_read_lost
 );
 
-  localparam int WORD_SAMPLES = 4;
   localparam int SAMPLE_W = $bits(fine_sample_t);
   localparam int TAIL_WIDTHS = $clog2(TAIL_SAMPLES) + 1;
   localparam int PAIRS = 8;
@@ -51,22 +50,22 @@ module pmt_box_window
   // sample s, so each takes one copy word every four samples. Once the words
   // of the trial in progress are all read, the first pair of the prefetched
   // trial follows, so that the next trial can start without a gap.
-  logic [         3:0] pair;
-  logic                pair_copy;
-  logic                second_read;
-  logic                fresh;
-  logic                fresh_newer;
-  logic [WORD_W-1:0]   next_word    [2];
-  logic                next_lost    [2];
-  logic                next_valid   [2];
-  logic [WORD_W-1:0]   current_word [2];
-  logic                poisoned     [2];
-  logic                window_lost;
-  logic                start_pair;
-  logic                word_start;
-  logic                read_copy;
+  logic [       3:0] pair;
+  logic              pair_copy;
+  logic              second_read;
+  logic              fresh;
+  logic              fresh_newer;
+  logic [WORD_W-1:0] next_word   [2];
+  logic              next_lost   [2];
+  logic              next_valid  [2];
+  logic [WORD_W-1:0] current_word[2];
+  logic              poisoned    [2];
+  logic              window_lost;
+  logic              start_pair;
+  logic              word_start;
+  logic              read_copy;
 
-  assign word_start = advance && sample_index[1:0] == 2'd0;
+  assign word_start = advance && sample_position == 2'd0;
   assign start_pair = !second_read && !next_valid[0] && !next_valid[1] && !fresh &&
                       (int'(pair) < PAIRS || prefetch_ready);
   assign read_copy = (int'(pair) < PAIRS) ? pair_copy : ready_copy;
@@ -148,8 +147,8 @@ module pmt_box_window
   // ---------------------------------------------------------------------------
   // Samples leaving each box
   // ---------------------------------------------------------------------------
-  fine_sample_t past  [TAIL_SAMPLES];
-  fine_sample_t leaving[NUM_BOX_WIDTHS];
+  fine_sample_t past       [  TAIL_SAMPLES];
+  fine_sample_t leaving    [NUM_BOX_WIDTHS];
   logic         trial_lost;
 
   assign trial_lost = load ? load_lost : window_lost;
@@ -160,9 +159,9 @@ module pmt_box_window
     end
     for (int k = 0; k < 2; k++) begin
       logic [WORD_W-1:0] word;
-      word = (sample_index[1:0] == 2'd0) ? next_word[k] : current_word[k];
+      word = (sample_position == 2'd0) ? next_word[k] : current_word[k];
       leaving[OLDER-k] = trial_lost ? LOST_SAMPLE :
-          fine_sample_t'(word[sample_index[1:0]*SAMPLE_W+:SAMPLE_W]);
+          fine_sample_t'(word[sample_position*SAMPLE_W+:SAMPLE_W]);
     end
   end
 

@@ -131,8 +131,13 @@ class BoxModel:
         snr = clamp(rnd(p, 6 + e), -32768, 32767)
         return snr, fraction
 
-    def block(self, beam, block, bank_index, epoch_start, samples, lost=(), stats_lost=()):
-        """samples[trial][s] = (sum, count, invalid); returns results in order."""
+    def block(self, beam, block, bank_index, epoch_start, samples, lost=(), stats_lost=(),
+              copy_lost=None):
+        """samples[trial][s] = (sum, count, invalid); returns results in order.
+
+        copy_lost maps a trial to the box index and first sample that a double-bit
+        error in its trial copy makes invalid."""
+        copy_lost = copy_lost or {}
         bank = self.banks[bank_index]
         age = 0 if (epoch_start or not self.seen[beam]) else self.age[beam]
         if age == 0:
@@ -166,7 +171,10 @@ class BoxModel:
             event = False
             for s in range(BLOCK):
                 best = None
+                spoiled = copy_lost.get(trial)
                 for index in range(WIDTHS):
+                    if spoiled and index == spoiled[0] and s >= spoiled[1]:
+                        continue
                     value = self.box_snr(totals, 65 + s, index, mu, v, bank)
                     if value is None:
                         continue
@@ -275,14 +283,26 @@ def write_scenario(name, outdir):
     def emit_block(beam, block, bank=0, epoch=0, **kwargs):
         lost = kwargs.pop("lost", ())
         stats_lost = kwargs.pop("stats_lost", ())
+        copy_faults = kwargs.pop("copy_faults", {})
+        queue_fault = kwargs.pop("queue_fault", None)
         data = series.block(beam, block, **kwargs)
+        copy_lost = {}
+        for trial, (half, word) in copy_faults.items():
+            # Word p of the older half leaves the 64-sample box from sample 4p, and of
+            # the newer half the 32-sample box
+            copy_lost[trial] = (6 - half, 4 * word)
         for trial in range(NUM_TRIALS):
+            if trial in copy_faults:
+                stim.append("C %d %d" % copy_faults[trial])
             for s in range(BLOCK):
+                if queue_fault == (trial, s):
+                    stim.append("Q")
                 total, count, invalid = data[trial][s]
                 stim.append("S %d %d %d %d %d %d %d %d %d %d %d" % (
                     beam, block, bank, epoch, trial, s, total & 0x7FFF, count, invalid,
                     int(trial == 0 and s == 0), int(trial == NUM_TRIALS - 1 and s == BLOCK - 1)))
-        for r in model.block(beam, block, bank, epoch, data, lost=lost, stats_lost=stats_lost):
+        for r in model.block(beam, block, bank, epoch, data, lost=lost, stats_lost=stats_lost,
+                             copy_lost=copy_lost):
             expect.append("E " + " ".join(str(v & 0xFFFF) if i == 6 else str(v)
                                           for i, v in enumerate(r)))
 
@@ -340,8 +360,11 @@ def write_scenario(name, outdir):
         stim.append("D T 0 3 1")
         emit_block(0, 23, lost=(17, 40))
         emit_block(1, 23, stats_lost=(77,))
-        emit_block(0, 24, lost=(17,))
-        emit_block(1, 24)
+        # A double-bit error in a result waiting in the queue (Q), placed by the testbench
+        emit_block(0, 24, lost=(17,), queue_fault=(60, 10))
+        # Double-bit errors in the trial copy: word 3 of the older half of trial 30
+        # and word 5 of the newer half of trial 31 (C half word before sample 0)
+        emit_block(1, 24, copy_faults={30: (0, 3), 31: (1, 5)})
     elif name == "log_hold":
         # Three history errors logged while the log port is held. Two queued entries
         # leave room for a trial, so the unit must go on to trial 49 and then hold

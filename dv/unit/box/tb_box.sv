@@ -40,6 +40,7 @@ module tb_box;
   bit    full_rate;
   bit    scrubbing;
   bit    log_held = 1'b0;
+  bit    output_held = 1'b0;
 
   // Scrub steps at random while traffic runs
   always @(posedge clk) scrub.tick <= scrubbing && $urandom_range(7) == 0;
@@ -215,9 +216,9 @@ module tb_box;
           int'(box.block) == hold_block && int'(box.trial) >= hold_trial) begin
         fail($sformatf("trial %0d taken with three log entries queued", int'(box.trial)));
       end
-      last_beam   = int'(box.beam);
-      last_block  = int'(box.block);
-      last_trial  = int'(box.trial);
+      last_beam = int'(box.beam);
+      last_block = int'(box.block);
+      last_trial = int'(box.trial);
       last_sample = int'(box.sample);
       quiet_cycles = 0;
     end else begin
@@ -227,8 +228,13 @@ module tb_box;
         last_beam == hold_beam && last_block == hold_block) begin
       if (last_beam != hold_beam || last_block != hold_block || last_trial != hold_trial - 1 ||
           last_sample != BLOCK_SPECTRA - 1) begin
-        fail($sformatf("held after beam %0d block %0d trial %0d sample %0d", last_beam,
-                       last_block, last_trial, last_sample));
+        fail($sformatf(
+             "held after beam %0d block %0d trial %0d sample %0d",
+             last_beam,
+             last_block,
+             last_trial,
+             last_sample
+             ));
       end
       hold_expected = 1'b0;
       log_held = 1'b0;
@@ -236,7 +242,7 @@ module tb_box;
   end
 
   always @(posedge clk) begin
-    box.ready <= full_rate ? 1'b1 : ($urandom_range(7) != 0);
+    box.ready <= !output_held && (full_rate ? 1'b1 : ($urandom_range(7) != 0));
     log.ready <= !log_held && (full_rate || $urandom_range(3) != 0);
   end
 
@@ -331,6 +337,41 @@ module tb_box;
     end
   endtask
 
+  // Flips two bits of a trial copy word before sample 0 of the trial is driven. The
+  // prefetch has written the copy by then, and the streams have read only its first pair.
+  task automatic inject_copy(input string line);
+    int half, word, address;
+    void'($sscanf(line, "C %d %d", half, word));
+    address = int'(dut.u_history.ready_copy) * 16 + half * 8 + word;
+    dut.u_history.u_copy_ram.u_ram.storage[address][7] ^= 1'b1;
+    dut.u_history.u_copy_ram.u_ram.storage[address][40] ^= 1'b1;
+  endtask
+
+  // Holds the box port until the results in flight have reached the result queue, then
+  // flips two bits of the next word to be read. By the rule for a double-bit error in
+  // the queue, that result leaves with no valid box. The two results ahead of it sit in
+  // the output and skid registers.
+  task automatic inject_queue();
+    int address, ahead;
+    fine.valid <= 1'b0;
+    output_held = 1'b1;
+    repeat (60) @(negedge clk);
+    if (dut.u_output.unread == '0) fail("no result waits in the queue");
+    address = int'(dut.u_output.read_pointer);
+    ahead   = int'(dut.u_output.output_valid) + int'(dut.u_output.skid_valid);
+    dut.u_output.u_outcome_ram.u_ram.storage[address][3] ^= 1'b1;
+    dut.u_output.u_outcome_ram.u_ram.storage[address][20] ^= 1'b1;
+    if (expected[ahead].snr_valid == 0)
+      fail("result queue error placed on a result with no valid box");
+    $display("result queue error on beam %0d block %0d trial %0d sample %0d", expected[ahead].beam,
+             expected[ahead].block, expected[ahead].trial, expected[ahead].sample);
+    expected[ahead].snr_valid = 0;
+    expected[ahead].width_index = 0;
+    expected[ahead].snr = 0;
+    expected[ahead].fraction = 0;
+    output_held = 1'b0;
+  endtask
+
   task automatic reset_in_traffic(input int cycles);
     // Results still in flight are lost; the model restarts after the marker
     fine.valid <= 1'b0;
@@ -368,6 +409,10 @@ module tb_box;
         drive_sample(line);
       end else if (line.substr(0, 0) == "D") begin
         inject(line);
+      end else if (line.substr(0, 0) == "C") begin
+        inject_copy(line);
+      end else if (line.substr(0, 0) == "Q") begin
+        inject_queue();
       end else if (line.substr(0, 0) == "R") begin
         int cycles;
         void'($sscanf(line, "R %d", cycles));
