@@ -196,12 +196,18 @@ module pmt_box
   // ---------------------------------------------------------------------------
   // History and statistics memories
   // ---------------------------------------------------------------------------
-  logic                 history_write;
-  beam_t                history_write_beam;
-  fine_trial_t          history_write_trial;
-  logic                 history_write_half;
-  logic          [ 2:0] history_write_word;
-  fine_sample_t         history_write_samples     [4];
+  // Sample stage, one cycle after the sample is taken
+  logic                 sample_valid;
+  meta_t                sample_meta;
+  beam_t                sample_beam;
+  fine_trial_t          sample_trial;
+  logic                 sample_bank;
+  fine_sample_t         sample_value;
+  box_mean_t            sample_mean;
+  box_variance_t        sample_variance;
+  box_hold_t            sample_hold;
+  logic                 sample_half;
+
   logic                 statistics_write;
   beam_t                statistics_write_beam;
   fine_trial_t          statistics_write_trial;
@@ -251,12 +257,12 @@ module pmt_box
       .mean                     (loaded_mean),
       .variance                 (loaded_variance),
       .hold                     (loaded_hold),
-      .history_write            (history_write),
-      .history_write_beam       (history_write_beam),
-      .history_write_trial      (history_write_trial),
-      .history_write_half       (history_write_half),
-      .history_write_word       (history_write_word),
-      .history_write_samples    (history_write_samples),
+      .sample_valid             (sample_valid),
+      .sample_beam              (sample_beam),
+      .sample_trial             (sample_trial),
+      .sample_half              (sample_half),
+      .sample_index             (sample_meta.sample),
+      .sample_value             (sample_value),
       .copy_read                (copy_read),
       .copy_read_address        (copy_read_address),
       .copy_read_data           (copy_read_data),
@@ -355,17 +361,6 @@ module pmt_box
   );
 
   // Sample stage, aligned with the running sums
-  logic          sample_valid;
-  meta_t         sample_meta;
-  beam_t         sample_beam;
-  fine_trial_t   sample_trial;
-  logic          sample_bank;
-  fine_sample_t  sample_value;
-  box_mean_t     sample_mean;
-  box_variance_t sample_variance;
-  box_hold_t     sample_hold;
-  logic          sample_half;
-
   always_ff @(posedge clk) begin
     if (reset) begin
       sample_valid <= 1'b0;
@@ -386,36 +381,6 @@ module pmt_box
       sample_hold <= trial_start ? loaded_hold : active_hold;
       sample_half <= trial_start ? !ready_newer : !active_newer;
     end
-  end
-
-  // ---------------------------------------------------------------------------
-  // History writes, four samples per word
-  // ---------------------------------------------------------------------------
-  fine_sample_t word_buffer[3];
-
-  always_ff @(posedge clk) begin
-    if (sample_valid && sample_meta.sample[1:0] != 2'd3) begin
-      word_buffer[sample_meta.sample[1:0]] <= sample_value;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (reset) begin
-      history_write <= 1'b0;
-    end else begin
-      history_write <= sample_valid && sample_meta.sample[1:0] == 2'd3;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    history_write_beam       <= sample_beam;
-    history_write_trial      <= sample_trial;
-    history_write_half       <= sample_half;
-    history_write_word       <= sample_meta.sample[4:2];
-    history_write_samples[0] <= word_buffer[0];
-    history_write_samples[1] <= word_buffer[1];
-    history_write_samples[2] <= word_buffer[2];
-    history_write_samples[3] <= sample_value;
   end
 
   // ---------------------------------------------------------------------------

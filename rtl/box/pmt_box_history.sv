@@ -43,13 +43,13 @@ module pmt_box_history
     output box_variance_t       variance,
     output box_hold_t           hold,
 
-    // History word write, four samples
-    input logic               history_write,
-    input beam_t              history_write_beam,
-    input fine_trial_t        history_write_trial,
-    input logic               history_write_half,
-    input logic         [2:0] history_write_word,
-    input fine_sample_t       history_write_samples[4],
+    // Samples of the current block, written four to a word
+    input logic          sample_valid,
+    input beam_t         sample_beam,
+    input fine_trial_t   sample_trial,
+    input logic          sample_half,
+    input sample_index_t sample_index,
+    input fine_sample_t  sample_value,
 
     // Statistics write
     input logic          statistics_write,
@@ -183,6 +183,42 @@ module pmt_box_history
 
   assign statistics_clear = clearing && clear_address < HISTORY_ADDR_W'(STATISTICS_DEPTH);
   assign copy_clear = clearing && clear_address < HISTORY_ADDR_W'(COPY_DEPTH);
+
+  // ---------------------------------------------------------------------------
+  // History writes, four samples per word
+  // ---------------------------------------------------------------------------
+  logic               history_write;
+  beam_t              history_write_beam;
+  fine_trial_t        history_write_trial;
+  logic               history_write_half;
+  logic         [2:0] history_write_word;
+  fine_sample_t       history_write_samples[  WORD_SAMPLES];
+  fine_sample_t       word_buffer          [WORD_SAMPLES-1];
+
+  always_ff @(posedge clk) begin
+    if (sample_valid && sample_index[1:0] != 2'd3) begin
+      word_buffer[sample_index[1:0]] <= sample_value;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      history_write <= 1'b0;
+    end else begin
+      history_write <= sample_valid && sample_index[1:0] == 2'd3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    history_write_beam       <= sample_beam;
+    history_write_trial      <= sample_trial;
+    history_write_half       <= sample_half;
+    history_write_word       <= sample_index[4:2];
+    history_write_samples[0] <= word_buffer[0];
+    history_write_samples[1] <= word_buffer[1];
+    history_write_samples[2] <= word_buffer[2];
+    history_write_samples[3] <= sample_value;
+  end
 
   // ---------------------------------------------------------------------------
   // Memories
