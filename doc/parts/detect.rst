@@ -384,7 +384,8 @@ per beam-block, after all records and offers of its close have been queued.
 5. Errors, counters and log
 ---------------------------
 
-The history, the statistics and the saved cluster tables are kept in SECDED-protected RAM.
+The history, the statistics, the trial copy, the result queue and the saved cluster tables are
+kept in SECDED-protected RAM.
 Single-bit errors are corrected and reported on the scrub port. A double-bit error is handled as
 follows.
 
@@ -398,17 +399,18 @@ follows.
   because such words are not read.
 - Statistics: the entry is replaced by the reset values of section 3.4, with h = 0, for that
   block, counted and logged.
-- Trial copy: a double-bit error in a copy word makes the box of 64 samples (a word of samples
-  0 to 31) or of 32 samples (samples 32 to 63) invalid from the first sample that drops a sample
-  of that word to the end of the trial. No other box and no later trial is affected.
+- Trial copy: a double-bit error in a copy word makes the box of 64 samples (for a word of
+  history samples 0 to 31) or of 32 samples (history samples 32 to 63) invalid from the first
+  sample that drops a sample of that word to the end of the trial. No other box and no later
+  trial is affected.
 - Result queue: a result whose word has a double-bit error leaves as if no box were valid
   (section 3.7), with its sample fields intact.
-
-Errors in the trial copy and the result queue are reported on the scrub port only, which the
-register block counts and logs. They have no counter or log code of pmt_box.
 - Cluster table: a saved slot whose word has a double-bit error on restore becomes FREE and its
   cluster is lost without a record. Each lost slot is counted, and one log entry per restore names
   the lost slots.
+
+Errors in the trial copy and the result queue are reported on the scrub port only, which the
+register block counts and logs. They have no counter or log code of pmt_box.
 
 pmt_box counts the events below, per beam.
 
@@ -507,8 +509,7 @@ and restarts every record_sequence at 0. Neither unit asserts ready while in res
 After reset both units write every word of their RAMs with zeros, one word per cycle, so that the
 scrubber never reads an unwritten word. pmt_box clears its history (beams x trials x 16 words) and,
 in the same cycles, its statistics, its trial copy and its result queue, and pmt_cnd clears its
-saved tables (beams x 16 words). Neither
-unit reads a RAM or takes a result from its input queue until its clear has ended, so its input
+saved tables (beams x 16 words). Neither unit reads a RAM or takes a result from its input queue until its clear has ended, so its input
 is held once the queue is full. The output ``cleared`` of each unit rises when its clear has ended.
 
 pmt_cnd pulses ``block_retired`` for one cycle with ``retired_beam`` and ``retired_bank`` in the
