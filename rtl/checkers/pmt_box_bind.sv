@@ -81,3 +81,28 @@ bind pmt_box_stats pmt_box_stats_checker u_checker (
     .write_variance(write_variance),
     .write_hold    (write_hold)
 );
+
+bind pmt_box_output pmt_box_output_checker #(
+    .OUTPUT_DEPTH(OUTPUT_DEPTH),
+    .QUEUED_W    (QUEUED_W)
+) u_checker (
+    .clk         (clk),
+    .reset       (reset),
+    .unread      (unread),
+    .queued      (queued),
+    .read_fresh  (read_fresh),
+    .skid_valid  (skid_valid),
+    .output_valid(output_valid),
+    .output_load (output_load),
+    .output_pop  (output_pop)
+);
+
+bind pmt_box_window pmt_box_window_checker u_checker (
+    .clk         (clk),
+    .reset       (reset),
+    .word_start  (word_start),
+    .stream_ready(stream_ready),
+    .fresh       (fresh),
+    .fresh_newer (fresh_newer),
+    .next_valid  (next_valid)
+);
