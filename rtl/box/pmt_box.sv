@@ -23,6 +23,10 @@ module pmt_box
   localparam int OUTSTANDING_W = $clog2(OUTPUT_DEPTH + 1);
   localparam int LOG_DEPTH = 4;
   localparam int COUNTERS = 4;
+  localparam int CONTEXTS = 4;
+  localparam int TAIL_SAMPLES = 16;
+  localparam int SLOT_W = $clog2(CONTEXTS);
+  localparam int TAG_W = SLOT_W + 1;
   localparam fine_trial_t LAST_TRIAL = fine_trial_t'(NUM_FINE_TRIALS - 1);
   localparam sample_index_t LAST_SAMPLE = sample_index_t'(BLOCK_SPECTRA - 1);
 
@@ -39,23 +43,11 @@ module pmt_box
   } fine_entry_t;
 
   typedef struct packed {
-    beam_t                 beam;
-    block_t                block;
-    logic                  bank;
-    logic                  epoch_start;
-    fine_trial_t           trial;
+    logic [TAG_W-1:0]      tag;
     sample_index_t sample;
     logic                  first;
     logic                  last;
   } meta_t;
-
-  typedef struct packed {
-    meta_t                 meta;
-    width_index_t          width_index;
-    snr_t                  snr;
-    logic                  snr_valid;
-    logic [FRACTION_W-1:0] valid_fraction;
-  } result_t;
 
   // ---------------------------------------------------------------------------
   // Input queue and sample clean-up
@@ -104,53 +96,64 @@ module pmt_box
   // ---------------------------------------------------------------------------
   // Per-beam history state
   // ---------------------------------------------------------------------------
-  logic          [                    1:0] beam_age        [     NUM_BEAMS];
-  logic                                    beam_newer      [     NUM_BEAMS];
-  logic                                    beam_seen       [     NUM_BEAMS];
+  logic          [                       1:0] beam_age          [     NUM_BEAMS];
+  logic                                       beam_newer        [     NUM_BEAMS];
+  logic                                       beam_seen         [     NUM_BEAMS];
 
   // Context of the trial being processed, taken from its prefetch
-  logic                                    active_bank;
-  logic          [                    1:0] active_age;
-  logic                                    active_newer;
-  box_mean_t                               active_mean;
-  box_variance_t                           active_variance;
-  box_hold_t                               active_hold;
+  logic                                       active_bank;
+  logic          [                       1:0] active_age;
+  logic                                       active_newer;
+  box_mean_t                                  active_mean;
+  box_variance_t                              active_variance;
+  box_hold_t                                  active_hold;
 
   // ---------------------------------------------------------------------------
   // Prefetch control
   // ---------------------------------------------------------------------------
-  logic                                    prefetch_busy;
-  logic                                    prefetch_ready;
-  beam_t                                   ready_beam;
-  fine_trial_t                             ready_trial;
-  logic                                    ready_first;
-  logic                                    ready_bank;
-  logic          [                    1:0] ready_age;
-  logic                                    ready_newer;
-  fine_sample_t                            loaded_history  [ MAX_BOX_WIDTH];
-  box_sum_t                                loaded_sum      [NUM_BOX_WIDTHS];
-  box_count_t                              loaded_count    [NUM_BOX_WIDTHS];
-  box_bad_t                                loaded_bad      [NUM_BOX_WIDTHS];
-  box_mean_t                               loaded_mean;
-  box_variance_t                           loaded_variance;
-  box_hold_t                               loaded_hold;
+  logic                                       prefetch_busy;
+  logic                                       prefetch_ready;
+  beam_t                                      ready_beam;
+  fine_trial_t                                ready_trial;
+  logic                                       ready_first;
+  logic                                       ready_bank;
+  logic          [                       1:0] ready_age;
+  logic                                       ready_newer;
+  fine_sample_t                               loaded_tail       [  TAIL_SAMPLES];
+  logic                                       loaded_lost;
+  logic                                       ready_copy;
+  logic                                       stream_ready;
+  logic                                       stream_copy;
+  logic                                       copy_read;
+  logic          [                       4:0] copy_read_address;
+  logic          [4*$bits(fine_sample_t)-1:0] copy_read_data;
+  logic                                       copy_read_lost;
+  box_sum_t                                   loaded_sum        [NUM_BOX_WIDTHS];
+  box_count_t                                 loaded_count      [NUM_BOX_WIDTHS];
+  box_bad_t                                   loaded_bad        [NUM_BOX_WIDTHS];
+  box_mean_t                                  loaded_mean;
+  box_variance_t                              loaded_variance;
+  box_hold_t                                  loaded_hold;
 
-  logic                                    trial_start;
-  logic                                    prefetch_match;
-  logic                                    credit_ok;
-  logic                                    log_room;
-  logic                                    start_next;
-  logic                                    start_head;
-  logic                                    discard;
-  logic                                    start;
-  fine_trial_t                             start_trial;
-  logic                                    start_first;
-  logic                                    start_bank;
-  logic          [                    1:0] start_age;
-  logic                                    start_newer;
-  logic          [                    1:0] head_age;
-  logic          [      OUTSTANDING_W-1:0] outstanding;
-  logic          [$clog2(LOG_DEPTH+1)-1:0] log_count;
+  logic                                       trial_start;
+  logic                                       prefetch_match;
+  logic                                       credit_ok;
+  logic                                       log_room;
+  logic                                       start_next;
+  logic                                       start_head;
+  logic                                       discard;
+  logic                                       start;
+  fine_trial_t                                start_trial;
+  logic                                       start_first;
+  logic                                       start_bank;
+  logic          [                       1:0] start_age;
+  logic                                       start_newer;
+  logic          [                       1:0] head_age;
+  logic          [         OUTSTANDING_W-1:0] outstanding;
+  logic          [         OUTSTANDING_W-1:0] output_count;
+  logic                                       context_ready;
+  logic          [                 TAG_W-1:0] head_tag;
+  logic          [   $clog2(LOG_DEPTH+1)-1:0] log_count;
 
   assign trial_start = head.sample == '0;
   assign prefetch_match = prefetch_ready && ready_beam == head.beam && ready_trial == head.trial &&
@@ -158,7 +161,9 @@ module pmt_box
   assign credit_ok = int'(outstanding) < OUTPUT_DEPTH;
   assign log_room = int'(log_count) <= LOG_DEPTH - 2;
 
-  assign pop = head_valid && credit_ok && (!trial_start || (prefetch_match && log_room));
+  assign pop = head_valid && credit_ok && context_ready &&
+               (head.sample[1:0] != 2'd0 || stream_ready) &&
+               (!trial_start || (prefetch_match && log_room));
 
   // Next trial of the same beam-block while this one streams in
   assign start_next = pop && trial_start && head.trial != LAST_TRIAL;
@@ -191,12 +196,18 @@ module pmt_box
   // ---------------------------------------------------------------------------
   // History and statistics memories
   // ---------------------------------------------------------------------------
-  logic                 history_write;
-  beam_t                history_write_beam;
-  fine_trial_t          history_write_trial;
-  logic                 history_write_half;
-  logic          [ 2:0] history_write_word;
-  fine_sample_t         history_write_samples     [4];
+  // Sample stage, one cycle after the sample is taken
+  logic                 sample_valid;
+  meta_t                sample_meta;
+  beam_t                sample_beam;
+  fine_trial_t          sample_trial;
+  logic                 sample_bank;
+  fine_sample_t         sample_value;
+  box_mean_t            sample_mean;
+  box_variance_t        sample_variance;
+  box_hold_t            sample_hold;
+  logic                 sample_half;
+
   logic                 statistics_write;
   beam_t                statistics_write_beam;
   fine_trial_t          statistics_write_trial;
@@ -210,6 +221,10 @@ module pmt_box
   fine_trial_t          lost_trial;
   scrub_count_t         ecc_corrected;
   scrub_count_t         ecc_uncorrectable;
+  scrub_count_t         output_corrected;
+  scrub_count_t         output_uncorrectable;
+  logic                 history_cleared;
+  logic                 output_cleared;
 
   pmt_box_history u_history (
       .clk                      (clk),
@@ -223,6 +238,7 @@ module pmt_box
       .start_bank               (start_bank),
       .start_age                (start_age),
       .start_newer_half         (start_newer),
+      .start_copy               (!stream_copy),
       .busy                     (prefetch_busy),
       .ready                    (prefetch_ready),
       .release_trial            ((pop && trial_start) || discard),
@@ -232,19 +248,25 @@ module pmt_box
       .ready_bank               (ready_bank),
       .ready_age                (ready_age),
       .ready_newer_half         (ready_newer),
-      .history                  (loaded_history),
+      .ready_copy               (ready_copy),
+      .ready_lost               (loaded_lost),
+      .tail                     (loaded_tail),
       .initial_sum              (loaded_sum),
       .initial_count            (loaded_count),
       .initial_bad              (loaded_bad),
       .mean                     (loaded_mean),
       .variance                 (loaded_variance),
       .hold                     (loaded_hold),
-      .history_write            (history_write),
-      .history_write_beam       (history_write_beam),
-      .history_write_trial      (history_write_trial),
-      .history_write_half       (history_write_half),
-      .history_write_word       (history_write_word),
-      .history_write_samples    (history_write_samples),
+      .sample_valid             (sample_valid),
+      .sample_beam              (sample_beam),
+      .sample_trial             (sample_trial),
+      .sample_half              (sample_half),
+      .sample_index             (sample_meta.sample),
+      .sample_value             (sample_value),
+      .copy_read                (copy_read),
+      .copy_read_address        (copy_read_address),
+      .copy_read_data           (copy_read_data),
+      .copy_read_lost           (copy_read_lost),
       .statistics_write         (statistics_write),
       .statistics_write_beam    (statistics_write_beam),
       .statistics_write_trial   (statistics_write_trial),
@@ -259,11 +281,12 @@ module pmt_box
       .scrub_tick               (scrub.tick),
       .ecc_corrected            (ecc_corrected),
       .ecc_uncorrectable        (ecc_uncorrectable),
-      .cleared                  (cleared)
+      .cleared                  (history_cleared)
   );
 
-  assign scrub.corrected     = ecc_corrected;
-  assign scrub.uncorrectable = ecc_uncorrectable;
+  assign scrub.corrected     = ecc_corrected + output_corrected;
+  assign scrub.uncorrectable = ecc_uncorrectable + output_uncorrectable;
+  assign cleared             = history_cleared && output_cleared;
 
   // ---------------------------------------------------------------------------
   // Trial context and per-beam state
@@ -309,29 +332,35 @@ module pmt_box
   box_count_t box_count[NUM_BOX_WIDTHS];
   box_bad_t   box_bad  [NUM_BOX_WIDTHS];
 
-  pmt_box_window u_window (
-      .clk         (clk),
-      .advance     (pop),
-      .load        (trial_start),
-      .sample      (head_sample),
-      .load_history(loaded_history),
-      .load_sum    (loaded_sum),
-      .load_count  (loaded_count),
-      .load_bad    (loaded_bad),
-      .box_sum     (box_sum),
-      .box_count   (box_count),
-      .box_bad     (box_bad)
+  pmt_box_window #(
+      .TAIL_SAMPLES(TAIL_SAMPLES)
+  ) u_window (
+      .clk              (clk),
+      .reset            (reset),
+      .advance          (pop),
+      .load             (trial_start),
+      .sample           (head_sample),
+      .sample_position  (head.sample[1:0]),
+      .load_tail        (loaded_tail),
+      .load_lost        (loaded_lost),
+      .load_sum         (loaded_sum),
+      .load_count       (loaded_count),
+      .load_bad         (loaded_bad),
+      .box_sum          (box_sum),
+      .box_count        (box_count),
+      .box_bad          (box_bad),
+      .prefetch_ready   (prefetch_ready),
+      .ready_copy       (ready_copy),
+      .flush            (discard),
+      .stream_ready     (stream_ready),
+      .stream_copy      (stream_copy),
+      .copy_read        (copy_read),
+      .copy_read_address(copy_read_address),
+      .copy_read_data   (copy_read_data),
+      .copy_read_lost   (copy_read_lost)
   );
 
   // Sample stage, aligned with the running sums
-  logic          sample_valid;
-  meta_t         sample_meta;
-  fine_sample_t  sample_value;
-  box_mean_t     sample_mean;
-  box_variance_t sample_variance;
-  box_hold_t     sample_hold;
-  logic          sample_half;
-
   always_ff @(posedge clk) begin
     if (reset) begin
       sample_valid <= 1'b0;
@@ -342,52 +371,16 @@ module pmt_box
 
   always_ff @(posedge clk) begin
     if (pop) begin
-      sample_meta <= '{
-          beam: head.beam,
-          block: head.block,
-          bank: head.bank,
-          epoch_start: head.epoch_start,
-          trial: head.trial,
-          sample : head.sample,
-          first: head.first,
-          last: head.last
-      };
+      sample_meta <= '{tag: head_tag, sample : head.sample, first: head.first, last: head.last};
+      sample_beam <= head.beam;
+      sample_trial <= head.trial;
+      sample_bank <= head.bank;
       sample_value <= head_sample;
       sample_mean <= trial_start ? loaded_mean : active_mean;
       sample_variance <= trial_start ? loaded_variance : active_variance;
       sample_hold <= trial_start ? loaded_hold : active_hold;
       sample_half <= trial_start ? !ready_newer : !active_newer;
     end
-  end
-
-  // ---------------------------------------------------------------------------
-  // History writes, four samples per word
-  // ---------------------------------------------------------------------------
-  fine_sample_t word_buffer[3];
-
-  always_ff @(posedge clk) begin
-    if (sample_valid && sample_meta.sample[1:0] != 2'd3) begin
-      word_buffer[sample_meta.sample[1:0]] <= sample_value;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (reset) begin
-      history_write <= 1'b0;
-    end else begin
-      history_write <= sample_valid && sample_meta.sample[1:0] == 2'd3;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    history_write_beam       <= sample_meta.beam;
-    history_write_trial      <= sample_meta.trial;
-    history_write_half       <= sample_half;
-    history_write_word       <= sample_meta.sample[4:2];
-    history_write_samples[0] <= word_buffer[0];
-    history_write_samples[1] <= word_buffer[1];
-    history_write_samples[2] <= word_buffer[2];
-    history_write_samples[3] <= sample_value;
   end
 
   // ---------------------------------------------------------------------------
@@ -405,9 +398,9 @@ module pmt_box
       .in_valid      (sample_valid),
       .sample        (sample_value),
       .sample_index  (sample_meta.sample),
-      .beam          (sample_meta.beam),
-      .trial         (sample_meta.trial),
-      .bank          (sample_meta.bank),
+      .beam          (sample_beam),
+      .trial         (sample_trial),
+      .bank          (sample_bank),
       .mean          (sample_mean),
       .variance      (sample_variance),
       .hold          (sample_hold),
@@ -443,7 +436,7 @@ module pmt_box
         .box_bad      (box_bad[i]),
         .mean         (sample_mean),
         .variance     (sample_variance),
-        .min_fraction (cfg_search[sample_meta.bank].detect.min_valid_fraction),
+        .min_fraction (cfg_search[sample_bank].detect.min_valid_fraction),
         .out_valid    (snr_valid[i]),
         .out_box_valid(snr_box_valid[i]),
         .out_snr      (snr_value[i]),
@@ -484,12 +477,15 @@ module pmt_box
   // ---------------------------------------------------------------------------
   // Events of the trial, for the statistics hold
   // ---------------------------------------------------------------------------
-  meta_t result_meta;
-  logic  result_event;
+  meta_t       result_meta;
+  beam_t       result_beam;
+  fine_trial_t result_trial;
+  logic        result_bank;
+  logic        result_event;
 
   assign result_meta = meta_delay[RESULT_LATENCY-1];
   assign result_event = best_snr_valid &&
-      best_snr >= cfg_search[result_meta.bank].detect.candidate_threshold;
+      best_snr >= cfg_search[result_bank].detect.candidate_threshold;
 
   always_ff @(posedge clk) begin
     if (reset) begin
@@ -506,39 +502,44 @@ module pmt_box
   end
 
   // ---------------------------------------------------------------------------
-  // Output queue with credits for every sample in flight
+  // Result queue with credits for every sample in flight
   // ---------------------------------------------------------------------------
-  result_t result;
-  result_t output_entry;
-  logic    output_valid;
-  logic    output_pop;
-  logic    output_room;
-  logic [$clog2(OUTPUT_DEPTH+1)-1:0] output_count;
+  logic output_pop;
 
-  assign result = '{
-          meta: result_meta,
-          width_index: best_width_index,
-          snr: best_snr,
-          snr_valid: best_snr_valid,
-          valid_fraction: best_fraction
-      };
-
-  pmt_sync_fifo #(
-      .WIDTH($bits(result_t)),
-      .DEPTH(OUTPUT_DEPTH)
-  ) u_output_queue (
-      .clk      (clk),
-      .reset    (reset),
-      .in_valid (best_valid),
-      .in_ready (output_room),
-      .in_data  (result),
-      .out_valid(output_valid),
-      .out_ready(box.ready),
-      .out_data (output_entry),
-      .count    (output_count)
+  pmt_box_output #(
+      .CONTEXTS    (CONTEXTS),
+      .OUTPUT_DEPTH(OUTPUT_DEPTH)
+  ) u_output (
+      .clk               (clk),
+      .reset             (reset),
+      .pop               (pop),
+      .head_beam         (head.beam),
+      .head_block        (head.block),
+      .head_bank         (head.bank),
+      .head_epoch_start  (head.epoch_start),
+      .head_trial        (head.trial),
+      .context_ready     (context_ready),
+      .head_tag          (head_tag),
+      .result_valid      (best_valid),
+      .result_tag        (result_meta.tag),
+      .result_sample     (result_meta.sample),
+      .result_first      (result_meta.first),
+      .result_last       (result_meta.last),
+      .result_snr_valid  (best_snr_valid),
+      .result_width_index(best_width_index),
+      .result_snr        (best_snr),
+      .result_fraction   (best_fraction),
+      .result_beam       (result_beam),
+      .result_trial      (result_trial),
+      .result_bank       (result_bank),
+      .output_pop        (output_pop),
+      .queued            (output_count),
+      .box               (box),
+      .scrub_tick        (scrub.tick),
+      .ecc_corrected     (output_corrected),
+      .ecc_uncorrectable (output_uncorrectable),
+      .cleared           (output_cleared)
   );
-
-  assign output_pop = output_valid && box.ready;
 
   always_ff @(posedge clk) begin
     if (reset) begin
@@ -547,20 +548,6 @@ module pmt_box
       outstanding <= outstanding + OUTSTANDING_W'(pop) - OUTSTANDING_W'(output_pop);
     end
   end
-
-  assign box.valid          = output_valid;
-  assign box.beam           = output_entry.meta.beam;
-  assign box.block          = output_entry.meta.block;
-  assign box.bank           = output_entry.meta.bank;
-  assign box.epoch_start    = output_entry.meta.epoch_start;
-  assign box.trial          = output_entry.meta.trial;
-  assign box.sample         = output_entry.meta.sample;
-  assign box.first          = output_entry.meta.first;
-  assign box.last           = output_entry.meta.last;
-  assign box.width_index    = output_entry.width_index;
-  assign box.snr            = output_entry.snr;
-  assign box.snr_valid      = output_entry.snr_valid;
-  assign box.valid_fraction = output_entry.valid_fraction;
 
   // ---------------------------------------------------------------------------
   // Counters and error log

@@ -16,14 +16,14 @@ bind pmt_box pmt_box_checker #(
     .head_last             (head.last),
     .input_count           (input_count),
     .best_valid            (best_valid),
-    .output_room           (output_room),
+    .output_room           (int'(output_count) < OUTPUT_DEPTH),
     .outstanding           (outstanding),
     .output_count          (output_count),
     .history_lost          (history_lost),
     .statistics_lost       (statistics_lost),
     .result_valid          (best_valid),
-    .result_beam           (result_meta.beam),
-    .result_trial          (result_meta.trial),
+    .result_beam           (result_beam),
+    .result_trial          (result_trial),
     .result_sample         (result_meta.sample),
     .statistics_write      (statistics_write),
     .statistics_write_beam (statistics_write_beam),
@@ -80,4 +80,29 @@ bind pmt_box_stats pmt_box_stats_checker u_checker (
     .write_mean    (write_mean),
     .write_variance(write_variance),
     .write_hold    (write_hold)
+);
+
+bind pmt_box_output pmt_box_output_checker #(
+    .OUTPUT_DEPTH(OUTPUT_DEPTH),
+    .QUEUED_W    (QUEUED_W)
+) u_checker (
+    .clk         (clk),
+    .reset       (reset),
+    .unread      (unread),
+    .queued      (queued),
+    .read_fresh  (read_fresh),
+    .skid_valid  (skid_valid),
+    .output_valid(output_valid),
+    .output_load (output_load),
+    .output_pop  (output_pop)
+);
+
+bind pmt_box_window pmt_box_window_checker u_checker (
+    .clk         (clk),
+    .reset       (reset),
+    .word_start  (word_start),
+    .stream_ready(stream_ready),
+    .fresh       (fresh),
+    .fresh_newer (fresh_newer),
+    .next_valid  (next_valid)
 );
