@@ -230,3 +230,28 @@ finding, as run on the design in this repository. A finding whose covering test 
      - minor
      - None yet. Keying each entry by its parent's record number would keep it, at the cost of a specification and model change.
      - none
+   * - DR-40
+     - With the MAC and core clocks up to two edges apart, an acknowledge still in the synchronizer from an earlier reset handshake released a new MAC-side reset before the read side had cleared. After a further MAC reset the read side ran on a stale write pointer and handed the parser an entry that was never written.
+     - serious
+     - A four-phase handshake led by the write side that no reset withdraws. The request rises only after the acknowledge is seen low, the write pointer clears only on the current acknowledge, an edge before the request drops, and the read side leaves only on a low request with the write pointer at zero. The request and acknowledge flops are not reset, because clearing either could withdraw half of a handshake (README known issues).
+     - make formal-async_fifo.unbounded (both clocks and both resets free at every solver step), common_async_fifo, ing_*, top_reset_mac, top_reset_core, top_reset_mac_twice
+   * - DR-41
+     - After a commit the stream stops between observations and no beam retires a beam-block of the new bank, so STATUS.BANK_BUSY never clears and the inactive bank cannot be loaded without a core reset.
+     - serious
+     - pmt_csr counts each bank's beam-blocks from the slot port of pmt_rob to their retirement in pmt_cnd, and BANK_BUSY also clears three cycles after the old bank has nothing in flight (Registers, section 4.2). The retirement rule is kept as a second way to clear.
+     - csr_bank_lock, top_commit_band, top_commit_threshold, top_bank_busy_stop
+   * - DR-42
+     - pmt_box could start a trial's history read with three of its four log entries queued. That read can log two entries and cannot be held once started, while the specification placed the hold only at four.
+     - minor
+     - The specification states the design's limit (sample 0 of a trial is held while three or more entries are queued) with its reason.
+     - box_log_hold, shown to fail on copies of the design that hold one entry earlier or later
+   * - DR-43
+     - 25 cover points were excluded, most of them fault kinds that no end-to-end case reached, although a stimulus at the ports can cause them.
+     - medium
+     - Top-level cases for each kind that the ports can cause (top_config_faults, top_port_faults, top_coi_chain_read). The eight exclusions left name either the unit case that raises the kind or the reason no stimulus at the ports can cause it.
+     - make coverage
+   * - DR-44
+     - Every record offered to pmt_dma gives exactly one count event and the count port drains one event per cycle, so the three count queues together never hold more than nine events and the COUNT_LOST path of their 16 entries can never be taken.
+     - minor
+     - None. The path is kept as a guard, and the coverage exclusion gives the arithmetic.
+     - none (dma_count_lost exclusion)
