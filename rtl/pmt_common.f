@@ -13,6 +13,7 @@ rtl/common/pmt_sync_bit.sv
 rtl/common/pmt_reset_sync.sv
 rtl/common/pmt_async_fifo.sv
 rtl/common/pmt_sync_fifo.sv
+rtl/common/pmt_ecc_fifo.sv
 rtl/common/pmt_rr_arb.sv
 rtl/common/pmt_inv_sqrt_table.sv
 rtl/common/pmt_inv_sqrt.sv

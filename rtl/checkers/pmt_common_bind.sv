@@ -108,3 +108,18 @@ bind pmt_ecc_ram_wide pmt_ecc_ram_checker #(
     .scrub_read   (scrub_read),
     .scrub_write  (scrub_write)
 );
+
+bind pmt_ecc_fifo pmt_sync_fifo_checker #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_checker (
+    .clk      (clk),
+    .reset    (reset),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .in_data  (in_data),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_data (out_data),
+    .count    (count)
+);

@@ -7,4 +7,5 @@ rtl/mem/pmt_mem_token_ctrl.sv
 rtl/mem/pmt_mem_input_writer.sv
 rtl/mem/pmt_mem_series_writer.sv
 rtl/mem/pmt_mem_events.sv
+rtl/mem/pmt_mem_queue_ecc.sv
 rtl/mem/pmt_mem.sv

@@ -60,7 +60,8 @@ module pmt_mem
 );
 
   localparam int TAG_W = 8;
-  localparam int SOURCES = 15;
+  localparam int SOURCES = 16;
+  localparam int QUEUES = 5;
 
   // Substituted beats
   localparam logic [DRAM_DATA_W-1:0] TILE_FLAGGED_BEAT = {(DRAM_DATA_W / 8) {8'h80}};
@@ -200,6 +201,10 @@ module pmt_mem
   logic                                    input_quarantined;
   logic                                    series_quarantined;
 
+  // SECDED reports of the queues in RAM
+  logic                                    queue_corrected    [   QUEUES];
+  logic                                    queue_uncorrectable[   QUEUES];
+
   // ---------------------------------------------------------------------------
   // Input ring writer
   // ---------------------------------------------------------------------------
@@ -294,7 +299,9 @@ module pmt_mem
       .timer_event_ready  (source_ready[5]),
       .timer_event_data   (source_event[5]),
       .fatal_request      (fatal_series),
-      .quarantined        (series_quarantined)
+      .quarantined        (series_quarantined),
+      .data_corrected     (queue_corrected[4]),
+      .data_uncorrectable (queue_uncorrectable[4])
   );
 
   // ---------------------------------------------------------------------------
@@ -361,6 +368,8 @@ module pmt_mem
   logic           [             7:0] tile_ar_len;
   logic                              tile_r_ready;
   logic                              tile_quarantined;
+  logic           [             1:0] tile_queue_corrected;
+  logic           [             1:0] tile_queue_uncorrectable;
 
   pmt_mem_tile_reader u_tile_reader (
       .clk            (clk),
@@ -395,43 +404,45 @@ module pmt_mem
       .INVALID_BEAT(TILE_FLAGGED_BEAT),
       .TAG_W       (TAG_W)
   ) u_tile_port (
-      .clk              (clk),
-      .reset            (reset),
-      .timeout_cycles   (timeout_cycles),
-      .fatal            (fatal_error),
-      .entry_valid      (tile_entry_valid),
-      .entry_ready      (tile_entry_ready),
-      .entry_kind       (tile_entry_kind),
-      .entry_beats      (3'd4),
-      .entry_last       (1'b1),
-      .entry_tag        ('0),
-      .entry_beam       (tile_entry_beam),
-      .entry_block      (tile_entry_block),
-      .entry_address    (tile_entry_address),
-      .ar_valid         (tile_ar_valid),
-      .ar_take          (tile_ar_take),
-      .ar_address       (tile_ar_address),
-      .ar_len           (tile_ar_len),
-      .r_valid          (r_stage_valid && r_stage_id == AXI_ID_TILE),
-      .r_ready          (tile_r_ready),
-      .r_data           (r_stage_data),
-      .r_resp           (r_stage_resp),
-      .r_last           (r_stage_last),
-      .r_present        (m_axi_dram_rvalid && m_axi_dram_rid == AXI_ID_TILE),
-      .rsp_valid        (tile_read.rsp_valid),
-      .rsp_last         (tile_read.rsp_last),
-      .rsp_invalid      (tile_read.rsp_invalid),
+      .clk                (clk),
+      .reset              (reset),
+      .timeout_cycles     (timeout_cycles),
+      .fatal              (fatal_error),
+      .entry_valid        (tile_entry_valid),
+      .entry_ready        (tile_entry_ready),
+      .entry_kind         (tile_entry_kind),
+      .entry_beats        (3'd4),
+      .entry_last         (1'b1),
+      .entry_tag          ('0),
+      .entry_beam         (tile_entry_beam),
+      .entry_block        (tile_entry_block),
+      .entry_address      (tile_entry_address),
+      .ar_valid           (tile_ar_valid),
+      .ar_take            (tile_ar_take),
+      .ar_address         (tile_ar_address),
+      .ar_len             (tile_ar_len),
+      .r_valid            (r_stage_valid && r_stage_id == AXI_ID_TILE),
+      .r_ready            (tile_r_ready),
+      .r_data             (r_stage_data),
+      .r_resp             (r_stage_resp),
+      .r_last             (r_stage_last),
+      .r_present          (m_axi_dram_rvalid && m_axi_dram_rid == AXI_ID_TILE),
+      .rsp_valid          (tile_read.rsp_valid),
+      .rsp_last           (tile_read.rsp_last),
+      .rsp_invalid        (tile_read.rsp_invalid),
       // Tile responses carry no tag
-      .rsp_tag          (),
-      .rsp_data         (tile_read.rsp_data),
-      .event_valid      (source_valid[9]),
-      .event_ready      (source_ready[9]),
-      .event_data       (source_event[9]),
-      .timer_event_valid(source_valid[10]),
-      .timer_event_ready(source_ready[10]),
-      .timer_event_data (source_event[10]),
-      .fatal_request    (fatal_tile),
-      .quarantined      (tile_quarantined)
+      .rsp_tag            (),
+      .rsp_data           (tile_read.rsp_data),
+      .event_valid        (source_valid[9]),
+      .event_ready        (source_ready[9]),
+      .event_data         (source_event[9]),
+      .timer_event_valid  (source_valid[10]),
+      .timer_event_ready  (source_ready[10]),
+      .timer_event_data   (source_event[10]),
+      .fatal_request      (fatal_tile),
+      .quarantined        (tile_quarantined),
+      .queue_corrected    (tile_queue_corrected),
+      .queue_uncorrectable(tile_queue_uncorrectable)
   );
 
   // ---------------------------------------------------------------------------
@@ -453,6 +464,8 @@ module pmt_mem
   logic           [            7:0] window_ar_len;
   logic                             window_r_ready;
   logic                             window_quarantined;
+  logic           [            1:0] window_queue_corrected;
+  logic           [            1:0] window_queue_uncorrectable;
 
   pmt_mem_window_reader #(
       .TAG_W(TAG_W)
@@ -498,42 +511,68 @@ module pmt_mem
       .INVALID_BEAT(WINDOW_INVALID_BEAT),
       .TAG_W       (TAG_W)
   ) u_window_port (
-      .clk              (clk),
-      .reset            (reset),
-      .timeout_cycles   (timeout_cycles),
-      .fatal            (fatal_error),
-      .entry_valid      (window_entry_valid),
-      .entry_ready      (window_entry_ready),
-      .entry_kind       (window_entry_kind),
-      .entry_beats      (window_entry_beats),
-      .entry_last       (window_entry_last),
-      .entry_tag        (window_entry_tag),
-      .entry_beam       (window_entry_beam),
-      .entry_block      (window_entry_block),
-      .entry_address    (window_entry_address),
-      .ar_valid         (window_ar_valid),
-      .ar_take          (window_ar_take),
-      .ar_address       (window_ar_address),
-      .ar_len           (window_ar_len),
-      .r_valid          (r_stage_valid && r_stage_id == AXI_ID_WINDOW),
-      .r_ready          (window_r_ready),
-      .r_data           (r_stage_data),
-      .r_resp           (r_stage_resp),
-      .r_last           (r_stage_last),
-      .r_present        (m_axi_dram_rvalid && m_axi_dram_rid == AXI_ID_WINDOW),
-      .rsp_valid        (window_read.rsp_valid),
-      .rsp_last         (window_read.rsp_last),
-      .rsp_invalid      (window_read.rsp_invalid),
-      .rsp_tag          (window_read.rsp_tag),
-      .rsp_data         (window_read.rsp_data),
-      .event_valid      (source_valid[12]),
-      .event_ready      (source_ready[12]),
-      .event_data       (source_event[12]),
-      .timer_event_valid(source_valid[13]),
-      .timer_event_ready(source_ready[13]),
-      .timer_event_data (source_event[13]),
-      .fatal_request    (fatal_window),
-      .quarantined      (window_quarantined)
+      .clk                (clk),
+      .reset              (reset),
+      .timeout_cycles     (timeout_cycles),
+      .fatal              (fatal_error),
+      .entry_valid        (window_entry_valid),
+      .entry_ready        (window_entry_ready),
+      .entry_kind         (window_entry_kind),
+      .entry_beats        (window_entry_beats),
+      .entry_last         (window_entry_last),
+      .entry_tag          (window_entry_tag),
+      .entry_beam         (window_entry_beam),
+      .entry_block        (window_entry_block),
+      .entry_address      (window_entry_address),
+      .ar_valid           (window_ar_valid),
+      .ar_take            (window_ar_take),
+      .ar_address         (window_ar_address),
+      .ar_len             (window_ar_len),
+      .r_valid            (r_stage_valid && r_stage_id == AXI_ID_WINDOW),
+      .r_ready            (window_r_ready),
+      .r_data             (r_stage_data),
+      .r_resp             (r_stage_resp),
+      .r_last             (r_stage_last),
+      .r_present          (m_axi_dram_rvalid && m_axi_dram_rid == AXI_ID_WINDOW),
+      .rsp_valid          (window_read.rsp_valid),
+      .rsp_last           (window_read.rsp_last),
+      .rsp_invalid        (window_read.rsp_invalid),
+      .rsp_tag            (window_read.rsp_tag),
+      .rsp_data           (window_read.rsp_data),
+      .event_valid        (source_valid[12]),
+      .event_ready        (source_ready[12]),
+      .event_data         (source_event[12]),
+      .timer_event_valid  (source_valid[13]),
+      .timer_event_ready  (source_ready[13]),
+      .timer_event_data   (source_event[13]),
+      .fatal_request      (fatal_window),
+      .quarantined        (window_quarantined),
+      .queue_corrected    (window_queue_corrected),
+      .queue_uncorrectable(window_queue_uncorrectable)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Queue SECDED events
+  // ---------------------------------------------------------------------------
+  assign queue_corrected[0]     = tile_queue_corrected[0];
+  assign queue_corrected[1]     = tile_queue_corrected[1];
+  assign queue_corrected[2]     = window_queue_corrected[0];
+  assign queue_corrected[3]     = window_queue_corrected[1];
+  assign queue_uncorrectable[0] = tile_queue_uncorrectable[0];
+  assign queue_uncorrectable[1] = tile_queue_uncorrectable[1];
+  assign queue_uncorrectable[2] = window_queue_uncorrectable[0];
+  assign queue_uncorrectable[3] = window_queue_uncorrectable[1];
+
+  pmt_mem_queue_ecc #(
+      .QUEUES(QUEUES)
+  ) u_queue_ecc (
+      .clk          (clk),
+      .reset        (reset),
+      .corrected    (queue_corrected),
+      .uncorrectable(queue_uncorrectable),
+      .event_valid  (source_valid[15]),
+      .event_ready  (source_ready[15]),
+      .event_data   (source_event[15])
   );
 
   // ---------------------------------------------------------------------------

@@ -65,6 +65,8 @@ package pmt_mem_pkg;
   localparam logic [7:0] MEM_FATAL = 8'd24;
   localparam logic [7:0] MEM_CONFIG_ERROR = 8'd25;
   localparam logic [7:0] MEM_LOG_LOST = 8'd26;
+  localparam logic [7:0] MEM_QUEUE_ECC_CORRECTED = 8'd27;
+  localparam logic [7:0] MEM_QUEUE_ECC_ERROR = 8'd28;
 
   // ---------------------------------------------------------------------------
   // Internal event with a counter increment, a log entry or both

@@ -60,17 +60,26 @@ module pmt_mem_read_port
     input  logic       timer_event_ready,
     output mem_event_t timer_event_data,
     output logic       fatal_request,
-    output logic       quarantined
+    output logic       quarantined,
+
+    // SECDED reports of the queues: responses in bit 0, addresses in bit 1
+    output logic [1:0] queue_corrected,
+    output logic [1:0] queue_uncorrectable
 );
 
+  // The fields that keep the queue in step with the R channel and route the
+  // beats stay in flops, and the beam and block of the log go to the RAM
   typedef struct packed {
     response_kind_t   kind;
     logic [2:0]       beats;
     logic             last;
     logic [TAG_W-1:0] tag;
-    beam_t            beam;
-    block_t           block;
   } response_entry_t;
+
+  typedef struct packed {
+    beam_t  beam;
+    block_t block;
+  } location_entry_t;
 
   typedef struct packed {
     logic [DRAM_ADDR_W-1:0] address;
@@ -84,11 +93,18 @@ module pmt_mem_read_port
   logic                              head_valid;
   logic                              head_pop;
   logic                              response_in_ready;
+  location_entry_t                   push_location;
+  location_entry_t                   location;
+  logic                              location_valid;
+  logic                              control_valid;
+  logic                              location_in_ready;
   address_entry_t                    push_address;
   address_entry_t                    address_head;
+  logic                              address_error;
   logic                              address_in_ready;
   logic                              address_valid;
   logic                              address_pop;
+  logic                              response_push;
 
   logic            [OUTSTANDING_W:0] outstanding;
   logic                              timeout_pulse;
@@ -112,6 +128,7 @@ module pmt_mem_read_port
   logic                              event_in_ready;
   mem_event_t                        push_event;
   logic                              r_handshake;
+  logic                              poisoned;
 
   // ---------------------------------------------------------------------------
   // Queues
@@ -120,12 +137,13 @@ module pmt_mem_read_port
   assign push_response.beats  = entry_beats;
   assign push_response.last   = entry_last;
   assign push_response.tag    = entry_tag;
-  assign push_response.beam   = entry_beam;
-  assign push_response.block  = entry_block;
+  assign push_location.beam   = entry_beam;
+  assign push_location.block  = entry_block;
   assign push_address.address = entry_address;
   assign push_address.len     = 8'(entry_beats - 3'd1);
 
-  assign entry_ready          = response_in_ready && address_in_ready;
+  assign entry_ready          = response_in_ready && location_in_ready && address_in_ready;
+  assign response_push        = entry_valid && entry_ready;
 
   pmt_sync_fifo #(
       .WIDTH($bits(response_entry_t)),
@@ -133,30 +151,58 @@ module pmt_mem_read_port
   ) u_responses (
       .clk      (clk),
       .reset    (reset),
-      .in_valid (entry_valid && address_in_ready),
+      .in_valid (response_push),
       .in_ready (response_in_ready),
       .in_data  (push_response),
-      .out_valid(head_valid),
+      .out_valid(control_valid),
       .out_ready(head_pop),
       .out_data (head),
       // Room is checked by in_ready
       .count    ()
   );
 
-  pmt_sync_fifo #(
+  // Both queues take and give the same entries in the same cycles
+  assign head_valid = control_valid && location_valid;
+
+  // A double-bit error here only changes the beam and block of the log
+  // entry of a failed burst, because nothing else reads them
+  pmt_ecc_fifo #(
+      .WIDTH($bits(location_entry_t)),
+      .DEPTH(READ_QUEUE_DEPTH)
+  ) u_locations (
+      .clk          (clk),
+      .reset        (reset),
+      .in_valid     (response_push),
+      .in_ready     (location_in_ready),
+      .in_data      (push_location),
+      .out_valid    (location_valid),
+      .out_ready    (head_pop),
+      .out_data     (location),
+      // Only the log fields are stored, so the entry goes on as it reads
+      .out_error    (),
+      // Room is checked by in_ready
+      .count        (),
+      .corrected    (queue_corrected[0]),
+      .uncorrectable(queue_uncorrectable[0])
+  );
+
+  pmt_ecc_fifo #(
       .WIDTH($bits(address_entry_t)),
       .DEPTH(READ_QUEUE_DEPTH)
   ) u_addresses (
-      .clk      (clk),
-      .reset    (reset),
-      .in_valid (entry_valid && response_in_ready && entry_kind == KIND_DRAM),
-      .in_ready (address_in_ready),
-      .in_data  (push_address),
-      .out_valid(address_valid),
-      .out_ready(address_pop),
-      .out_data (address_head),
+      .clk          (clk),
+      .reset        (reset),
+      .in_valid     (response_push && entry_kind == KIND_DRAM),
+      .in_ready     (address_in_ready),
+      .in_data      (push_address),
+      .out_valid    (address_valid),
+      .out_ready    (address_pop),
+      .out_data     (address_head),
+      .out_error    (address_error),
       // Room is checked by in_ready
-      .count    ()
+      .count        (),
+      .corrected    (queue_corrected[1]),
+      .uncorrectable(queue_uncorrectable[1])
   );
 
   // ---------------------------------------------------------------------------
@@ -164,11 +210,11 @@ module pmt_mem_read_port
   // ---------------------------------------------------------------------------
   // After a fatal timeout the queue drains without issue and the sequencer
   // answers every DRAM entry invalid.
-  assign ar_valid    = address_valid && !fatal && !quarantined &&
+  assign ar_valid    = address_valid && !address_error && !fatal && !quarantined &&
                        outstanding < (OUTSTANDING_W + 1)'(MAX_OUTSTANDING);
   assign ar_address = address_head.address;
   assign ar_len = address_head.len;
-  assign address_pop = (ar_valid && ar_take) || (address_valid && fatal);
+  assign address_pop = (ar_valid && ar_take) || (address_valid && fatal) || (poisoned && head_pop);
   assign issue = ar_valid && ar_take;
 
   // ---------------------------------------------------------------------------
@@ -202,19 +248,25 @@ module pmt_mem_read_port
   // ---------------------------------------------------------------------------
   assign is_dram = head.kind == KIND_DRAM;
   assign flushing = fatal || flush_remaining != '0;
+
+  // An address with a double-bit error is never issued. Once every burst
+  // before it has completed, the first DRAM entry is the one it belongs to,
+  // and that entry is answered invalid without R beats.
+  assign poisoned = head_valid && is_dram && address_valid && address_error &&
+                    outstanding == '0 && !flushing && !quarantined;
   assign final_beat = {1'b0, beat_index} == head.beats - 3'd1;
   assign beat_error = r_resp[1];
 
   // A DRAM entry takes a beat from the R stage unless it is being flushed
-  assign take_beat = head_valid && is_dram && !flushing && !quarantined && r_valid &&
-                     event_in_ready;
+  assign take_beat = head_valid && is_dram && !flushing && !quarantined && !poisoned &&
+                     r_valid && event_in_ready;
 
   always_comb begin
     emit = 1'b0;
     if (head_valid) begin
       if (!is_dram) begin
         emit = 1'b1;
-      end else if (flushing) begin
+      end else if (flushing || poisoned) begin
         emit = event_in_ready;
       end else begin
         emit = take_beat;
@@ -222,10 +274,10 @@ module pmt_mem_read_port
     end
   end
 
-  assign emit_invalid = head.kind == KIND_INVALID || (is_dram && (flushing || beat_error));
-  assign head_pop     = emit && final_beat;
-  assign burst_failed = is_dram && (flushing || beat_error || error_response != 2'd0);
-  assign error_push   = head_pop && burst_failed;
+  assign emit_invalid = head.kind == KIND_INVALID || (is_dram && (flushing || poisoned || beat_error));
+  assign head_pop = emit && final_beat;
+  assign burst_failed = is_dram && (flushing || poisoned || beat_error || error_response != 2'd0);
+  assign error_push = head_pop && burst_failed;
 
   // Late beats are dropped, and a beat with nothing outstanding is unexpected
   always_comb begin
@@ -296,10 +348,10 @@ module pmt_mem_read_port
         1'b1,
         1'b1,
         ERROR_CODE,
-        head.beam,
+        location.beam,
         block_info(
           (error_response != 2'd0) ? error_response : ((take_beat && beat_error) ? r_resp : 2'd0),
-          head.block)
+          location.block)
       );
     end else begin
       push_event = make_event(1'b1, 1'b1, MEM_UNEXPECTED_RESPONSE, '0, {30'd0, ID});

@@ -64,7 +64,11 @@ module pmt_mem_series_writer
     input  logic       timer_event_ready,
     output mem_event_t timer_event_data,
     output logic       fatal_request,
-    output logic       quarantined
+    output logic       quarantined,
+
+    // SECDED reports of the write data queue
+    output logic data_corrected,
+    output logic data_uncorrectable
 );
 
   typedef enum logic [1:0] {
@@ -100,9 +104,10 @@ module pmt_mem_series_writer
   } track_entry_t;
 
   typedef struct packed {
-    logic                   last;
-    logic [DRAM_DATA_W-1:0] data;
-  } beat_t;
+    logic                   drop;
+    beam_t                  beam;
+    logic [RING_SLOT_W-1:0] slot;
+  } owed_t;
 
   localparam int PRODUCT_W = SERIES_INDEX_W + RING_SLOT_W;
   localparam int unsigned COMMAND_DEPTH = 4;
@@ -158,15 +163,24 @@ module pmt_mem_series_writer
   // Write data and owed bursts
   logic                               data_in_ready;
   logic                               data_valid;
-  beat_t                              data_head;
+  logic          [   DRAM_DATA_W-1:0] data_head;
+  logic                               data_error;
   logic                               data_pop;
+  logic                               last_in_ready;
+  logic                               last_valid;
+  logic                               last_head;
   logic                               owed_push;
-  logic                               owed_drop;
+  owed_t                              owed_entry;
   logic                               owed_in_ready;
   logic                               owed_valid;
-  logic                               owed_head_drop;
+  owed_t                              owed_head;
   logic                               owed_pop;
   state_t                             state;
+  logic                               poison_hold;
+  logic                               poison_stall;
+  beam_t                              poison_beam;
+  logic          [   RING_SLOT_W-1:0] poison_slot;
+  logic                               track_bad;
 
   // Issue
   logic                               issue_room;
@@ -209,7 +223,7 @@ module pmt_mem_series_writer
 
   always_comb begin
     series_write.ready = 1'b0;
-    if (!reset && data_in_ready) begin
+    if (!reset && data_in_ready && last_in_ready) begin
       series_write.ready = first_beat ? header_ready && !marker_held && (fatal || !quarantined) :
                                         1'b1;
     end
@@ -372,7 +386,9 @@ module pmt_mem_series_writer
   assign command_pop = burst_issue || fatal_drop || reject_take || marker_push;
 
   assign owed_push = burst_issue || fatal_drop || reject_take;
-  assign owed_drop = !burst_issue;
+  assign owed_entry.drop = !burst_issue;
+  assign owed_entry.beam = command.beam;
+  assign owed_entry.slot = command.slot;
 
   assign reject_event = make_event(
       1'b1, 1'b1, MEM_SERIES_REJECTED, command.beam, block_info(2'd0, command.block)
@@ -399,34 +415,55 @@ module pmt_mem_series_writer
   // ---------------------------------------------------------------------------
   // Every burst that left the command queue owes its beats, which are sent on
   // W when issued and dropped otherwise.
-  pmt_sync_fifo #(
-      .WIDTH($bits(beat_t)),
+  pmt_ecc_fifo #(
+      .WIDTH(DRAM_DATA_W),
       .DEPTH(DATA_DEPTH)
   ) u_data (
+      .clk          (clk),
+      .reset        (reset),
+      .in_valid     (beat_take),
+      .in_ready     (data_in_ready),
+      .in_data      (series_write.data),
+      .out_valid    (data_valid),
+      .out_ready    (data_pop),
+      .out_data     (data_head),
+      .out_error    (data_error),
+      // Room is checked by in_ready
+      .count        (),
+      .corrected    (data_corrected),
+      .uncorrectable(data_uncorrectable)
+  );
+
+  // The last flags keep the beats in step with the bursts, so they stay in
+  // flops beside the data
+  pmt_sync_fifo #(
+      .WIDTH(1),
+      .DEPTH(DATA_DEPTH)
+  ) u_data_last (
       .clk      (clk),
       .reset    (reset),
       .in_valid (beat_take),
-      .in_ready (data_in_ready),
-      .in_data  ({series_write.last, series_write.data}),
-      .out_valid(data_valid),
+      .in_ready (last_in_ready),
+      .in_data  (series_write.last),
+      .out_valid(last_valid),
       .out_ready(data_pop),
-      .out_data (data_head),
+      .out_data (last_head),
       // Room is checked by in_ready
       .count    ()
   );
 
   pmt_sync_fifo #(
-      .WIDTH(1),
+      .WIDTH($bits(owed_t)),
       .DEPTH(OWED_DEPTH)
   ) u_owed (
       .clk      (clk),
       .reset    (reset),
       .in_valid (owed_push),
       .in_ready (owed_in_ready),
-      .in_data  (owed_drop),
+      .in_data  (owed_entry),
       .out_valid(owed_valid),
       .out_ready(owed_pop),
-      .out_data (owed_head_drop),
+      .out_data (owed_head),
       // Room is checked by in_ready
       .count    ()
   );
@@ -434,18 +471,40 @@ module pmt_mem_series_writer
   always_comb begin
     if (!owed_valid) begin
       state = STATE_IDLE;
-    end else if (owed_head_drop) begin
+    end else if (owed_head.drop) begin
       state = STATE_DROP;
     end else begin
       state = STATE_STREAM;
     end
   end
 
-  assign w_valid = state == STATE_STREAM && data_valid;
-  assign w_data = data_head.data;
-  assign w_last = data_head.last;
-  assign data_pop = data_valid && (state == STATE_DROP || (state == STATE_STREAM && w_ready));
-  assign owed_pop = data_pop && data_head.last;
+  // A beat that fails its check is still sent, so the burst stays whole, and
+  // its slot is marked bad. A second such beat waits until the first mark is
+  // out.
+  assign poison_stall = poison_hold && data_error;
+  assign w_valid = state == STATE_STREAM && data_valid && last_valid && !poison_stall;
+  assign w_data = data_head;
+  assign w_last = last_head;
+  assign data_pop = data_valid && last_valid && !poison_stall &&
+                    (state == STATE_DROP || (state == STATE_STREAM && w_ready));
+  assign owed_pop = data_pop && last_head;
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      poison_hold <= 1'b0;
+    end else if (data_pop && data_error && state == STATE_STREAM) begin
+      poison_hold <= 1'b1;
+    end else if (!track_bad) begin
+      poison_hold <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (data_pop && data_error && state == STATE_STREAM) begin
+      poison_beam <= owed_head.beam;
+      poison_slot <= owed_head.slot;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Tracking of bursts and block markers
@@ -516,9 +575,11 @@ module pmt_mem_series_writer
   assign subband_token.epoch_start = track_head.epoch;
   assign subband_slot              = track_head.slot;
 
-  assign bad_set_valid             = track_pop && head_burst && track_failed;
-  assign bad_set_beam              = track_head.beam;
-  assign bad_set_slot              = track_head.slot;
+  // A failed response takes the bad-slot port first
+  assign track_bad                 = track_pop && head_burst && track_failed;
+  assign bad_set_valid             = track_bad || poison_hold;
+  assign bad_set_beam              = track_bad ? track_head.beam : poison_beam;
+  assign bad_set_slot              = track_bad ? track_head.slot : poison_slot;
 
   always_ff @(posedge clk) begin
     if (reset) begin
@@ -558,7 +619,7 @@ module pmt_mem_series_writer
   ) u_tracker_events (
       .clk      (clk),
       .reset    (reset),
-      .in_valid (b_unexpected || bad_set_valid),
+      .in_valid (b_unexpected || track_bad),
       .in_ready (tracker_in_ready),
       .in_data  (tracker_push_event),
       .out_valid(tracker_event_valid),
