@@ -1,7 +1,8 @@
 Every working memory of the block is a SECDED RAM behind the ECC wrapper
 (pmt_ecc_ram), behind the mirrored wrapper (pmt_ecc_ram_mirror) for the two
-search tables, or coded by granule for the stage-1 tile buffer and the stage-2
-accumulators. This section gives the word layout of each memory, when its
+search tables, behind the queue wrapper (pmt_ecc_fifo) for the queues of
+pmt_mem and pmt_nrm, or coded by granule for the stage-1 tile buffer and the
+stage-2 accumulators. This section gives the word layout of each memory, when its
 words are read, and what a double-bit error in one word damages, so that an
 error placed in one word of one beam has a known effect.
 
@@ -10,7 +11,15 @@ port, pmt_ram_sp with one port). Read data appears in the cycle after the read
 and holds until the next read. A read of the word being written in the same
 cycle returns the old word. An array over 4,096 bits is tiled onto the
 platform macros in the layout, and so is a smaller 1R1W array whose instance
-sets MACRO_MIN_BITS below its size. The queues of pmt_mem set it to 0.
+sets MACRO_MIN_BITS below its size. The queue wrapper sets it to 0.
+
+The queue wrapper keeps a three-entry output stage in flops in front of its
+RAM, so that it takes, holds and gives entries in exactly the cycles of a
+FIFO in flops. A push into an empty path goes straight to the stage, and the
+others are read from the RAM into the stage ahead of the head. Its RAM is not
+scrubbed, because every entry is checked as it leaves the RAM, a few cycles
+after its write. A wide entry can be coded in granules, and a double-bit error
+in any granule marks the entry.
 
 1. Protection
 -------------
@@ -65,13 +74,18 @@ history               pmt_box   16 x (NT x beam + trial)   524,288    8,192     
                                 + 8 x half + word
 box statistics        pmt_box   NT x beam + trial          32,768     512       32
 cluster table         pmt_cnd   16 x beam + slot           512        64        172, 163
+read location         pmt_mem   FIFO position              32         32        32, 29
+read address          pmt_mem   FIFO position              32         32        48
+series write data     pmt_mem   FIFO position              8          8         4 x 64
+pool responses        pmt_nrm   FIFO position              8          8         65
 counters              pmt_csr   NB x id + beam             1,024      128       32
 ====================  ========  =========================  =========  ========  ========
 
 Where two data widths are given, the first is for the full size and the
 second for the reduced size, and n x w is n granules of w bits. The tile buffer
 has 16 banks of two copies each, the window cache four RAMs and the
-accumulators one RAM per buffer, and their depths are per bank or RAM. The counters have one RAM per unit. The
+accumulators one RAM per buffer, and their depths are per bank or RAM. The counters have one RAM per unit, and the read
+location and read address queues one RAM per read ID. The
 coincidence map, record queue and beam-block queue are described in sections 2, 3.1 and 7 of
 the coincidence part. The plan table
 and the delay table keep every word in two copies (section 4 of the
@@ -112,6 +126,11 @@ cluster table       min_fraction (8), member_count (16), snr (16),
                     trial each), peak_seq, end_seq, start_seq (32 each),
                     continuation (1), state (2: 0 FREE, 1 OPEN, 2 CLOSED)
 counters            count (32 bits)
+read location       block (27 bits) and beam, from the low end
+read address        burst length less one (8 bits) and address (40 bits), from
+                    the low end
+series write data   bits 64g+63:64g of the beat in granule g
+pool responses      pool word in bits 63:0, read_error in bit 64
 ==================  ===========================================================
 
 The indices that place a beam or a block in a word are defined as follows.
@@ -176,6 +195,17 @@ cluster table       at the restore of the beam,    the slot becomes FREE and its
                     follows one of another beam
 counters            by an increment or a read      the counter restarts (registers section
                                                    6.4)
+read location       as the entry moves to the      the beam and block logged for that burst
+                    output stage                   if it fails (memory section 5.5),
+                                                   QUEUE_ECC_ERROR
+read address        as the entry moves to the      the burst is answered invalid without
+                    output stage                   DRAM access, read error of the client,
+                                                   QUEUE_ECC_ERROR
+series write data   as the entry moves to the      the slot of the burst is marked bad,
+                    output stage                   QUEUE_ECC_ERROR
+pool responses      as the entry moves to the      taken as a pool read error: the spectrum
+                    output stage                   is invalid, READ_ERROR, and the scrub
+                                                   port of pmt_nrm reports it
 ==================  =============================  ==========================================
 
 The timing below decides whether an error that is placed while the block runs
@@ -217,6 +247,11 @@ is read at all.
   with their mask.
 - Queue words of pmt_rob are read only between the read and write pointers
   of the queue. The entry at the head sits in a register and cannot be hit.
+- A queue of pmt_mem or pmt_nrm reads a RAM word in the cycle after its write
+  at the earliest, and an entry pushed while nothing older is in the RAM never
+  passes through it. An error is therefore placed while the queue holds more
+  entries than its output stage, in a word between the read and the write
+  pointer of the wrapper (read_pointer, write_pointer).
 
 4. Verification notes
 ---------------------
@@ -252,6 +287,12 @@ record queue        g_coincidence.u_coi.u_decide.u_hold_ram.u_ram.storage
 beam-block queue    g_coincidence.u_coi.u_decide.u_group_queue.u_ram.u_ram.storage
 counters            u_csr.u_counters.g_bank[u - 1].u_bank.u_ram.u_ram.storage for
                     unit u
+read location       u_mem.u_tile_port.u_locations.g_granule[0].u_ram.u_ram.storage
+                    and u_mem.u_window_port.u_locations
+read address        u_mem.u_tile_port.u_addresses.g_granule[0].u_ram.u_ram.storage
+                    and u_mem.u_window_port.u_addresses
+series write data   u_mem.u_series_writer.u_data.g_granule[g].u_ram.u_ram.storage
+pool responses      u_nrm.u_fetch.u_response_fifo.g_granule[0].u_ram.u_ram.storage
 ==================  ==============================================================
 
 The signals below, in the instances named, show a test when to place an

@@ -184,18 +184,43 @@ cycle and holds while the queue is full, and req_ready is low while it holds.
 Responses leave at one beat per cycle. Each write ID holds at most 16 bursts
 whose response is outstanding.
 
-The queues of pmt_mem are kept in flops. Each is below the 4,096 bits from
-which the RAM wrapper places a macro, so a wrapper would keep it in flops and
-add check bits and a decoder. The next table gives their sizes at the full size.
+The read queues and the series write data sit in SECDED RAMs on register-file
+macros (pmt_ecc_fifo, MACRO_MIN_BITS of 0). A three-entry output stage in
+flops is filled from the RAM ahead of the head, and a push into an empty path
+goes straight to the stage, so each queue takes, holds and gives its entries in
+exactly the cycles of a FIFO in flops. The RAMs are not scrubbed, because every
+entry is checked when it leaves the RAM a few cycles after its write. The
+fields that keep a queue in step with the AXI channels stay in flops beside
+it. The next table gives the queues at the full size.
 
-=========================  =======  =====  ======================================
-Queue                      Entries  Bits   Entry
-=========================  =======  =====  ======================================
-read response, per ID      32       1,472  kind, beats, last, tag, beam, block
-read address, per ID       32       1,536  address and burst length
-series write data          8        2,056  one beat and its last flag
-series write tracking      48       2,064  burst or block marker and its block
-=========================  =======  =====  ======================================
+=========================  =======  ======  ===========================================
+Queue                      Entries  Store   Entry
+=========================  =======  ======  ===========================================
+read response, per ID      32       flops   kind, beats, last, tag
+read location, per ID      32       RAM     beam and block of the response entry
+read address, per ID       32       RAM     address and burst length
+series write data          8        RAM     one beat, coded as four 64-bit granules
+series write last          8        flops   last flag of the beat
+series write tracking      48       flops   burst or block marker and its block
+=========================  =======  ======  ===========================================
+
+The tracking queue stays in flops. Its entries release blocks to stage 2, and a
+double-bit error in a marker would release a wrong block, which no check
+downstream could catch. A double-bit error in the other queues has the effect
+below. Each one is counted and logged as QUEUE_ECC_ERROR, and each corrected
+single-bit error is counted as QUEUE_ECC_CORRECTED (section 9).
+
+====================  =================================================================
+Queue                 Effect of a double-bit error in an entry
+====================  =================================================================
+read location         the beam and block logged for that burst, if it fails, are those
+                      read from the damaged word; its data are not affected
+read address          the burst is never issued. Once every earlier burst of the ID has
+                      completed, its response entry is answered invalid without R beats
+                      and counted and logged as a read error of the client
+series write data     the beat is still written, so the burst stays whole, and the slot
+                      of the burst is marked bad as for a failed write
+====================  =================================================================
 
 Two FIFOs have no full check at their input, because their producer keeps them
 from filling. The input writer issues a burst only while fewer than 16 entries
@@ -473,6 +498,8 @@ Id    Name                 Per beam  Increment
 24    FATAL                no        second timeout of a quarantined ID
 25    CONFIG_ERROR         no        configuration error began (section 3)
 26    LOG_LOST             no        error-log event lost because the log FIFO was full
+27    QUEUE_ECC_CORRECTED  no        single-bit error corrected in a queue entry
+28    QUEUE_ECC_ERROR      no        double-bit error in a queue entry (section 5.5)
 ====  ===================  ========  ====================================================
 
 Events go through a four-entry FIFO to pmt_log_if. When the FIFO is full the
@@ -506,6 +533,8 @@ Code  Event                Beam   Info
                                   block of the token
 24    FATAL                0      bits 1:0 ID
 25    CONFIG_ERROR         0      bits 15:8 K, bits 7:0 D
+28    QUEUE_ECC_ERROR      0      bits 2:0 queue: 0 tile location, 1 tile address, 2 window
+                                  location, 3 window address, 4 series write data
 ====  ===================  =====  ===========================================================
 
 10. Reset

@@ -161,7 +161,8 @@ Channel c of a slot token is valid when all of the following hold:
 - the token has a buffer (has_buffer),
 - its channel block is present (present[c / 256]),
 - channel_mask[c] of the token's bank is clear,
-- the pool read of its word did not report read_error.
+- the pool read of its word did not report read_error, and the word had no
+  double-bit error in the response queue (section 6).
 
 A spectrum with every channel masked therefore leaves as NUM_CHANNELS flagged
 samples with zdm = 0, and no entry is read or written.
@@ -196,7 +197,7 @@ Every slot token gives one spectrum, in token order, as NUM_CHANNELS/32 beats.
 Beat b holds output channels 32b to 32b+31, channel 32b+k in ``data[8k+7:8k]``.
 ``last`` marks the final beat. ``beam``, ``seq``, ``epoch_start`` and ``bank``
 are those of the token on every beat. ``invalid`` is set on a beat when a pool
-read of the spectrum reported read_error, or when a spectrum-buffer read of
+read of the spectrum reported read_error or failed the response queue check, or when a spectrum-buffer read of
 this or an earlier beat of the spectrum found a double-bit error, so its value
 on the last beat covers the whole spectrum. The data of an invalid spectrum
 must not be used.
@@ -220,6 +221,14 @@ not the token has a buffer.
 A double-bit error in a statistics word reinitializes both channels of the
 word. A valid channel of the word is seeded by its sample, and a flagged
 channel is written as not seeded. The event is counted and logged.
+
+Pool read responses wait in an eight-entry queue held in a SECDED RAM on a
+register-file macro, with a three-entry output stage in flops that keeps the
+timing of a queue in flops. A word with a double-bit error there is taken as a
+pool read that reported read_error, so the spectrum is invalid and counts
+READ_ERROR, and the error is reported on the scrub port. The queue is not
+scrubbed, because every word is checked when it leaves the RAM a few cycles
+after its write.
 
 Reset returns every control register to its reset value. Spectra, reads and
 buffers in flight are abandoned without a return, because pmt_rob shares the

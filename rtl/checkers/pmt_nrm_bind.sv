@@ -10,7 +10,7 @@ bind pmt_nrm pmt_nrm_checker u_checker (
     .slot_token      (slot.token),
     .read_valid      (slot.read_valid),
     .read_data_valid (slot.read_data_valid),
-    .response_room   (u_response_fifo.in_ready),
+    .response_room   (u_fetch.u_response_fifo.in_ready),
     .emit_push       (u_emit.beat_valid),
     .emit_room       (u_emit.u_out_fifo.in_ready),
     .free_valid      (slot.free_valid),

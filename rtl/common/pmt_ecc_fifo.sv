@@ -9,6 +9,7 @@ module pmt_ecc_fifo #(
     parameter  int WIDTH          = 32,
     parameter  int DEPTH          = 32,
     parameter  int MACRO_MIN_BITS = 0,
+    parameter  int GRANULES       = 1,
     localparam int COUNT_W        = $clog2(DEPTH + 1)
 ) (
     input  logic               clk,
@@ -27,32 +28,33 @@ module pmt_ecc_fifo #(
 
   localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-  // The output stage has a slot for every entry on its way out of the RAM, and
-  // three slots cover the write, read and capture cycles of that path
+  // The output stage has a slot for every entry on its way out of the RAM,
+  // and three slots cover the write, read and capture cycles of that path
   localparam int STAGE = 3;
   localparam int STAGE_W = 2;
+  localparam int GRANULE_W = WIDTH / GRANULES;
   localparam int LEVEL_W = 3;
 
-  logic [ ADDR_W-1:0] write_pointer;
-  logic [ ADDR_W-1:0] read_pointer;
-  logic [COUNT_W-1:0] stored;
-  logic               landing;
-  logic               push;
-  logic               pop;
-  logic               bypass;
-  logic               ram_write;
-  logic               fetch;
-  logic [LEVEL_W-1:0] kept;
-  logic [STAGE_W-1:0] landing_slot;
-  logic [  WIDTH-1:0] ram_data;
-  logic               ram_corrected;
-  logic               ram_uncorrectable;
+  logic [  ADDR_W-1:0] write_pointer;
+  logic [  ADDR_W-1:0] read_pointer;
+  logic [ COUNT_W-1:0] stored;
+  logic                landing;
+  logic                push;
+  logic                pop;
+  logic                bypass;
+  logic                ram_write;
+  logic                fetch;
+  logic [ LEVEL_W-1:0] kept;
+  logic [ STAGE_W-1:0] landing_slot;
+  logic [   WIDTH-1:0] ram_data;
+  logic [GRANULES-1:0] ram_corrected;
+  logic [GRANULES-1:0] ram_uncorrectable;
 
-  logic [  WIDTH-1:0] stage_data        [STAGE];
-  logic               stage_error       [STAGE];
-  logic [STAGE_W-1:0] stage_head;
-  logic [STAGE_W-1:0] stage_tail;
-  logic [LEVEL_W-1:0] stage_count;
+  logic [   WIDTH-1:0] stage_data        [STAGE];
+  logic                stage_error       [STAGE];
+  logic [ STAGE_W-1:0] stage_head;
+  logic [ STAGE_W-1:0] stage_tail;
+  logic [ LEVEL_W-1:0] stage_count;
 
   function automatic logic [ADDR_W-1:0] advance(input logic [ADDR_W-1:0] pointer);
     return (pointer == ADDR_W'(unsigned'(DEPTH - 1))) ? '0 : pointer + 1'b1;
@@ -117,7 +119,7 @@ module pmt_ecc_fifo #(
     end
     if (landing) begin
       stage_data[landing_slot]  <= ram_data;
-      stage_error[landing_slot] <= ram_uncorrectable;
+      stage_error[landing_slot] <= |ram_uncorrectable;
     end
     if (bypass) begin
       stage_data[stage_tail]  <= in_data;
@@ -127,32 +129,34 @@ module pmt_ecc_fifo #(
 
   assign out_data      = stage_data[stage_head];
   assign out_error     = stage_error[stage_head];
-  assign corrected     = landing && ram_corrected;
-  assign uncorrectable = landing && ram_uncorrectable;
+  assign corrected     = landing && |ram_corrected;
+  assign uncorrectable = landing && |ram_uncorrectable;
 
   // ---------------------------------------------------------------------------
   // Storage
   // ---------------------------------------------------------------------------
-  // Every entry is checked when it leaves the RAM, shortly after it was
-  // written, so the RAM needs no scrubbing and no clear after reset.
-  pmt_ecc_ram #(
-      .DATA_W        (WIDTH),
-      .DEPTH         (DEPTH),
-      .MACRO_MIN_BITS(MACRO_MIN_BITS)
-  ) u_ram (
-      .clk                (clk),
-      .reset              (reset),
-      .write_enable       (ram_write),
-      .write_address      (write_pointer),
-      .write_data         (in_data),
-      .read_enable        (fetch),
-      .read_address       (read_pointer),
-      .read_data          (ram_data),
-      .read_corrected     (ram_corrected),
-      .read_uncorrectable (ram_uncorrectable),
-      .scrub_tick         (1'b0),
-      .scrub_corrected    (),
-      .scrub_uncorrectable()
-  );
+  // A wide word is coded in granules, which keeps the encoder shallow
+  for (genvar granule = 0; granule < GRANULES; granule++) begin : g_granule
+    pmt_ecc_ram #(
+        .DATA_W        (GRANULE_W),
+        .DEPTH         (DEPTH),
+        .MACRO_MIN_BITS(MACRO_MIN_BITS),
+        .SCRUB         (1'b0)
+    ) u_ram (
+        .clk                (clk),
+        .reset              (reset),
+        .write_enable       (ram_write),
+        .write_address      (write_pointer),
+        .write_data         (in_data[granule*GRANULE_W+:GRANULE_W]),
+        .read_enable        (fetch),
+        .read_address       (read_pointer),
+        .read_data          (ram_data[granule*GRANULE_W+:GRANULE_W]),
+        .read_corrected     (ram_corrected[granule]),
+        .read_uncorrectable (ram_uncorrectable[granule]),
+        .scrub_tick         (1'b0),
+        .scrub_corrected    (),
+        .scrub_uncorrectable()
+    );
+  end
 
 endmodule

@@ -6,6 +6,7 @@ module pmt_ecc_ram #(
     parameter  int DATA_W         = 64,
     parameter  int DEPTH          = 64,
     parameter  int MACRO_MIN_BITS = 4096,
+    parameter  bit SCRUB          = 1'b1,
     localparam int ADDR_W         = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -49,8 +50,9 @@ module pmt_ecc_ram #(
   logic                      decoded_corrected;
   logic                      decoded_uncorrectable;
 
-  assign scrub_read  = (scrub_state == SCRUB_PENDING) && !read_enable && !write_enable;
-  assign scrub_write = (scrub_state == SCRUB_WRITE_BACK) && !write_enable;
+  // Without scrubbing the sequencer stays idle and its logic is left out
+  assign scrub_read  = SCRUB && (scrub_state == SCRUB_PENDING) && !read_enable && !write_enable;
+  assign scrub_write = SCRUB && (scrub_state == SCRUB_WRITE_BACK) && !write_enable;
 
   always_ff @(posedge clk) begin
     if (reset) begin
@@ -62,7 +64,7 @@ module pmt_ecc_ram #(
       user_read_q <= read_enable;
       case (scrub_state)
         SCRUB_IDLE: begin
-          if (scrub_tick) begin
+          if (SCRUB && scrub_tick) begin
             scrub_state <= SCRUB_PENDING;
           end
         end
@@ -104,12 +106,19 @@ module pmt_ecc_ram #(
       .codeword(write_code)
   );
 
-  pmt_secded_enc #(
-      .DATA_W(DATA_W)
-  ) u_scrub_encoder (
-      .data    (scrub_fixed),
-      .codeword(fixed_code)
-  );
+  if (SCRUB) begin : g_scrub
+    pmt_secded_enc #(
+        .DATA_W(DATA_W)
+    ) u_scrub_encoder (
+        .data    (scrub_fixed),
+        .codeword(fixed_code)
+    );
+  end else begin : g_no_scrub
+    logic unused_fixed;
+
+    assign fixed_code   = write_code;
+    assign unused_fixed = ^scrub_fixed;
+  end
 
   pmt_ram_1r1w #(
       .WIDTH         (CODE_W),
@@ -118,10 +127,10 @@ module pmt_ecc_ram #(
   ) u_ram (
       .clk          (clk),
       .write_enable (write_enable || scrub_write),
-      .write_address(write_enable ? write_address : scrub_address),
-      .write_data   (write_enable ? write_code : fixed_code),
+      .write_address(write_enable || !SCRUB ? write_address : scrub_address),
+      .write_data   (write_enable || !SCRUB ? write_code : fixed_code),
       .read_enable  (read_enable || scrub_read),
-      .read_address (read_enable ? read_address : scrub_address),
+      .read_address (read_enable || !SCRUB ? read_address : scrub_address),
       .read_data    (read_code)
   );
 

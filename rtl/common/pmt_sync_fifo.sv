@@ -5,7 +5,6 @@
 module pmt_sync_fifo #(
     parameter  int WIDTH   = 32,
     parameter  int DEPTH   = 4,
-    localparam int ADDR_W  = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int COUNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic               clk,
@@ -19,41 +18,51 @@ module pmt_sync_fifo #(
     output logic [COUNT_W-1:0] count
 );
 
-  logic [WIDTH-1:0] storage[DEPTH];
-  logic [ADDR_W-1:0] write_pointer;
-  logic [ADDR_W-1:0] read_pointer;
-  logic push;
-  logic pop;
+  logic [WIDTH-1:0] storage      [DEPTH];
+  logic [DEPTH-1:0] write_select;
+  logic [DEPTH-1:0] read_select;
+  logic             push;
+  logic             pop;
 
   assign in_ready  = count != COUNT_W'(DEPTH);
   assign out_valid = count != '0;
   assign push      = in_valid && in_ready;
   assign pop       = out_valid && out_ready;
-  assign out_data  = storage[read_pointer];
 
-  function automatic logic [ADDR_W-1:0] next_pointer(input logic [ADDR_W-1:0] pointer);
-    return (pointer == ADDR_W'(DEPTH - 1)) ? '0 : pointer + 1'b1;
+  // One-hot pointers, so the read is an AND-OR of the entries rather than a
+  // mux tree on a binary pointer
+  function automatic logic [DEPTH-1:0] rotate(input logic [DEPTH-1:0] select);
+    return DEPTH'(select << 1) | DEPTH'(select >> (DEPTH - 1));
   endfunction
+
+  always_comb begin
+    out_data = '0;
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      out_data = out_data | (storage[entry] & {WIDTH{read_select[entry]}});
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (reset) begin
-      write_pointer <= '0;
-      read_pointer  <= '0;
-      count         <= '0;
+      write_select <= DEPTH'(1);
+      read_select  <= DEPTH'(1);
+      count        <= '0;
     end else begin
       if (push) begin
-        write_pointer <= next_pointer(write_pointer);
+        write_select <= rotate(write_select);
       end
       if (pop) begin
-        read_pointer <= next_pointer(read_pointer);
+        read_select <= rotate(read_select);
       end
       count <= count + COUNT_W'(push) - COUNT_W'(pop);
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (push) begin
-      storage[write_pointer] <= in_data;
+  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry
+    always_ff @(posedge clk) begin
+      if (push && write_select[entry]) begin
+        storage[entry] <= in_data;
+      end
     end
   end
 

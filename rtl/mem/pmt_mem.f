@@ -8,4 +8,5 @@ rtl/mem/pmt_mem_input_writer.sv
 rtl/mem/pmt_mem_series_writer.sv
 rtl/mem/pmt_mem_events.sv
 rtl/mem/pmt_mem_queue_ecc.sv
+rtl/mem/pmt_mem_axi.sv
 rtl/mem/pmt_mem.sv

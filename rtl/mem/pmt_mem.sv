@@ -68,32 +68,27 @@ module pmt_mem
   localparam logic [DRAM_DATA_W-1:0] WINDOW_FLAGGED_BEAT = '0;
   localparam logic [DRAM_DATA_W-1:0] WINDOW_INVALID_BEAT = {(DRAM_DATA_W / 16) {16'h003F}};
 
-  // Read data stage and top events
-  logic                         r_stage_valid;
-  logic       [  DRAM_ID_W-1:0] r_stage_id;
-  logic       [DRAM_DATA_W-1:0] r_stage_data;
-  logic       [            1:0] r_stage_resp;
-  logic                         r_stage_last;
-  logic                         r_stage_pop;
-  logic                         r_unexpected;
-  logic                         top_event_push_config;
-  logic                         top_event_in_ready;
-  logic                         top_event_push;
-  mem_event_t                   top_event;
+  // Read data stage and configuration event
+  logic                   r_stage_valid;
+  logic [  DRAM_ID_W-1:0] r_stage_id;
+  logic [DRAM_DATA_W-1:0] r_stage_data;
+  logic [            1:0] r_stage_resp;
+  logic                   r_stage_last;
+  logic                   config_event_taken;
 
   // ---------------------------------------------------------------------------
   // Configuration
   // ---------------------------------------------------------------------------
-  logic       [RING_SLOT_W-1:0] ring_blocks;
-  logic       [RING_SLOT_W-1:0] max_delay;
-  logic       [  PENDING_W-1:0] subband_lead;
-  logic                         ring_ok;
-  logic                         config_error;
-  logic                         config_error_seen;
-  logic       [           15:0] timeout_cycles;
-  logic                         delay_too_large;
-  logic                         ring_in_range;
-  logic       [  RING_SLOT_W:0] lead_full;
+  logic [RING_SLOT_W-1:0] ring_blocks;
+  logic [RING_SLOT_W-1:0] max_delay;
+  logic [  PENDING_W-1:0] subband_lead;
+  logic                   ring_ok;
+  logic                   config_error;
+  logic                   config_error_seen;
+  logic [           15:0] timeout_cycles;
+  logic                   delay_too_large;
+  logic                   ring_in_range;
+  logic [  RING_SLOT_W:0] lead_full;
 
   assign delay_too_large = {1'b0, cfg_memory.max_delay_blocks} + 9'd2 >
                            {1'b0, cfg_memory.subband_ring_blocks};
@@ -121,7 +116,7 @@ module pmt_mem
                         PENDING_W'(lead_full);
       timeout_cycles <= cfg_memory.response_timeout;
       config_error <= !ring_in_range || delay_too_large;
-      if (top_event_push_config) begin
+      if (config_event_taken) begin
         config_error_seen <= 1'b1;
       end else if (!config_error) begin
         config_error_seen <= 1'b0;
@@ -402,7 +397,8 @@ module pmt_mem
       .ERROR_CODE  (MEM_TILE_READ_ERROR),
       .FLAGGED_BEAT(TILE_FLAGGED_BEAT),
       .INVALID_BEAT(TILE_FLAGGED_BEAT),
-      .TAG_W       (TAG_W)
+      // Tile responses carry no tag, so the queue keeps a single tag bit
+      .TAG_W       (1)
   ) u_tile_port (
       .clk                (clk),
       .reset              (reset),
@@ -576,197 +572,71 @@ module pmt_mem
   );
 
   // ---------------------------------------------------------------------------
-  // Read address channel
+  // AXI channels
   // ---------------------------------------------------------------------------
-  logic ar_load;
-  logic ar_pick_window;
-  logic ar_last_window;
-
-  assign ar_load        = (!m_axi_dram_arvalid || m_axi_dram_arready) &&
-                          (tile_ar_valid || window_ar_valid);
-  assign ar_pick_window = window_ar_valid && (!tile_ar_valid || !ar_last_window);
-  assign tile_ar_take = ar_load && !ar_pick_window;
-  assign window_ar_take = ar_load && ar_pick_window;
-
-  assign m_axi_dram_arsize = AXI_SIZE_BEAT;
-  assign m_axi_dram_arburst = AXI_BURST_INCR;
-
-  always_ff @(posedge clk) begin
-    if (reset) begin
-      m_axi_dram_arvalid <= 1'b0;
-      ar_last_window     <= 1'b0;
-    end else begin
-      if (ar_load) begin
-        m_axi_dram_arvalid <= 1'b1;
-        ar_last_window     <= ar_pick_window;
-      end else if (m_axi_dram_arready) begin
-        m_axi_dram_arvalid <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ar_load) begin
-      m_axi_dram_arid   <= ar_pick_window ? AXI_ID_WINDOW : AXI_ID_TILE;
-      m_axi_dram_araddr <= ar_pick_window ? window_ar_address : tile_ar_address;
-      m_axi_dram_arlen  <= ar_pick_window ? window_ar_len : tile_ar_len;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Read data channel
-  // ---------------------------------------------------------------------------
-
-  assign r_unexpected = r_stage_valid && r_stage_id != AXI_ID_TILE && r_stage_id != AXI_ID_WINDOW;
-  assign r_stage_pop  = r_stage_valid &&
-                        ((r_stage_id == AXI_ID_TILE && tile_r_ready) ||
-                         (r_stage_id == AXI_ID_WINDOW && window_r_ready) ||
-                         (r_unexpected && top_event_in_ready && !top_event_push_config));
-  assign m_axi_dram_rready = !reset && (!r_stage_valid || r_stage_pop);
-
-  always_ff @(posedge clk) begin
-    if (reset) begin
-      r_stage_valid <= 1'b0;
-    end else if (m_axi_dram_rready) begin
-      r_stage_valid <= m_axi_dram_rvalid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (m_axi_dram_rready && m_axi_dram_rvalid) begin
-      r_stage_id   <= m_axi_dram_rid;
-      r_stage_data <= m_axi_dram_rdata;
-      r_stage_resp <= m_axi_dram_rresp;
-      r_stage_last <= m_axi_dram_rlast;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Write address and data channels
-  // ---------------------------------------------------------------------------
-  logic w_active;
-  logic w_owner;
-  logic w_finish;
-  logic aw_start;
-  logic aw_pick_series;
-  logic aw_last_series;
-
-  // A burst is granted in the cycle of the last W beat before it, so the W
-  // beats of successive bursts follow back to back
-  assign w_finish = m_axi_dram_wvalid && m_axi_dram_wready && m_axi_dram_wlast;
-
-  assign aw_start       = (!m_axi_dram_awvalid || m_axi_dram_awready) &&
-                          (!w_active || w_finish) && !fatal_error &&
-                          (burst_valid[0] || burst_valid[1]);
-  assign aw_pick_series = burst_valid[1] && (!burst_valid[0] || !aw_last_series);
-  assign burst_grant[0] = aw_start && !aw_pick_series;
-  assign burst_grant[1] = aw_start && aw_pick_series;
-
-  assign m_axi_dram_awsize = AXI_SIZE_BEAT;
-  assign m_axi_dram_awburst = AXI_BURST_INCR;
-  assign m_axi_dram_wstrb = '1;
-  assign m_axi_dram_wvalid = w_active && writer_w_valid[w_owner];
-  assign m_axi_dram_wdata = writer_w_data[w_owner];
-  assign m_axi_dram_wlast = writer_w_last[w_owner];
-  assign writer_w_ready[0] = w_active && !w_owner && m_axi_dram_wready;
-  assign writer_w_ready[1] = w_active && w_owner && m_axi_dram_wready;
-
-  always_ff @(posedge clk) begin
-    if (reset) begin
-      m_axi_dram_awvalid <= 1'b0;
-      w_active           <= 1'b0;
-      w_owner            <= 1'b0;
-      aw_last_series     <= 1'b0;
-    end else begin
-      if (aw_start) begin
-        m_axi_dram_awvalid <= 1'b1;
-        w_active           <= 1'b1;
-        w_owner            <= aw_pick_series;
-        aw_last_series     <= aw_pick_series;
-      end else begin
-        if (m_axi_dram_awready) begin
-          m_axi_dram_awvalid <= 1'b0;
-        end
-        if (w_finish) begin
-          w_active <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (aw_start) begin
-      m_axi_dram_awid   <= aw_pick_series ? AXI_ID_SERIES : AXI_ID_INPUT;
-      m_axi_dram_awaddr <= aw_pick_series ? burst_address[1] : burst_address[0];
-      m_axi_dram_awlen  <= aw_pick_series ? burst_len[1] : burst_len[0];
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Write response channel
-  // ---------------------------------------------------------------------------
-  logic b_unexpected;
-
-  assign writer_b_valid[0] = m_axi_dram_bvalid && m_axi_dram_bid == AXI_ID_INPUT;
-  assign writer_b_valid[1] = m_axi_dram_bvalid && m_axi_dram_bid == AXI_ID_SERIES;
-  assign b_unexpected      = m_axi_dram_bvalid && m_axi_dram_bid != AXI_ID_INPUT &&
-                             m_axi_dram_bid != AXI_ID_SERIES;
-
-  always_comb begin
-    if (reset) begin
-      m_axi_dram_bready = 1'b0;
-    end else if (m_axi_dram_bid == AXI_ID_INPUT) begin
-      m_axi_dram_bready = writer_b_ready[0];
-    end else if (m_axi_dram_bid == AXI_ID_SERIES) begin
-      m_axi_dram_bready = writer_b_ready[1];
-    end else begin
-      m_axi_dram_bready = top_event_in_ready && !top_event_push_config && !r_unexpected;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Events of the top: configuration and unexpected IDs
-  // ---------------------------------------------------------------------------
-
-  assign top_event_push_config = config_error && !config_error_seen && top_event_in_ready;
-
-  always_comb begin
-    top_event_push = 1'b0;
-    top_event = make_event(
-      1'b1,
-      1'b1,
-      MEM_CONFIG_ERROR,
-      '0,
-      {
-        16'd0, cfg_memory.subband_ring_blocks, cfg_memory.max_delay_blocks
-      }
-    );
-    if (top_event_push_config) begin
-      top_event_push = 1'b1;
-    end else if (r_unexpected && r_stage_pop) begin
-      top_event_push = 1'b1;
-      top_event      = make_event(1'b1, 1'b1, MEM_UNEXPECTED_RESPONSE, '0, {30'd0, r_stage_id});
-    end else if (b_unexpected && m_axi_dram_bready) begin
-      top_event_push = 1'b1;
-      top_event =
-          make_event(1'b1, 1'b1, MEM_UNEXPECTED_RESPONSE, '0, {29'd0, 1'b1, m_axi_dram_bid});
-    end
-  end
-
-  pmt_sync_fifo #(
-      .WIDTH($bits(mem_event_t)),
-      .DEPTH(2)
-  ) u_top_events (
-      .clk      (clk),
-      .reset    (reset),
-      .in_valid (top_event_push),
-      .in_ready (top_event_in_ready),
-      .in_data  (top_event),
-      .out_valid(source_valid[14]),
-      .out_ready(source_ready[14]),
-      .out_data (source_event[14]),
-      // Room is checked by in_ready
-      .count    ()
+  pmt_mem_axi u_axi (
+      .clk               (clk),
+      .reset             (reset),
+      .fatal             (fatal_error),
+      .m_axi_dram_awid   (m_axi_dram_awid),
+      .m_axi_dram_awaddr (m_axi_dram_awaddr),
+      .m_axi_dram_awlen  (m_axi_dram_awlen),
+      .m_axi_dram_awsize (m_axi_dram_awsize),
+      .m_axi_dram_awburst(m_axi_dram_awburst),
+      .m_axi_dram_awvalid(m_axi_dram_awvalid),
+      .m_axi_dram_awready(m_axi_dram_awready),
+      .m_axi_dram_wdata  (m_axi_dram_wdata),
+      .m_axi_dram_wstrb  (m_axi_dram_wstrb),
+      .m_axi_dram_wlast  (m_axi_dram_wlast),
+      .m_axi_dram_wvalid (m_axi_dram_wvalid),
+      .m_axi_dram_wready (m_axi_dram_wready),
+      .m_axi_dram_bid    (m_axi_dram_bid),
+      .m_axi_dram_bvalid (m_axi_dram_bvalid),
+      .m_axi_dram_bready (m_axi_dram_bready),
+      .m_axi_dram_arid   (m_axi_dram_arid),
+      .m_axi_dram_araddr (m_axi_dram_araddr),
+      .m_axi_dram_arlen  (m_axi_dram_arlen),
+      .m_axi_dram_arsize (m_axi_dram_arsize),
+      .m_axi_dram_arburst(m_axi_dram_arburst),
+      .m_axi_dram_arvalid(m_axi_dram_arvalid),
+      .m_axi_dram_arready(m_axi_dram_arready),
+      .m_axi_dram_rid    (m_axi_dram_rid),
+      .m_axi_dram_rdata  (m_axi_dram_rdata),
+      .m_axi_dram_rresp  (m_axi_dram_rresp),
+      .m_axi_dram_rlast  (m_axi_dram_rlast),
+      .m_axi_dram_rvalid (m_axi_dram_rvalid),
+      .m_axi_dram_rready (m_axi_dram_rready),
+      .tile_ar_valid     (tile_ar_valid),
+      .tile_ar_take      (tile_ar_take),
+      .tile_ar_address   (tile_ar_address),
+      .tile_ar_len       (tile_ar_len),
+      .window_ar_valid   (window_ar_valid),
+      .window_ar_take    (window_ar_take),
+      .window_ar_address (window_ar_address),
+      .window_ar_len     (window_ar_len),
+      .r_stage_valid     (r_stage_valid),
+      .r_stage_id        (r_stage_id),
+      .r_stage_data      (r_stage_data),
+      .r_stage_resp      (r_stage_resp),
+      .r_stage_last      (r_stage_last),
+      .tile_r_ready      (tile_r_ready),
+      .window_r_ready    (window_r_ready),
+      .burst_valid       (burst_valid),
+      .burst_grant       (burst_grant),
+      .burst_address     (burst_address),
+      .burst_len         (burst_len),
+      .writer_w_valid    (writer_w_valid),
+      .writer_w_ready    (writer_w_ready),
+      .writer_w_data     (writer_w_data),
+      .writer_w_last     (writer_w_last),
+      .writer_b_valid    (writer_b_valid),
+      .writer_b_ready    (writer_b_ready),
+      .config_pending    (config_error && !config_error_seen),
+      .config_info       ({16'd0, cfg_memory.subband_ring_blocks, cfg_memory.max_delay_blocks}),
+      .config_taken      (config_event_taken),
+      .event_valid       (source_valid[14]),
+      .event_ready       (source_ready[14]),
+      .event_data        (source_event[14])
   );
 
   pmt_mem_events #(

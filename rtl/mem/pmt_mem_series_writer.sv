@@ -415,9 +415,11 @@ module pmt_mem_series_writer
   // ---------------------------------------------------------------------------
   // Every burst that left the command queue owes its beats, which are sent on
   // W when issued and dropped otherwise.
+  // Four granules keep the encoder short enough for data straight from the port
   pmt_ecc_fifo #(
-      .WIDTH(DRAM_DATA_W),
-      .DEPTH(DATA_DEPTH)
+      .WIDTH   (DRAM_DATA_W),
+      .DEPTH   (DATA_DEPTH),
+      .GRANULES(4)
   ) u_data (
       .clk          (clk),
       .reset        (reset),

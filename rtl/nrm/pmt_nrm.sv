@@ -20,19 +20,16 @@ module pmt_nrm
 
   localparam int WORDS = NUM_CHANNELS / 8;
   localparam int WORD_W = $clog2(WORDS);
-  localparam int WORDS_PER_BLOCK = CHANNELS_PER_PACKET / 8;
   localparam int PAIRS = NUM_CHANNELS / 2;
   localparam int PAIR_W = $clog2(PAIRS);
   localparam int BEATS = NUM_CHANNELS / 32;
   localparam int BEAT_W = $clog2(BEATS);
   localparam int STATS_DEPTH = NUM_BEAMS * PAIRS;
   localparam int STATS_ADDR_W = $clog2(STATS_DEPTH);
-  localparam int FETCH_DEPTH = 8;
   localparam int SUM_W = 18;
   localparam int COUNT_W = 11;
   localparam logic [STATS_ADDR_W-1:0] LAST_ADDRESS = STATS_ADDR_W'(unsigned'(STATS_DEPTH - 1));
   localparam logic [PAIR_W-1:0] LAST_PAIR = PAIR_W'(unsigned'(PAIRS - 1));
-  localparam logic [WORD_W-1:0] LAST_WORD = WORD_W'(unsigned'(WORDS - 1));
 
   typedef logic [1:0][7:0] pair_bytes_t;
 
@@ -134,84 +131,6 @@ module pmt_nrm
   // ---------------------------------------------------------------------------
   // Pool reads
   // ---------------------------------------------------------------------------
-  // Every word gets a descriptor, and only words of present blocks are read.
-  // Descriptors bound the reads in flight, so the response FIFO never fills.
-  logic           [WORD_W:0] issue_word;
-  logic                      issue;
-  logic                      issue_present;
-  channel_block_t            issue_block;
-  logic                      descriptor_room;
-  logic                      descriptor_valid;
-  logic           [     1:0] descriptor;
-  logic                      descriptor_present;
-  logic                      descriptor_last;
-  logic                      response_valid;
-  logic           [    64:0] response;
-  logic                      pop;
-
-  assign issue_block = CHANNEL_BLOCK_W'(issue_word >> $clog2(WORDS_PER_BLOCK));
-  assign issue_present = token.has_buffer && token.present[issue_block];
-  assign issue = (state == STATE_FETCH) && !issue_word[WORD_W] && descriptor_room;
-
-  always_ff @(posedge clk) begin
-    if (reset) begin
-      issue_word <= '0;
-    end else if (accept) begin
-      issue_word <= '0;
-    end else if (issue) begin
-      issue_word <= issue_word + 1'b1;
-    end
-  end
-
-  assign slot.read_valid  = issue && issue_present;
-  assign slot.read_buffer = token.buffer;
-  assign slot.read_word   = issue_word[WORD_W-1:0];
-
-  pmt_sync_fifo #(
-      .WIDTH(2),
-      .DEPTH(FETCH_DEPTH)
-  ) u_descriptor_fifo (
-      .clk      (clk),
-      .reset    (reset),
-      .in_valid (issue),
-      .in_ready (descriptor_room),
-      .in_data  ({issue_present, issue_word[WORD_W-1:0] == LAST_WORD}),
-      .out_valid(descriptor_valid),
-      .out_ready(pop),
-      .out_data (descriptor),
-      // Room is read from in_ready
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  assign {descriptor_present, descriptor_last} = descriptor;
-
-  pmt_sync_fifo #(
-      .WIDTH(65),
-      .DEPTH(FETCH_DEPTH)
-  ) u_response_fifo (
-      .clk      (clk),
-      .reset    (reset),
-      .in_valid (slot.read_data_valid),
-      // Reads are issued only with a descriptor slot free, so a response
-      // always finds room (checked by response_never_dropped)
-      /* verilator lint_off PINCONNECTEMPTY */
-      .in_ready (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .in_data  ({slot.read_error, slot.read_data}),
-      .out_valid(response_valid),
-      .out_ready(pop && descriptor_present),
-      .out_data (response),
-      // Occupancy follows the descriptor FIFO
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  // ---------------------------------------------------------------------------
-  // Word consumer, one channel pair per cycle
-  // ---------------------------------------------------------------------------
   logic              word_loaded;
   logic [       1:0] phase;
   logic [      63:0] word_data;
@@ -219,51 +138,29 @@ module pmt_nrm
   logic              word_error;
   logic              word_last;
   logic [WORD_W-1:0] word_index;
-  logic [WORD_W-1:0] consume_word;
+  logic              response_corrected;
+  logic              response_uncorrectable;
 
-  assign pop = descriptor_valid && (!descriptor_present || response_valid) &&
-               (!word_loaded || phase == 2'd3);
-  assign consume_done = word_loaded && word_last && phase == 2'd3;
-
-  always_ff @(posedge clk) begin
-    if (reset) begin
-      word_loaded  <= 1'b0;
-      phase        <= '0;
-      consume_word <= '0;
-    end else begin
-      if (pop) begin
-        word_loaded  <= 1'b1;
-        phase        <= '0;
-        consume_word <= descriptor_last ? '0 : consume_word + 1'b1;
-      end else if (word_loaded) begin
-        phase       <= phase + 1'b1;
-        word_loaded <= phase != 2'd3;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pop) begin
-      word_data    <= descriptor_present ? response[63:0] : '0;
-      word_present <= descriptor_present;
-      word_error   <= descriptor_present && response[64];
-      word_last    <= descriptor_last;
-      word_index   <= consume_word;
-    end
-  end
-
-  // Buffer return once its last read has been answered
-  always_ff @(posedge clk) begin
-    if (reset) begin
-      slot.free_valid <= 1'b0;
-    end else begin
-      slot.free_valid <= pop && descriptor_last && token.has_buffer;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    slot.free_buffer <= token.buffer;
-  end
+  pmt_nrm_fetch u_fetch (
+      .clk                   (clk),
+      .reset                 (reset),
+      .start                 (accept),
+      .active                (state == STATE_FETCH),
+      .has_buffer            (token.has_buffer),
+      .present               (token.present),
+      .buffer                (token.buffer),
+      .slot                  (slot),
+      .word_loaded           (word_loaded),
+      .phase                 (phase),
+      .word_data             (word_data),
+      .word_present          (word_present),
+      .word_error            (word_error),
+      .word_last             (word_last),
+      .word_index            (word_index),
+      .done                  (consume_done),
+      .response_corrected    (response_corrected),
+      .response_uncorrectable(response_uncorrectable)
+  );
 
   // ---------------------------------------------------------------------------
   // Channel pair register
@@ -667,13 +564,18 @@ module pmt_nrm
   // ---------------------------------------------------------------------------
   // ECC reports
   // ---------------------------------------------------------------------------
-  logic [3:0] ecc_fixes;
-  logic [3:0] ecc_losses;
+  logic [4:0] ecc_fixes;
+  logic [4:0] ecc_losses;
 
   assign ecc_fixes = {
-    stats_scrub_corrected, stats_read_corrected, buffer_scrub_corrected, buffer_read_corrected
+    response_corrected,
+    stats_scrub_corrected,
+    stats_read_corrected,
+    buffer_scrub_corrected,
+    buffer_read_corrected
   };
   assign ecc_losses = {
+    response_uncorrectable,
     stats_scrub_uncorrectable,
     stats_ecc_event,
     buffer_scrub_uncorrectable,
@@ -681,7 +583,7 @@ module pmt_nrm
   };
 
   pmt_scrub_report #(
-      .SOURCES(4)
+      .SOURCES(5)
   ) u_scrub_report (
       .clk             (clk),
       .reset           (reset),

@@ -802,8 +802,8 @@ module tb_mem;
                      spectra_sent, stage1_blocks, tile_requests, window_requests);
             $display(
                 "input state %0d series state %0d w_active %0b awvalid %0b wvalid %0b stage1 expect %0d window expect %0d",
-                u_dut.u_input_writer.state, u_dut.u_series_writer.state, u_dut.w_active, awvalid,
-                wvalid, tile_expect.size(), window_expect.size());
+                u_dut.u_input_writer.state, u_dut.u_series_writer.state, u_dut.u_axi.w_active,
+                awvalid, wvalid, tile_expect.size(), window_expect.size());
             $display("fatal %0b, timeouts %0d %0d %0d %0d, late %0d %0d %0d %0d", fatal_error,
                      counts[14], counts[15], counts[16], counts[17], counts[18], counts[19],
                      counts[20], counts[21]);

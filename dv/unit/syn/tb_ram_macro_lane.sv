@@ -7,6 +7,7 @@ module tb_ram_macro_lane #(
     parameter int DEPTH = 64,
     parameter bit ONE_PORT = 1'b0,
     parameter bit EXPECT_MACRO = 1'b1,
+    parameter int MACRO_MIN_BITS = 4096,
     parameter int CYCLES = 20000,
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
@@ -63,8 +64,9 @@ module tb_ram_macro_lane #(
     end
   end else begin : g_1r1w
     pmt_ram_1r1w #(
-        .WIDTH(WIDTH),
-        .DEPTH(DEPTH)
+        .WIDTH         (WIDTH),
+        .DEPTH         (DEPTH),
+        .MACRO_MIN_BITS(MACRO_MIN_BITS)
     ) u_ram (
         .clk          (clk),
         .write_enable (write_enable),

@@ -4,7 +4,7 @@
 
 module tb_ram_macros;
 
-  localparam int LANES = 10;
+  localparam int LANES = 11;
   localparam int WATCHDOG_CYCLES = 100000;
 
   logic clk = 1'b0;
@@ -118,6 +118,18 @@ module tb_ram_macros;
       .done(done[9]),
       .errors(errors[9]),
       .checks(checks[9])
+  );
+
+  // 1R1W below the macro size, placed on macros at the instance's request
+  tb_ram_macro_lane #(
+      .WIDTH(55),
+      .DEPTH(32),
+      .MACRO_MIN_BITS(0)
+  ) u_lane_10 (
+      .clk(clk),
+      .done(done[10]),
+      .errors(errors[10]),
+      .checks(checks[10])
   );
 
   // ---------------------------------------------------------------------------
