@@ -109,12 +109,13 @@ bind pmt_ecc_ram_wide pmt_ecc_ram_checker #(
     .scrub_write  (scrub_write)
 );
 
+// An entry marked with a double-bit error leaves the order check
 bind pmt_ecc_fifo pmt_sync_fifo_checker #(
     .WIDTH(WIDTH),
     .DEPTH(DEPTH)
 ) u_checker (
     .clk      (clk),
-    .reset    (reset),
+    .reset    (reset || (out_valid && out_error)),
     .in_valid (in_valid),
     .in_ready (in_ready),
     .in_data  (in_data),

@@ -26,3 +26,9 @@ UNIT_TESTS += common_scrub_report
 
 common_scrub_report_TOP   := tb_scrub_report
 common_scrub_report_FILES := dv/unit/common/tb_scrub_report.sv
+
+# Queue wrapper on a SECDED RAM, compared with a FIFO in flops
+UNIT_TESTS += common_ecc_fifo
+
+common_ecc_fifo_TOP   := tb_ecc_fifo
+common_ecc_fifo_FILES := dv/unit/common/tb_ecc_fifo.sv
