@@ -43,7 +43,7 @@ as in the chip constraints.
 ============
 
 Synthesis maps onto the ASAP7 RVT cells at the slow corner, leaves the RAM wrappers (pmt_ram_1r1w,
-pmt_ram_sp) as black boxes timed as registered macros, and buffers the netlist with OpenROAD
+pmt_ram_sp) that the layout places on macros as black boxes timed as registered macros, and buffers the netlist with OpenROAD
 ``repair_design`` to a fanout of 20 before timing. Because no wire is timed, every path must keep 15 % of its
 period as slack (375 ps at 400 MHz). The targets are listed in the next table.
 

@@ -41,7 +41,7 @@ dont_use="-dont_use ${dont_use_cells// / -dont_use }"
 # Elaboration
 # -----------------------------------------------------------------------------
 # The top module's connections and every array are recorded. synth_split.py
-# turns the RAM wrappers over 4,096 bits into black boxes.
+# turns the RAM wrappers that the layout places on macros into black boxes.
 cat > "$out/elaborate.ys" <<YS
 read_slang -f $out/design.f --top $top --allow-toplevel-iface-ports --keep-hierarchy -j $jobs
 hierarchy -check -top $top
