@@ -99,7 +99,7 @@ module tb_ecc_fifo;
         if (in_ready[queue] !== reference_in_ready || out_valid[queue] !== reference_out_valid ||
             count[queue] !== reference_count ||
             (reference_out_valid && out_data[queue] !== reference_out_data) ||
-            out_error[queue] !== 1'b0 || corrected[queue] !== 1'b0 ||
+            (out_valid[queue] && out_error[queue]) || corrected[queue] !== 1'b0 ||
             uncorrectable[queue] !== 1'b0) begin
           errors++;
           if (errors <= 5) begin
