@@ -108,3 +108,19 @@ bind pmt_ecc_ram_wide pmt_ecc_ram_checker #(
     .scrub_read   (scrub_read),
     .scrub_write  (scrub_write)
 );
+
+// An entry marked with a double-bit error leaves the order check
+bind pmt_ecc_fifo pmt_sync_fifo_checker #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_checker (
+    .clk      (clk),
+    .reset    (reset || (out_valid && out_error)),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .in_data  (in_data),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_data (out_data),
+    .count    (count)
+);
