@@ -700,9 +700,6 @@ top_bank_busy_stop_PRE   := $(TB_CASES) dv/tests/cases/top_bank_busy_stop/case.j
 top_bank_busy_stop_ARGS  := +test=stream +case=$(call TB_DIR,top_bank_busy_stop) +truncated_count=0 +seed=73 \
                             +lpddr5_seed=73 +lpddr5_stall=20
 
-# Known issue: STATUS.BANK_BUSY is released only by a retired beam-block of the
-# committed bank, so it never clears while the stream is stopped
-KNOWN_ISSUES += top_bank_busy_stop
 
 # Plan and delay loads of bank 1 that fail their seal, so blocks 0 to 4 run
 # without tables, an illegal ring geometry before the first spectrum, two
