@@ -164,7 +164,6 @@ top_no_coincidence_PRE    := $(TB_CASES) dv/tests/cases/top_pulses/case.json $(c
 top_no_coincidence_ARGS   := +test=stream +case=$(call TB_DIR,top_no_coincidence) +truncated_count=0 +seed=21 \
                   +lpddr5_seed=21 +lpddr5_stall=20
 
-
 # -----------------------------------------------------------------------------
 # Coincidence veto and trigger messages
 # -----------------------------------------------------------------------------
@@ -598,7 +597,6 @@ top_ecc_window_storm_ARGS  := +test=stream +case=$(call TB_DIR,top_ecc_window_st
                               +seed=56 +lpddr5_seed=56 +lpddr5_stall=20 +ring_drops=1 \
                               +window_fault=$(call TB_DIR,top_ecc_window_storm)/window_fault.txt
 
-
 # Sequence wrap inside a 40-spectrum loss burst on beam 1 and a 12-spectrum burst on
 # every beam
 top_wrap_burst_TOP   := $(TB_TOP)
@@ -699,7 +697,6 @@ top_bank_busy_stop_SIZE  := reduced
 top_bank_busy_stop_PRE   := $(TB_CASES) dv/tests/cases/top_bank_busy_stop/case.json $(call TB_DIR,top_bank_busy_stop)
 top_bank_busy_stop_ARGS  := +test=stream +case=$(call TB_DIR,top_bank_busy_stop) +truncated_count=0 +seed=73 \
                             +lpddr5_seed=73 +lpddr5_stall=20
-
 
 # Plan and delay loads of bank 1 that fail their seal, so blocks 0 to 4 run
 # without tables, an illegal ring geometry before the first spectrum, two
