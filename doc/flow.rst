@@ -74,7 +74,9 @@ between units that is registered on neither side, or a missing report section.
 syn/config.mk and syn/unit.sdc. PNR_UNITS picks the units (all by default, smallest first) and PNR_TARGETS
 the flow stages (``synth floorplan`` for a quick check). RAM wrappers over 4,096 bits are tiled onto the
 platform's fakeram7 (one port) and fakeregfile (one read and one write port) macros, whose simulation
-models are in rtl/common/macros. Setup and hold are checked at the WC and BC corners.
+models are in rtl/common/macros. A smaller 1R1W wrapper is tiled onto fakeregfile macros as well when its
+instance sets MACRO_MIN_BITS below its size, and synthesis then leaves it as a black box too. Setup and
+hold are checked at the WC and BC corners.
 
 A unit passes when every net is routed, the router reports no DRC violation, and neither corner has negative
 setup or hold slack. syn/pnr_check.sh prints, for each unit, the cells, area, utilization, power, DRC count

@@ -26,7 +26,8 @@ export SYNTH_SLANG_ARGS   = --allow-toplevel-iface-ports
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE    :=
 
-# Every RAM wrapper over 4,096 bits is tiled onto macros. Three larger arrays
+# Every RAM wrapper over 4,096 bits is tiled onto macros, and so is a smaller
+# one whose instance lowers MACRO_MIN_BITS (the queues of pmt_mem). Three larger arrays
 # remain in logic at this size: the 2,048 x 25 zero-DM reciprocal ROM of
 # pmt_nrm, the two-entry accumulator bank of pmt_sb2 and the beat FIFO of the
 # pmt_sb1 writer. The flow's memory limit is raised so that they map to cells,

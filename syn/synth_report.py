@@ -111,8 +111,8 @@ def main():
     lines.append(f"Synthesis of {top}, {size} size, Yosys with ASAP7 RVT cells at the slow corner.")
     lines.append("Cells from the SIMPLE, INVBUF, AO, OA and SEQ Liberty groups, without the x1p and xp drive")
     lines.append("strengths, scan flops and clock gates. RAM wrappers (pmt_ram_1r1w, pmt_ram_sp) over 4,096")
-    lines.append("bits are black boxes and are not counted as cells. Smaller ones are mapped to flops, as in")
-    lines.append("the layout.")
+    lines.append("bits, or over the smaller size that an instance sets, are black boxes and are not counted as")
+    lines.append("cells. Smaller ones are mapped to flops, as in the layout.")
 
     # Cells and flops by unit
     section(SECTIONS[0])
@@ -166,7 +166,10 @@ def main():
             path = module.split("$", 1)[1] if "$" in module else module
             count = 1
             kind = module.split("$", 1)[0]
-            if kind in ("pmt_ram_1r1w", "pmt_ram_sp") and width * depth > MACRO_MIN_BITS:
+            # An instance may lower the size from which its array goes on macros
+            min_bits = cell.get("attributes", {}).get("pmt_macro_min_bits", MACRO_MIN_BITS)
+            min_bits = int(min_bits, 2) if isinstance(min_bits, str) else int(min_bits)
+            if kind in ("pmt_ram_1r1w", "pmt_ram_sp") and width * depth > min_bits:
                 rams.append((path, kind, width, depth, count))
             else:
                 memid = cell["parameters"].get("MEMID", "?").lstrip("\\")
@@ -210,7 +213,7 @@ def main():
         lines.append(f"{label:<24}{bits / 1e6:>16.3f}{budget / 1e6:>12.3f}{bits / budget:>8.2f}")
 
     section(SECTIONS[5])
-    lines.append("Arrays over 4,096 bits with PMT_USE_MACROS. 1R1W arrays use fakeregfile tiles (the")
+    lines.append("Arrays on macros with PMT_USE_MACROS. 1R1W arrays use fakeregfile tiles (the")
     lines.append("wrapper's rule); the fakeram7 column shows the one-port tiling a 1R1W array cannot use")
     lines.append("without read/write conflicts, for comparison. Areas in um2 from the Liberty files.")
     lines.append(f"{'shape (depth x width)':<22}{'count':>6}  {'macro used':<20}{'tiles':>8}{'area':>12}"
@@ -218,8 +221,7 @@ def main():
     shapes = defaultdict(int)
     kinds = {}
     for path, kind, width, depth, count in rams:
-        if width * depth > MACRO_MIN_BITS:
-            shapes[(depth, width, kind)] += count
+        shapes[(depth, width, kind)] += count
     sums = [0, 0.0, 0, 0.0]
     for (depth, width, kind), count in sorted(shapes.items()):
         used = tiling(width, depth, REGFILES if kind == "pmt_ram_1r1w" else ONE_PORT)

@@ -5,7 +5,9 @@
 """Usage: synth_split.py DESIGN.il JOBS OUTPUT_PREFIX
 
 The elaborated design has one module per instance. RAM wrappers over
-MACRO_MIN_BITS become black boxes, and smaller ones are mapped to flops.
+MACRO_MIN_BITS, or over the size that the instance sets in the
+pmt_macro_min_bits attribute of its array, become black boxes, and smaller
+ones are mapped to flops.
 Modules that are identical apart from source locations and instance names
 are mapped once, and
 OUTPUT_PREFIXalias.json names the module mapped in place of each one, and
@@ -30,6 +32,7 @@ AUTO_INDEX = re.compile(r"\$(\d+)(?!\d)")
 PORT_FIELDS = re.compile(r"^  wire (?:width (\d+) )?(input|output) \d+ \\(\S+)$")
 
 MEM_PARAMETER = re.compile(r"^    parameter \\(WIDTH|SIZE) (\d+)$")
+MIN_BITS_ATTRIBUTE = re.compile(r"^  attribute \\pmt_macro_min_bits (\d+)$")
 
 # Arrays up to this size stay in flops in the layout
 MACRO_MIN_BITS = 4096
@@ -49,6 +52,14 @@ def array_bits(body):
             else:
                 depth = int(match.group(2))
     return width * depth
+
+
+def macro_min_bits(body):
+    for line in body:
+        match = MIN_BITS_ATTRIBUTE.match(line)
+        if match:
+            return int(match.group(1))
+    return MACRO_MIN_BITS
 
 
 def read_modules(path):
@@ -83,7 +94,8 @@ def main():
     # RAM wrappers that the layout places on macros become black boxes, and
     # the smaller ones are mapped to flops as in the layout
     for name, body in list(modules.items()):
-        if name.lstrip("\\").startswith(("pmt_ram_1r1w", "pmt_ram_sp")) and array_bits(body) > MACRO_MIN_BITS:
+        if name.lstrip("\\").startswith(("pmt_ram_1r1w", "pmt_ram_sp")) and \
+                array_bits(body) > macro_min_bits(body):
             modules[name] = ["attribute \\blackbox 1\n"] + [l for l in body if l.startswith("module ")] + \
                 [l for l in body if PORT.match(l)] + ["end\n"]
             blackbox.add(name)

@@ -5,6 +5,13 @@ accumulators. This section gives the word layout of each memory, when its
 words are read, and what a double-bit error in one word damages, so that an
 error placed in one word of one beam has a known effect.
 
+Every RAM sits behind a wrapper (pmt_ram_1r1w with one read and one write
+port, pmt_ram_sp with one port). Read data appears in the cycle after the read
+and holds until the next read. A read of the word being written in the same
+cycle returns the old word. An array over 4,096 bits is tiled onto the
+platform macros in the layout, and so is a smaller 1R1W array whose instance
+sets MACRO_MIN_BITS below its size. The queues of pmt_mem set it to 0.
+
 1. Protection
 -------------
 

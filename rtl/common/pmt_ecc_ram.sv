@@ -3,9 +3,10 @@
 // =============================================================================
 
 module pmt_ecc_ram #(
-    parameter  int DATA_W = 64,
-    parameter  int DEPTH  = 64,
-    localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int DATA_W         = 64,
+    parameter  int DEPTH          = 64,
+    parameter  int MACRO_MIN_BITS = 4096,
+    localparam int ADDR_W         = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
     input  logic              reset,
@@ -111,8 +112,9 @@ module pmt_ecc_ram #(
   );
 
   pmt_ram_1r1w #(
-      .WIDTH(CODE_W),
-      .DEPTH(DEPTH)
+      .WIDTH         (CODE_W),
+      .DEPTH         (DEPTH),
+      .MACRO_MIN_BITS(MACRO_MIN_BITS)
   ) u_ram (
       .clk          (clk),
       .write_enable (write_enable || scrub_write),

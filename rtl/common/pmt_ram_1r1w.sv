@@ -2,10 +2,14 @@
 // pmt_ram_1r1w.sv : one-read one-write RAM wrapper
 // =============================================================================
 
+// An instance sets MACRO_MIN_BITS to 0 to place even a small array on
+// register-file macros. The attribute on the array tells synthesis which
+// arrays the layout places on macros.
 module pmt_ram_1r1w #(
-    parameter  int WIDTH  = 32,
-    parameter  int DEPTH  = 64,
-    localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int WIDTH          = 32,
+    parameter  int DEPTH          = 64,
+    parameter  int MACRO_MIN_BITS = 4096,
+    localparam int ADDR_W         = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
     input  logic              write_enable,
@@ -19,7 +23,7 @@ module pmt_ram_1r1w #(
 `ifndef PMT_USE_MACROS
 
   // Behavioural array; a read of the address being written returns the old word
-  logic [WIDTH-1:0] storage[DEPTH];
+  (* pmt_macro_min_bits = MACRO_MIN_BITS *) logic [WIDTH-1:0] storage[DEPTH];
 
   always_ff @(posedge clk) begin
     if (write_enable) begin
@@ -31,9 +35,6 @@ module pmt_ram_1r1w #(
   end
 
 `else
-
-  // Arrays up to this size stay in flops, as the layout flow requires
-  localparam int MACRO_MIN_BITS = 4096;
 
   // ---------------------------------------------------------------------------
   // Register-file macro choice
@@ -67,7 +68,7 @@ module pmt_ram_1r1w #(
   endfunction
 
   if (WIDTH * DEPTH <= MACRO_MIN_BITS) begin : g_behavioural
-    logic [WIDTH-1:0] storage[DEPTH];
+    (* pmt_macro_min_bits = MACRO_MIN_BITS *) logic [WIDTH-1:0] storage[DEPTH];
 
     always_ff @(posedge clk) begin
       if (write_enable) begin

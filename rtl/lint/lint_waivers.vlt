@@ -14,3 +14,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/pmt_top.sv" -match "*m_axis_trigger_
 
 // The occupancy bound is constant when a FIFO depth is one below a power of two
 lint_off -rule CMPCONST -file "*rtl/checkers/pmt_sync_fifo_checker.sv"
+
+// Without the macros the behavioural array reads its macro size only in an
+// attribute, which synthesis uses to find the arrays placed on macros
+lint_off -rule UNUSEDPARAM -file "*rtl/common/pmt_ram_1r1w.sv" -match "*MACRO_MIN_BITS*"
