@@ -43,6 +43,20 @@ would add a cycle to the lookup and the walk, so the table stays in flops.
 Only the buffer numbers could move to a pair of 512 x 10 register files, one
 per read port, at the cost of that cycle.
 
+The per-beam state of the window, the time base and the emitter (head, walk,
+mode, rejoin sequence, reach, outside record, next sequence to send) is
+compared for every beam in every cycle, so it stays in flops as well. The
+time of the last accepted packet is read for one beam per cycle, but a
+resynchronization writes it for every beam at once, which a RAM port cannot
+do.
+
+The data queue and the queue copy are RAMs with one read and one write port.
+Their instances set MACRO_MIN_BITS to 0, so both are placed on register-file
+macros at every size, although at the reduced size each array is smaller
+than the 4,096 bits from which a wrapper otherwise uses a macro. In flops
+their read multiplexers and write enables would take more than a third of
+the unit's cells.
+
 All sequence numbers are compared in serial arithmetic on 32 bits: a is after
 b when (a - b) mod 2^32 lies in 1 to 2^31 - 1. Sequence wrap is therefore
 ordinary.

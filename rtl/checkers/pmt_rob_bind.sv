@@ -13,12 +13,12 @@ bind pmt_rob pmt_rob_checker u_rob_checker (
     .slot_token(slot.token),
     .queue_push(queue_push),
     .queue_full(queue_count == COUNT_W'(unsigned'(POOL_BUFFERS))),
-    .log_overfull(log_fill > 3'd4),
-    .log_drop(log_in_valid && !log_in_ready),
-    .log_drop_allowed(free_reject || lost_take),
-    .decide_drop_overwrite(decide_log_valid && decide_log_pending && !decide_log_take
-                           && decide_drop_pending && !count_grant[0]),
-    .backlog_full(free_error_backlog == '1 || free_drop_backlog == '1),
+    .log_overfull(u_events.log_fill > 3'd4),
+    .log_drop(u_events.log_in_valid && !u_events.log_in_ready),
+    .log_drop_allowed(free_reject || u_events.lost_take),
+    .decide_drop_overwrite(decide_log_valid && u_events.decide_log_pending && !u_events.decide_log_take
+                           && u_events.decide_drop_pending && !u_events.count_grant[0]),
+    .backlog_full(u_events.free_error_backlog == '1 || u_events.free_drop_backlog == '1),
     .place_valid(u_window.place_valid),
     .finish(u_window.finish),
     .decide_place(u_window.decided == u_window.DECIDE_PLACE),

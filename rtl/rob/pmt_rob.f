@@ -7,4 +7,5 @@ rtl/rob/pmt_rob_scan.sv
 rtl/rob/pmt_rob_window.sv
 rtl/rob/pmt_rob_emit.sv
 rtl/rob/pmt_rob_owner.sv
+rtl/rob/pmt_rob_events.sv
 rtl/rob/pmt_rob.sv

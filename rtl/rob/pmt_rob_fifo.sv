@@ -3,9 +3,10 @@
 // =============================================================================
 
 module pmt_rob_fifo #(
-    parameter  int WIDTH   = 16,
-    parameter  int DEPTH   = 64,
-    localparam int COUNT_W = $clog2(DEPTH + 1)
+    parameter  int WIDTH          = 16,
+    parameter  int DEPTH          = 64,
+    parameter  int MACRO_MIN_BITS = 4096,
+    localparam int COUNT_W        = $clog2(DEPTH + 1)
 ) (
     input  logic               clk,
     input  logic               reset,
@@ -123,8 +124,9 @@ module pmt_rob_fifo #(
   assign error     = read_pending && ram_uncorrectable;
 
   pmt_ecc_ram #(
-      .DATA_W(WIDTH),
-      .DEPTH (DEPTH)
+      .DATA_W        (WIDTH),
+      .DEPTH         (DEPTH),
+      .MACRO_MIN_BITS(MACRO_MIN_BITS)
   ) u_ram (
       .clk                (clk),
       .reset              (reset),
