@@ -294,6 +294,13 @@ own parent still gets the parent's chain number. When all 16
 slots are OPEN the table is full: the event is dropped, it is counted, and the beam's table-full
 mark is set (section 4.4). A dropped event still produces its event mark.
 
+The slots of the loaded beam are held in flops, and the event is compared with every slot in the
+same cycle, so one result is clustered per cycle. Each slot also compares the event's start and
+peak time with its own start and end. The joined cluster is then formed once, from the slot that
+the event joins, through the one read port of the table. While no event is being clustered, the
+same port reads the slot being saved, the slot being ranked for the release order and the slot
+being released.
+
 4.3 Closing and release order
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

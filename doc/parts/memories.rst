@@ -10,7 +10,8 @@ port, pmt_ram_sp with one port). Read data appears in the cycle after the read
 and holds until the next read. A read of the word being written in the same
 cycle returns the old word. An array over 4,096 bits is tiled onto the
 platform macros in the layout, and so is a smaller 1R1W array whose instance
-sets MACRO_MIN_BITS below its size. The queues of pmt_mem set it to 0.
+sets MACRO_MIN_BITS below its size. The queues of pmt_mem and the queue and
+queue copy of pmt_rob set it to 0.
 
 1. Protection
 -------------
@@ -246,7 +247,7 @@ window parameters   u_sb2.u_sum.u_params.u_ram.storage
 delay table         u_sb2.u_table.u_first.g_copy[c].u_copy.u_ram.storage and u_second
 history             u_box.u_history.u_history_ram.u_ram.storage
 box statistics      u_box.u_history.u_statistics_ram.u_ram.storage
-cluster table       u_cnd.u_table_ram.u_ram.storage
+cluster table       u_cnd.u_save.u_table_ram.u_ram.storage
 coincidence map     g_coincidence.u_coi.u_map.u_ram.u_ram.storage
 record queue        g_coincidence.u_coi.u_decide.u_hold_ram.u_ram.storage
 beam-block queue    g_coincidence.u_coi.u_decide.u_group_queue.u_ram.u_ram.storage

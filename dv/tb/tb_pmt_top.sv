@@ -442,9 +442,9 @@ module tb_pmt_top #(
       end
       "cnd_table": begin
         if (env.inject_word < 0) begin
-          `PMT_TB_FLIP(dut.u_cnd.u_table_ram.u_ram.storage)
+          `PMT_TB_FLIP(dut.u_cnd.u_save.u_table_ram.u_ram.storage)
         end else begin
-          `PMT_TB_FLIP_WORD(dut.u_cnd.u_table_ram.u_ram.storage, env.inject_word)
+          `PMT_TB_FLIP_WORD(dut.u_cnd.u_save.u_table_ram.u_ram.storage, env.inject_word)
         end
       end
       "sb2_counters": begin

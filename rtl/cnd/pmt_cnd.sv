@@ -23,7 +23,6 @@ module pmt_cnd
 );
 
   localparam int INDEX_W = $clog2(OPEN_CLUSTERS);
-  localparam int TABLE_DEPTH = NUM_BEAMS * OPEN_CLUSTERS;
   localparam int OUTPUT_DEPTH = 4;
   localparam int LOG_DEPTH = 4;
   localparam int LOG_COUNT_W = $clog2(LOG_DEPTH + 1);
@@ -114,8 +113,6 @@ module pmt_cnd
   logic                       table_loaded;
   beam_t                      table_beam;
   logic                       table_valid    [    NUM_BEAMS];
-  logic                       table_full_mark[    NUM_BEAMS];
-  logic   [             15:0] record_sequence[    NUM_BEAMS];
   logic                       flush;
   block_t                     close_block;
   logic                       close_bank;
@@ -190,15 +187,19 @@ module pmt_cnd
   // ---------------------------------------------------------------------------
   // Cluster table
   // ---------------------------------------------------------------------------
-  cluster_t slots              [OPEN_CLUSTERS];
-  logic     event_opened;
-  logic     event_continuation;
-  logic     event_dropped;
-  logic     table_load;
-  cluster_t table_load_value;
-  logic     free_closed;
-  logic     close_slots;
-  logic     free_all;
+  cluster_t                     slots              [OPEN_CLUSTERS];
+  cluster_t                     selected;
+  logic     [OPEN_CLUSTERS-1:0] read_select;
+  logic     [OPEN_CLUSTERS-1:0] pivot_select;
+  chain_t                       release_chain;
+  logic                         event_opened;
+  logic                         event_continuation;
+  logic                         event_dropped;
+  logic                         table_load;
+  cluster_t                     table_load_value;
+  logic                         free_closed;
+  logic                         close_slots;
+  logic                         free_all;
 
   pmt_cnd_table u_table (
       .clk               (clk),
@@ -216,114 +217,61 @@ module pmt_cnd
       .close_mask        (closing),
       .free_all          (free_all),
       .release_select    (emit ? emit_select : '0),
-      .release_chain     (record_sequence[table_beam]),
+      .release_chain     (release_chain),
+      .read_select       (read_select),
+      .selected          (selected),
       .slots             (slots)
   );
 
   pmt_cnd_order u_order (
-      .clk    (clk),
-      .reset  (reset),
-      .start  (order_start),
-      .closing(closing),
-      .slots  (slots),
-      .done   (order_done),
-      .rank   (rank)
+      .clk         (clk),
+      .reset       (reset),
+      .start       (order_start),
+      .closing     (closing),
+      .slots       (slots),
+      .pivot_select(pivot_select),
+      .pivot_seq   (selected.peak_seq),
+      .pivot_trial (selected.peak_trial),
+      .done        (order_done),
+      .rank        (rank)
   );
+
+  // One reader of the slots per state: the save, the rank pivot or the release
+  always_comb begin
+    read_select = pivot_select;
+    if (state == STATE_SWAP && !swap_index[INDEX_W]) begin
+      read_select = OPEN_CLUSTERS'(1) << swap_index[INDEX_W-1:0];
+    end else if (state == STATE_EMIT) begin
+      read_select = emit_select;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Saved tables, one word per slot
   // ---------------------------------------------------------------------------
-  logic     save_write;
-  logic     restore_read;
-  cluster_t restore_data;
-  logic     restore_corrected;
-  logic     restore_uncorrectable;
-  logic     scrub_corrected;
-  logic     scrub_uncorrectable;
-  logic     restore_pending;
+  logic restore_pending;
 
-  assign save_write   = state == STATE_SWAP && swap_save && !swap_index[INDEX_W];
-  assign restore_read = state == STATE_SWAP && swap_restore && !swap_index[INDEX_W];
-
-  // The saved word is registered ahead of the SECDED encoder to keep the slot
-  // select and the encoder in separate cycles. The write lands one cycle after
-  // the read of the same address, which returns the old word either way.
-  logic                                 save_pending;
-  logic     [$bits(beam_t)+INDEX_W-1:0] save_address;
-  cluster_t                             save_word;
-
-  always_ff @(posedge clk) begin
-    if (reset) begin
-      save_pending <= 1'b0;
-    end else begin
-      save_pending <= save_write;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    save_address <= {table_beam, swap_index[INDEX_W-1:0]};
-    save_word    <= slots[swap_index[INDEX_W-1:0]];
-  end
-
-  // Clear after reset; no result is taken before it ends
-  logic [$clog2(TABLE_DEPTH)-1:0] clear_address;
-
-  always_ff @(posedge clk) begin
-    if (reset) begin
-      clearing      <= 1'b1;
-      clear_address <= '0;
-    end else if (clearing) begin
-      clear_address <= clear_address + 1'b1;
-      if (clear_address == '1) begin
-        clearing <= 1'b0;
-      end
-    end
-  end
-
-  assign cleared = !clearing;
-
-  pmt_ecc_ram #(
-      .DATA_W($bits(cluster_t)),
-      .DEPTH (TABLE_DEPTH)
-  ) u_table_ram (
-      .clk                (clk),
-      .reset              (reset),
-      .write_enable       (save_pending || clearing),
-      .write_address      (clearing ? clear_address : save_address),
-      .write_data         (clearing ? '0 : save_word),
-      .read_enable        (restore_read),
-      .read_address       ({swap_beam, swap_index[INDEX_W-1:0]}),
-      .read_data          (restore_data),
-      .read_corrected     (restore_corrected),
-      .read_uncorrectable (restore_uncorrectable),
-      .scrub_tick         (scrub.tick),
-      .scrub_corrected    (scrub_corrected),
-      .scrub_uncorrectable(scrub_uncorrectable)
-  );
-
-  // Restored slot, or a free slot for a beam never saved or a lost word
   assign restore_pending = state == STATE_SWAP && swap_index != '0;
   assign table_load      = restore_pending;
-  always_comb begin
-    table_load_value = restore_data;
-    if (!swap_restore || restore_uncorrectable) begin
-      table_load_value       = '0;
-      table_load_value.state = CLUSTER_FREE;
-    end
-  end
 
-  always_ff @(posedge clk) begin
-    if (reset) begin
-      scrub.corrected     <= '0;
-      scrub.uncorrectable <= '0;
-    end else begin
-      scrub.corrected <= SCRUB_COUNT_W'(restore_corrected) + SCRUB_COUNT_W'(scrub_corrected);
-      scrub.uncorrectable <= SCRUB_COUNT_W'(restore_uncorrectable) +
-          SCRUB_COUNT_W'(scrub_uncorrectable);
-    end
-  end
+  pmt_cnd_save u_save (
+      .clk            (clk),
+      .reset          (reset),
+      .save_write     (state == STATE_SWAP && swap_save && !swap_index[INDEX_W]),
+      .save_beam      (table_beam),
+      .save_word      (selected),
+      .restore_read   (state == STATE_SWAP && swap_restore && !swap_index[INDEX_W]),
+      .restore_beam   (swap_beam),
+      .restore_pending(restore_pending),
+      .restore_kept   (swap_restore),
+      .slot_index     (swap_index[INDEX_W-1:0]),
+      .load_value     (table_load_value),
+      .slot_lost      (slot_lost),
+      .clearing       (clearing),
+      .scrub          (scrub)
+  );
 
-  assign slot_lost = restore_pending && swap_restore && restore_uncorrectable;
+  assign cleared = !clearing;
 
   always_comb begin
     lost_mask_next = lost_mask;
@@ -470,111 +418,55 @@ module pmt_cnd
   // ---------------------------------------------------------------------------
   // Record and offer of the closing slot with the current rank
   // ---------------------------------------------------------------------------
-  cluster_t                                    emit_slot;
-  record_t                                     record_entry;
-  trigger_offer_t                              offer_entry;
-  logic                                        triggered;
-  logic                                        record_room;
-  logic                                        offer_room;
-  logic           [$clog2(OUTPUT_DEPTH+1)-1:0] record_count;
-  chain_t                                      record_chain;
-  logic           [$clog2(OUTPUT_DEPTH+1)-1:0] offer_count;
+  cluster_t                              emit_slot;
+  logic                                  record_room;
+  logic                                  offer_room;
+  logic     [$clog2(OUTPUT_DEPTH+1)-1:0] record_count;
+  logic     [$clog2(OUTPUT_DEPTH+1)-1:0] offer_count;
 
   always_comb begin
-    emit_slot = '0;
     for (int i = 0; i < OPEN_CLUSTERS; i++) begin
       emit_select[i] = closing[i] && rank[i] == emit_rank[INDEX_W-1:0];
-      if (emit_select[i]) begin
-        emit_slot = emit_slot | slots[i];
-      end
     end
   end
 
-  assign triggered = emit_slot.snr >= cfg_search[close_bank].detect.trigger_threshold;
+  assign emit_slot = selected;
   assign emit_room = record_room && offer_room;
   assign emit      = state == STATE_EMIT && emit_rank != emit_total && emit_room;
 
-  always_comb begin
-    record_entry                                 = '0;
-    record_entry.peak_seq                        = emit_slot.peak_seq;
-    record_entry.start_seq                       = emit_slot.start_seq;
-    record_entry.end_seq                         = emit_slot.end_seq;
-    record_entry.peak_trial                      = 16'(emit_slot.peak_trial);
-    record_entry.trial_first                     = 16'(emit_slot.trial_first);
-    record_entry.trial_last                      = 16'(emit_slot.trial_last);
-    record_entry.snr                             = $unsigned(emit_slot.snr);
-    record_entry.beam                            = 8'(table_beam);
-    record_entry.width_index                     = 8'(emit_slot.width_index);
-    record_entry.min_valid_fraction              = emit_slot.min_fraction;
-    record_entry.member_count                    = emit_slot.member_count;
-    record_entry.record_sequence                 = record_sequence[table_beam];
-    record_entry.flags[RECORD_FLAG_CONTINUATION] = emit_slot.continuation;
-    record_entry.flags[RECORD_FLAG_TRIGGERED]    = triggered;
-    record_entry.flags[RECORD_FLAG_SATURATED]    = emit_slot.snr == 16'sh7FFF;
-    record_entry.flags[RECORD_FLAG_TABLE_FULL]   = table_full_mark[table_beam];
-  end
-
-  assign record_chain = emit_slot.continuation ? emit_slot.chain : record_sequence[table_beam];
-
-  assign offer_entry = '{
-          beam: table_beam,
-          peak_seq: emit_slot.peak_seq,
-          peak_trial: emit_slot.peak_trial,
-          width_index: emit_slot.width_index,
-          snr: emit_slot.snr
-      };
-
-  pmt_sync_fifo #(
-      .WIDTH($bits(chain_t) + $bits(record_t)),
-      .DEPTH(OUTPUT_DEPTH)
-  ) u_record_queue (
-      .clk      (clk),
-      .reset    (reset),
-      .in_valid (emit),
-      .in_ready (record_room),
-      .in_data  ({record_chain, record_entry}),
-      .out_valid(record.valid),
-      .out_ready(record.ready),
-      .out_data ({record.chain, record.record}),
-      .count    (record_count)
-  );
-
-  pmt_sync_fifo #(
-      .WIDTH($bits(trigger_offer_t)),
-      .DEPTH(OUTPUT_DEPTH)
-  ) u_offer_queue (
-      .clk      (clk),
-      .reset    (reset),
-      .in_valid (emit && triggered),
-      .in_ready (offer_room),
-      .in_data  (offer_entry),
-      .out_valid(offer.offer_valid),
-      .out_ready(offer.offer_ready),
-      .out_data (offer.offer),
-      .count    (offer_count)
+  pmt_cnd_release #(
+      .OUTPUT_DEPTH(OUTPUT_DEPTH)
+  ) u_release (
+      .clk              (clk),
+      .reset            (reset),
+      .emit             (emit),
+      .emit_slot        (emit_slot),
+      .table_beam       (table_beam),
+      .trigger_threshold(cfg_search[close_bank].detect.trigger_threshold),
+      .event_dropped    (event_dropped),
+      .release_chain    (release_chain),
+      .record_room      (record_room),
+      .offer_room       (offer_room),
+      .record_count     (record_count),
+      .offer_count      (offer_count),
+      .record_valid     (record.valid),
+      .record_ready     (record.ready),
+      .record_chain     (record.chain),
+      .record_entry     (record.record),
+      .offer_valid      (offer.offer_valid),
+      .offer_ready      (offer.offer_ready),
+      .offer_entry      (offer.offer)
   );
 
   // ---------------------------------------------------------------------------
-  // Per-beam record state
+  // Table-full drops of the beam-block
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (reset) begin
-      for (int b = 0; b < NUM_BEAMS; b++) begin
-        table_full_mark[b] <= 1'b0;
-        record_sequence[b] <= '0;
-      end
       block_drops <= '0;
     end else begin
-      if (event_dropped) begin
-        table_full_mark[table_beam] <= 1'b1;
-        if (block_drops != 16'hFFFF) begin
-          block_drops <= block_drops + 1'b1;
-        end
-      end else if (emit) begin
-        table_full_mark[table_beam] <= 1'b0;
-      end
-      if (emit) begin
-        record_sequence[table_beam] <= record_sequence[table_beam] + 1'b1;
+      if (event_dropped && block_drops != 16'hFFFF) begin
+        block_drops <= block_drops + 1'b1;
       end
       if (state == STATE_FINISH && !flush) begin
         block_drops <= '0;

@@ -7,13 +7,17 @@ module pmt_cnd_order
 #(
     localparam int INDEX_W = $clog2(OPEN_CLUSTERS)
 ) (
-    input  logic                         clk,
-    input  logic                         reset,
-    input  logic                         start,
-    input  logic     [OPEN_CLUSTERS-1:0] closing,
-    input  cluster_t                     slots  [OPEN_CLUSTERS],
-    output logic                         done,
-    output logic     [      INDEX_W-1:0] rank   [OPEN_CLUSTERS]
+    input  logic                            clk,
+    input  logic                            reset,
+    input  logic                            start,
+    input  logic        [OPEN_CLUSTERS-1:0] closing,
+    input  cluster_t                        slots       [OPEN_CLUSTERS],
+    // Slot compared in this cycle, read through the table's read port
+    output logic        [OPEN_CLUSTERS-1:0] pivot_select,
+    input  seq_t                            pivot_seq,
+    input  fine_trial_t                     pivot_trial,
+    output logic                            done,
+    output logic        [      INDEX_W-1:0] rank        [OPEN_CLUSTERS]
 );
 
   // Earlier peak time first, then the lower peak trial
@@ -57,11 +61,13 @@ module pmt_cnd_order
     end
   end
 
+  assign pivot_select = running ? OPEN_CLUSTERS'(1) << index : '0;
+
   always_ff @(posedge clk) begin
     count_index <= index;
     for (int i = 0; i < OPEN_CLUSTERS; i++) begin
-      earlier[i] <= closing[i] && peak_before(slots[i].peak_seq, slots[i].peak_trial,
-                                              slots[index].peak_seq, slots[index].peak_trial);
+      earlier[i] <= closing[i] &&
+          peak_before(slots[i].peak_seq, slots[i].peak_trial, pivot_seq, pivot_trial);
     end
   end
 

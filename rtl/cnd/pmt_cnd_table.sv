@@ -30,6 +30,10 @@ module pmt_cnd_table
     input logic   [OPEN_CLUSTERS-1:0] release_select,
     input chain_t                     release_chain,
 
+    // Read port, shared with the join while an event is clustered
+    input  logic     [OPEN_CLUSTERS-1:0] read_select,
+    output cluster_t                     selected,
+
     output cluster_t slots[OPEN_CLUSTERS]
 );
 
@@ -52,7 +56,6 @@ module pmt_cnd_table
   logic [OPEN_CLUSTERS-1:0] is_closed;
   logic [OPEN_CLUSTERS-1:0] earlier_start;
   logic [OPEN_CLUSTERS-1:0] later_end;
-  logic [OPEN_CLUSTERS-1:0] brighter;
 
   always_comb begin
     for (int i = 0; i < OPEN_CLUSTERS; i++) begin
@@ -68,7 +71,6 @@ module pmt_cnd_table
       is_closed[i] = slots[i].state == CLUSTER_CLOSED;
       earlier_start[i] = $signed(event_entry.start_seq - slots[i].start_seq) < 0;
       later_end[i] = $signed(event_entry.peak_seq - slots[i].end_seq) > 0;
-      brighter[i] = event_entry.snr > slots[i].snr;
     end
   end
 
@@ -112,6 +114,93 @@ module pmt_cnd_table
   assign event_dropped      = event_valid && open_match == '0 && is_free == '0 && is_closed == '0;
 
   // ---------------------------------------------------------------------------
+  // Read port
+  // ---------------------------------------------------------------------------
+  // The outside selects are idle while an event is clustered, so an OR of the
+  // two selects is enough and keeps the join select one gate from the mux
+  logic [OPEN_CLUSTERS-1:0] port_select;
+
+  assign port_select = join_select | (event_valid ? '0 : read_select);
+
+  always_comb begin
+    selected = '0;
+    for (int i = 0; i < OPEN_CLUSTERS; i++) begin
+      selected = selected | (slots[i] & {$bits(cluster_t) {port_select[i]}});
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Joined cluster, formed once from the selected slot
+  // ---------------------------------------------------------------------------
+  // The sequence comparisons are made in every slot beside the match, so that
+  // only their result bits pass the read port. Compared after the port they
+  // would put two 32-bit carry chains in series on the path of the join.
+  cluster_t joined;
+
+  always_comb begin
+    joined = selected;
+    if ((earlier_start & join_select) != '0) begin
+      joined.start_seq = event_entry.start_seq;
+    end
+    if ((later_end & join_select) != '0) begin
+      joined.end_seq = event_entry.peak_seq;
+    end
+    if (event_entry.trial < selected.trial_first) begin
+      joined.trial_first = event_entry.trial;
+    end
+    if (event_entry.trial > selected.trial_last) begin
+      joined.trial_last = event_entry.trial;
+    end
+    if (event_entry.snr > selected.snr) begin
+      joined.peak_seq    = event_entry.peak_seq;
+      joined.peak_trial  = event_entry.trial;
+      joined.width_index = event_entry.width_index;
+      joined.snr         = event_entry.snr;
+    end
+    if (selected.member_count != 16'hFFFF) begin
+      joined.member_count = selected.member_count + 1'b1;
+    end
+    if (event_entry.fraction < selected.min_fraction) begin
+      joined.min_fraction = event_entry.fraction;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slot written this cycle
+  // ---------------------------------------------------------------------------
+  cluster_t                     opened;
+  cluster_t                     write_value;
+  logic     [OPEN_CLUSTERS-1:0] write_select;
+
+  always_comb begin
+    opened = '{
+        state: CLUSTER_OPEN,
+        continuation: closed_match != '0,
+        start_seq: event_entry.start_seq,
+        end_seq: event_entry.peak_seq,
+        peak_seq: event_entry.peak_seq,
+        trial_first: event_entry.trial,
+        trial_last: event_entry.trial,
+        peak_trial: event_entry.trial,
+        width_index: event_entry.width_index,
+        snr: event_entry.snr,
+        member_count: 16'd1,
+        min_fraction: event_entry.fraction,
+        chain: parent_chain
+    };
+    if (load) begin
+      write_value = load_value;
+    end else if (open_match == '0) begin
+      write_value = opened;
+    end else begin
+      write_value = joined;
+    end
+    for (int i = 0; i < OPEN_CLUSTERS; i++) begin
+      write_select[i] = (load && int'(load_index) == i) || allocate_select[i] || join_select[i];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Slot updates
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
@@ -138,59 +227,10 @@ module pmt_cnd_table
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < OPEN_CLUSTERS; i++) begin
-      if (load && int'(load_index) == i) begin
-        content[i].continuation <= load_value.continuation;
-        content[i].start_seq    <= load_value.start_seq;
-        content[i].end_seq      <= load_value.end_seq;
-        content[i].peak_seq     <= load_value.peak_seq;
-        content[i].trial_first  <= load_value.trial_first;
-        content[i].trial_last   <= load_value.trial_last;
-        content[i].peak_trial   <= load_value.peak_trial;
-        content[i].width_index  <= load_value.width_index;
-        content[i].snr          <= load_value.snr;
-        content[i].member_count <= load_value.member_count;
-        content[i].min_fraction <= load_value.min_fraction;
-        content[i].chain        <= load_value.chain;
-      end else if (allocate_select[i]) begin
-        content[i].continuation <= closed_match != '0;
-        content[i].start_seq    <= event_entry.start_seq;
-        content[i].end_seq      <= event_entry.peak_seq;
-        content[i].peak_seq     <= event_entry.peak_seq;
-        content[i].trial_first  <= event_entry.trial;
-        content[i].trial_last   <= event_entry.trial;
-        content[i].peak_trial   <= event_entry.trial;
-        content[i].width_index  <= event_entry.width_index;
-        content[i].snr          <= event_entry.snr;
-        content[i].member_count <= 16'd1;
-        content[i].min_fraction <= event_entry.fraction;
-        content[i].chain        <= parent_chain;
+      if (write_select[i]) begin
+        content[i] <= write_value;
       end else if (release_select[i] && !slots[i].continuation) begin
         content[i].chain <= release_chain;
-      end else if (join_select[i]) begin
-        if (earlier_start[i]) begin
-          content[i].start_seq <= event_entry.start_seq;
-        end
-        if (later_end[i]) begin
-          content[i].end_seq <= event_entry.peak_seq;
-        end
-        if (event_entry.trial < slots[i].trial_first) begin
-          content[i].trial_first <= event_entry.trial;
-        end
-        if (event_entry.trial > slots[i].trial_last) begin
-          content[i].trial_last <= event_entry.trial;
-        end
-        if (brighter[i]) begin
-          content[i].peak_seq    <= event_entry.peak_seq;
-          content[i].peak_trial  <= event_entry.trial;
-          content[i].width_index <= event_entry.width_index;
-          content[i].snr         <= event_entry.snr;
-        end
-        if (slots[i].member_count != 16'hFFFF) begin
-          content[i].member_count <= slots[i].member_count + 1'b1;
-        end
-        if (event_entry.fraction < slots[i].min_fraction) begin
-          content[i].min_fraction <= event_entry.fraction;
-        end
       end
     end
   end

@@ -232,8 +232,8 @@ task automatic inject(input string line);
   repeat (10) @(negedge clk);
   void'($sscanf(line, "D %d %d %d", beam, slot, bits));
   address = beam * OPEN_CLUSTERS + slot;
-  dut.u_table_ram.u_ram.storage[address][9] ^= 1'b1;
-  if (bits > 1) dut.u_table_ram.u_ram.storage[address][77] ^= 1'b1;
+  dut.u_save.u_table_ram.u_ram.storage[address][9] ^= 1'b1;
+  if (bits > 1) dut.u_save.u_table_ram.u_ram.storage[address][77] ^= 1'b1;
 endtask
 
 task automatic drop_to_marker(ref fields_t queue[$]);
