@@ -161,7 +161,7 @@ module pmt_rob
   assign {queue_beam, queue_seq, queue_buffer, queue_present} = queue_head;
 
   // Both queue RAMs sit on register-file macros at every size, because in
-  // flops their read multiplexers alone would take a third of the unit
+  // flops the two arrays would take over a third of the unit's cells
   pmt_rob_fifo #(
       .WIDTH         (QUEUE_W),
       .DEPTH         (POOL_BUFFERS),
