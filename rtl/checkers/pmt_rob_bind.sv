@@ -21,7 +21,7 @@ bind pmt_rob pmt_rob_checker u_rob_checker (
     .backlog_full(u_events.free_error_backlog == '1 || u_events.free_drop_backlog == '1),
     .place_valid(u_window.place_valid),
     .finish(u_window.finish),
-    .decide_place(u_window.decided == u_window.DECIDE_PLACE),
+    .decide_place(u_window.decided == pmt_rob_pkg::DECIDE_PLACE),
     .place_now(u_window.place_now),
     .base_settled(u_window.base_settled),
     .good_packet(u_window.good_packet),

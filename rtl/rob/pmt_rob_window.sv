@@ -80,19 +80,6 @@ module pmt_rob_window
     TARGET_PENDING
   } target_t;
 
-  // Counter ids and log codes
-  localparam logic [COUNTER_ID_W-1:0] COUNT_WRITTEN = 8'd0;
-  localparam logic [COUNTER_ID_W-1:0] COUNT_DUPLICATE = 8'd1;
-  localparam logic [COUNTER_ID_W-1:0] COUNT_LATE = 8'd2;
-  localparam logic [COUNTER_ID_W-1:0] COUNT_AHEAD = 8'd3;
-  localparam logic [COUNTER_ID_W-1:0] COUNT_OUTSIDE = 8'd4;
-  localparam logic [COUNTER_ID_W-1:0] COUNT_OVERRUN = 8'd5;
-  localparam logic [COUNTER_ID_W-1:0] COUNT_REJOIN_DROP = 8'd6;
-  localparam logic [COUNTER_ID_W-1:0] COUNT_ABORTED = 8'd7;
-  localparam logic [7:0] LOG_BEAM_AHEAD = 8'd2;
-  localparam logic [7:0] LOG_STREAM_RESYNC = 8'd3;
-  localparam logic [7:0] LOG_BEAM_REJOIN = 8'd5;
-
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
@@ -280,92 +267,47 @@ module pmt_rob_window
   // ---------------------------------------------------------------------------
   // Decision at end of frame
   // ---------------------------------------------------------------------------
-  typedef enum logic [2:0] {
-    DECIDE_DROP,
-    DECIDE_SHARED,
-    DECIDE_PLACE,
-    DECIDE_OVERRUN
-  } decide_t;
-
   logic    decided_ahead;
   logic    decided_rejoin_start;
   logic    decided_rejoin_drop;
   logic    decided_slide;
   logic    decided_accept;
   decide_t decided;
-  seq_t    base_after;
   seq_t    rejoin_target;
 
-  assign finish        = pkt_done && in_packet;
-  assign good_packet   = pkt_good && packet_words == 6'(unsigned'(PACKET_WORDS));
-  assign base_after    = advance ? packet_seq : time_base;
-  assign rejoin_target = block_ceiling(packet_seq);
-
-  always_comb begin
-    decided_ahead        = 1'b0;
-    decided_rejoin_start = 1'b0;
-    decided_rejoin_drop  = 1'b0;
-    decided_slide        = 1'b0;
-    decided_accept       = 1'b0;
-    decided              = DECIDE_DROP;
-    decide_counter       = COUNT_ABORTED;
-    if (!good_packet) begin
-      decide_counter = COUNT_ABORTED;
-    end else if (is_outside) begin
-      decide_counter = COUNT_OUTSIDE;
-    end else if (sdiff(packet_seq, base_after) > WINDOW) begin
-      decided_ahead  = 1'b1;
-      decide_counter = COUNT_AHEAD;
-    end else if (sdiff(packet_seq, head[packet_beam]) < 0) begin
-      decide_counter = COUNT_LATE;
-    end else begin
-      decided_accept = 1'b1;
-      decided_slide = sdiff(packet_seq, head[packet_beam]) >= WINDOW;
-      decided_rejoin_start = mode[packet_beam] == MODE_LOST;
-      if (mode[packet_beam] == MODE_LOST && packet_seq != rejoin_target) begin
-        decided_rejoin_drop = 1'b1;
-      end else if (mode[packet_beam] == MODE_REJOIN && sdiff(
-              packet_seq, rejoin_at[packet_beam]
-          ) < 0) begin
-        decided_rejoin_drop = 1'b1;
-      end
-      if (decided_rejoin_drop) begin
-        decide_counter = COUNT_REJOIN_DROP;
-      end else if (view_has && view_present[packet_block]) begin
-        decide_counter = COUNT_DUPLICATE;
-      end else if (target == TARGET_SHARED) begin
-        decided        = DECIDE_SHARED;
-        decide_counter = COUNT_WRITTEN;
-      end else if (target == TARGET_PENDING) begin
-        decided        = DECIDE_PLACE;
-        decide_counter = COUNT_WRITTEN;
-      end else begin
-        decided        = DECIDE_OVERRUN;
-        decide_counter = COUNT_OVERRUN;
-      end
-    end
-  end
-
+  assign finish       = pkt_done && in_packet;
+  assign good_packet  = pkt_good && packet_words == 6'(unsigned'(PACKET_WORDS));
   assign decide_valid = finish;
   assign decide_beam  = packet_beam;
 
-  // Commit log: resynchronization, rejoin, or a beam running ahead
-  always_comb begin
-    decide_log_valid = 1'b0;
-    decide_log_code  = LOG_BEAM_AHEAD;
-    decide_log_info  = packet_seq;
-    if (resync_fire) begin
-      decide_log_valid = 1'b1;
-      decide_log_code  = LOG_STREAM_RESYNC;
-      decide_log_info  = resync_target;
-    end else if (finish && good_packet && decided_rejoin_start) begin
-      decide_log_valid = 1'b1;
-      decide_log_code  = LOG_BEAM_REJOIN;
-      decide_log_info  = rejoin_target;
-    end else if (finish && decided_ahead && !ahead_logged[packet_beam]) begin
-      decide_log_valid = 1'b1;
-    end
-  end
+  pmt_rob_decide u_decide (
+      .finish              (finish),
+      .good_packet         (good_packet),
+      .packet_seq          (packet_seq),
+      .is_outside          (is_outside),
+      .base_after          (advance ? packet_seq : time_base),
+      .head                (head[packet_beam]),
+      .lost                (mode[packet_beam] == MODE_LOST),
+      .rejoining           (mode[packet_beam] == MODE_REJOIN),
+      .rejoin_at           (rejoin_at[packet_beam]),
+      .duplicate           (view_has && view_present[packet_block]),
+      .target_shared       (target == TARGET_SHARED),
+      .target_pending      (target == TARGET_PENDING),
+      .ahead_logged        (ahead_logged[packet_beam]),
+      .resync_fire         (resync_fire),
+      .resync_target       (resync_target),
+      .decided             (decided),
+      .decided_ahead       (decided_ahead),
+      .decided_accept      (decided_accept),
+      .decided_slide       (decided_slide),
+      .decided_rejoin_start(decided_rejoin_start),
+      .decided_rejoin_drop (decided_rejoin_drop),
+      .rejoin_target       (rejoin_target),
+      .decide_counter      (decide_counter),
+      .decide_log_valid    (decide_log_valid),
+      .decide_log_code     (decide_log_code),
+      .decide_log_info     (decide_log_info)
+  );
 
   assign resync_first = !synced;
   assign resync_start = resync_target;
