@@ -263,22 +263,37 @@ task automatic scenario_ecc_both(seq_t first);
   exhaust_pool(first + 73);
 endtask
 
+// A return of a buffer that no consumer holds is ignored, counted and logged,
+// and the pool stays whole
+task automatic scenario_free_error(seq_t first);
+  start_stream(first);
+  stream(first + 1, 20);
+  drain();
+  stray_free = 5;
+  idle(50);
+  if (stray_free >= 0) fail("stray return not driven");
+  model.counts[FREE_ERROR][0]++;
+  if (logs_seen[4] != 1) fail($sformatf("%0d free-error log entries, expected 1", logs_seen[4]));
+  exhaust_pool(first + 21);
+endtask
+
 task automatic run_scenario(string name);
   case (name)
-    "basic":    scenario_basic(32'd1024, 200);
-    "dr1":      scenario_dr1(32'd2048);
-    "burst":    scenario_burst(32'd4096);
-    "silent":   scenario_silent(32'd640);
-    "jump":     scenario_jump(32'd960);
-    "wrap":     scenario_wrap();
-    "overrun":  scenario_overrun(32'd512);
-    "hijack":   scenario_hijack(32'd320);
-    "outage":   scenario_outage(32'd100_000_000);
-    "model":    scenario_model(32'd256);
-    "commit":   scenario_commit(32'd96);
-    "reset":    scenario_reset(32'd192);
-    "ecc":      scenario_ecc(32'd1280);
-    "ecc_both": scenario_ecc_both(32'd1536);
+    "basic":      scenario_basic(32'd1024, 200);
+    "dr1":        scenario_dr1(32'd2048);
+    "burst":      scenario_burst(32'd4096);
+    "silent":     scenario_silent(32'd640);
+    "jump":       scenario_jump(32'd960);
+    "wrap":       scenario_wrap();
+    "overrun":    scenario_overrun(32'd512);
+    "hijack":     scenario_hijack(32'd320);
+    "outage":     scenario_outage(32'd100_000_000);
+    "model":      scenario_model(32'd256);
+    "commit":     scenario_commit(32'd96);
+    "reset":      scenario_reset(32'd192);
+    "ecc":        scenario_ecc(32'd1280);
+    "ecc_both":   scenario_ecc_both(32'd1536);
+    "free_error": scenario_free_error(32'd1792);
     "log_stall": begin
       log.ready = 0;
       scenario_outage(32'd100_000_000);
@@ -286,6 +301,6 @@ task automatic run_scenario(string name);
       log.ready = 1;
       idle(100);
     end
-    default:    fail({"unknown test ", name});
+    default:      fail({"unknown test ", name});
   endcase
 endtask

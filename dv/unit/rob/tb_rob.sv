@@ -144,8 +144,9 @@ module tb_rob;
     int          total;
   } reading_t;
 
-  reading_t reading      [$];
-  int       pending_reads[$];
+  reading_t reading         [$];
+  int       pending_reads   [$];
+  int       stray_free = -1;
 
   initial begin
     slot.ready       = 0;
@@ -242,7 +243,11 @@ module tb_rob;
     slot.read_valid = 0;
     if (!reset) begin
       slot.ready = !consumer_stall && ($urandom_range(99) < ready_percent);
-      if (reading.size() > 0) begin
+      if (stray_free >= 0 && reading.size() == 0) begin
+        slot.free_valid  = 1;
+        slot.free_buffer = $bits(slot.free_buffer)'(stray_free);
+        stray_free       = -1;
+      end else if (reading.size() > 0) begin
         if (reading[0].responses == reading[0].total && reading[0].next_word == reading[0].total) begin
           slot.free_valid  = 1;
           slot.free_buffer = reading[0].token.buffer;
