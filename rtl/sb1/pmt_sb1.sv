@@ -163,6 +163,9 @@ module pmt_sb1 (
   logic                       tile_error_pulse;
   logic                       work_error_pulse;
   logic                       lanes_corrected;
+  logic                       queue_corrected;
+  logic                       queue_error_pulse;
+  block_token_t               queue_error_token;
 
   pmt_sb1_engine u_engine (
       .clk                  (clk),
@@ -222,13 +225,16 @@ module pmt_sb1 (
   );
 
   pmt_sb1_writer u_writer (
-      .clk         (clk),
-      .reset       (reset),
-      .push_valid  (push_valid),
-      .push_entry  (push_entry),
-      .count       (writer_count),
-      .series_write(series_write),
-      .done        (done)
+      .clk              (clk),
+      .reset            (reset),
+      .push_valid       (push_valid),
+      .push_entry       (push_entry),
+      .count            (writer_count),
+      .series_write     (series_write),
+      .done             (done),
+      .queue_corrected  (queue_corrected),
+      .queue_error_pulse(queue_error_pulse),
+      .queue_error_token(queue_error_token)
   );
 
   // ---------------------------------------------------------------------------
@@ -283,10 +289,12 @@ module pmt_sb1 (
   // ---------------------------------------------------------------------------
   // Scrub and error reports
   // ---------------------------------------------------------------------------
-  logic [SCRUB_SUM_W-1:0] corrected_sum;
-  logic [SCRUB_SUM_W-1:0] uncorrectable_sum;
-  logic                   double_error;
-  logic                   tile_no_plan;
+  logic         [SCRUB_SUM_W-1:0] corrected_sum;
+  logic         [SCRUB_SUM_W-1:0] uncorrectable_sum;
+  logic                           double_error;
+  logic                           tile_no_plan;
+  logic                           queue_error_only;
+  block_token_t                   error_token;
 
   // Every report of a cycle counts, so the sums are registered, not queued
   always_ff @(posedge clk) begin
@@ -301,7 +309,11 @@ module pmt_sb1 (
 
   assign scrub.corrected = SCRUB_COUNT_W'(corrected_sum);
   assign scrub.uncorrectable = SCRUB_COUNT_W'(uncorrectable_sum);
-  assign double_error = table_error_pulse || directory_error_pulse || tile_error_pulse || work_error_pulse;
+  assign double_error     = table_error_pulse || directory_error_pulse || tile_error_pulse
+                            || work_error_pulse || queue_error_pulse;
+  assign queue_error_only = !(table_error_pulse || directory_error_pulse || tile_error_pulse
+                              || work_error_pulse);
+  assign error_token = queue_error_only ? queue_error_token : tile_token;
   assign tile_no_plan = slot_no_plan[release_slot];
 
   // ---------------------------------------------------------------------------
@@ -315,7 +327,15 @@ module pmt_sb1 (
   logic  [          3:0] error_memory;
 
   always_comb begin
-    error_memory = table_error_pulse ? MEMORY_TABLE : (tile_error_pulse ? MEMORY_TILE : MEMORY_WORK);
+    if (table_error_pulse) begin
+      error_memory = MEMORY_TABLE;
+    end else if (tile_error_pulse) begin
+      error_memory = MEMORY_TILE;
+    end else if (queue_error_only) begin
+      error_memory = MEMORY_QUEUE;
+    end else begin
+      error_memory = MEMORY_WORK;
+    end
   end
 
   always_comb begin
@@ -332,7 +352,7 @@ module pmt_sb1 (
     count_pulse[COUNT_TABLE_REJECTS] = reject_pulse;
     count_pulse[COUNT_LOAD_ERRORS] = load_error_pulse;
     count_pulse[COUNT_ECC_CORRECTED]     = entry_corrected || directory_corrected || lanes_corrected
-                                           || |scrub.corrected;
+                                           || queue_corrected || |scrub.corrected;
     count_pulse[COUNT_ECC_UNCORRECTABLE] = double_error || |scrub.uncorrectable;
     count_pulse[COUNT_NO_TABLE] = block_last_row && tile_no_plan;
     count_beam[COUNT_NO_TABLE] = tile_token.beam;
@@ -355,7 +375,8 @@ module pmt_sb1 (
     log_beam[LOG_LOAD_ERROR]    = '0;
     log_info[LOG_LOAD_ERROR]    = load_error_info;
     log_pulse[LOG_DOUBLE_ERROR] = double_error;
-    log_info[LOG_DOUBLE_ERROR]  = {error_memory, 1'b0, tile_token.block[26:0]};
+    log_beam[LOG_DOUBLE_ERROR]  = error_token.beam;
+    log_info[LOG_DOUBLE_ERROR]  = {error_memory, 1'b0, error_token.block[26:0]};
     log_pulse[LOG_NO_TABLE]     = block_last_row && tile_no_plan;
     log_pulse[LOG_INVALID_UNIT] = tile_done && tile_bad;
     log_info[LOG_INVALID_UNIT]  = {8'(tile_index), tile_token.block[23:0]};
@@ -365,7 +386,7 @@ module pmt_sb1 (
   end
 
   logic unused_token_bits;
-  assign unused_token_bits = tile_token.bank ^ tile_token.epoch_start;
+  assign unused_token_bits = tile_token.bank ^ tile_token.epoch_start ^ error_token.bank ^ error_token.epoch_start;
 
   pmt_sb_events #(
       .UNIT    (UNIT_SB1),

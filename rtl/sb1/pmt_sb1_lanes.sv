@@ -152,10 +152,14 @@ module pmt_sb1_lanes (
   // ---------------------------------------------------------------------------
   // Buffers, one bank per lane, one copy per source
   // ---------------------------------------------------------------------------
-  logic  [GRANULE_W-1:0] tile_data_a        [LANES];
-  logic  [GRANULE_W-1:0] tile_data_b        [LANES];
-  part_t                 work_data_a        [LANES];
-  part_t                 work_data_b        [LANES];
+  logic  [GRANULE_W-1:0] tile_data_a              [LANES];
+  logic  [GRANULE_W-1:0] tile_data_b              [LANES];
+  part_t [    LANES-1:0] work_data_a;
+  part_t [    LANES-1:0] work_data_b;
+  logic  [    LANES-1:0] work_read_a;
+  logic  [    LANES-1:0] work_read_b;
+  logic  [  2*LANES-1:0] work_scrub_corrected;
+  logic  [  2*LANES-1:0] work_scrub_uncorrectable;
   logic  [    LANES-1:0] tile_error_a;
   logic  [    LANES-1:0] tile_error_b;
   logic  [    LANES-1:0] work_error_a;
@@ -167,7 +171,7 @@ module pmt_sb1_lanes (
 
   logic                  work_write;
   logic  [          9:0] work_write_address;
-  part_t                 work_write_data    [LANES];
+  part_t [    LANES-1:0] work_write_data;
 
   for (genvar bank = 0; bank < LANES; bank++) begin : g_bank
     logic tile_bank_write;
@@ -222,44 +226,38 @@ module pmt_sb1_lanes (
         .scrub_uncorrectable(scrub_uncorrectable[4*bank+1])
     );
 
-    pmt_ecc_ram #(
-        .DATA_W(PART_W),
-        .DEPTH (WORK_DEPTH)
-    ) u_work_a (
-        .clk                (clk),
-        .reset              (reset),
-        .write_enable       (work_write || init_write),
-        .write_address      (init_write ? init_address : work_write_address),
-        .write_data         (init_write ? '0 : work_write_data[bank]),
-        .read_enable        (read_a[bank] && !row.leaf),
-        .read_address       (work_address_a),
-        .read_data          (work_data_a[bank]),
-        .read_corrected     (corrected_work_a[bank]),
-        .read_uncorrectable (work_error_a[bank]),
-        .scrub_tick         (scrub_tick),
-        .scrub_corrected    (scrub_corrected[4*bank+2]),
-        .scrub_uncorrectable(scrub_uncorrectable[4*bank+2])
-    );
-
-    pmt_ecc_ram #(
-        .DATA_W(PART_W),
-        .DEPTH (WORK_DEPTH)
-    ) u_work_b (
-        .clk                (clk),
-        .reset              (reset),
-        .write_enable       (work_write || init_write),
-        .write_address      (init_write ? init_address : work_write_address),
-        .write_data         (init_write ? '0 : work_write_data[bank]),
-        .read_enable        (read_b[bank] && !row.leaf),
-        .read_address       (work_address_b[bank]),
-        .read_data          (work_data_b[bank]),
-        .read_corrected     (corrected_work_b[bank]),
-        .read_uncorrectable (work_error_b[bank]),
-        .scrub_tick         (scrub_tick),
-        .scrub_corrected    (scrub_corrected[4*bank+3]),
-        .scrub_uncorrectable(scrub_uncorrectable[4*bank+3])
-    );
+    assign scrub_corrected[4*bank+2]     = work_scrub_corrected[2*bank];
+    assign scrub_corrected[4*bank+3]     = work_scrub_corrected[2*bank+1];
+    assign scrub_uncorrectable[4*bank+2] = work_scrub_uncorrectable[2*bank];
+    assign scrub_uncorrectable[4*bank+3] = work_scrub_uncorrectable[2*bank+1];
+    assign work_read_a[bank]             = read_a[bank] && !row.leaf;
+    assign work_read_b[bank]             = read_b[bank] && !row.leaf;
   end
+
+  pmt_sb1_work #(
+      .LANES (LANES),
+      .DATA_W(PART_W),
+      .DEPTH (WORK_DEPTH)
+  ) u_work (
+      .clk                (clk),
+      .reset              (reset),
+      .write_enable       (work_write || init_write),
+      .write_address      (init_write ? init_address : work_write_address),
+      .write_data         (init_write ? '0 : work_write_data),
+      .read_enable_a      (work_read_a),
+      .read_address_a     (work_address_a),
+      .read_data_a        (work_data_a),
+      .corrected_a        (corrected_work_a),
+      .uncorrectable_a    (work_error_a),
+      .read_enable_b      (work_read_b),
+      .read_address_b     (work_address_b),
+      .read_data_b        (work_data_b),
+      .corrected_b        (corrected_work_b),
+      .uncorrectable_b    (work_error_b),
+      .scrub_tick         (scrub_tick),
+      .scrub_corrected    (work_scrub_corrected),
+      .scrub_uncorrectable(work_scrub_uncorrectable)
+  );
 
   // ---------------------------------------------------------------------------
   // Stage I1: read data and error flags

@@ -11,7 +11,12 @@ module pmt_sb1_writer (
     output logic                      [4:0] count,
 
     pmt_series_write_if.client series_write,
-    pmt_token_if.source        done
+    pmt_token_if.source        done,
+
+    // Queue ECC events
+    output logic                  queue_corrected,
+    output logic                  queue_error_pulse,
+    output pmt_pkg::block_token_t queue_error_token
 );
   import pmt_pkg::*;
   import pmt_sb_pkg::*;
@@ -20,6 +25,8 @@ module pmt_sb1_writer (
 
   logic                entry_valid;
   writer_entry_t       entry;
+  logic                entry_error;
+  logic                queue_uncorrectable;
   logic                entry_pop;
   logic                beat_sent;
   logic                beat_ok;
@@ -30,21 +37,39 @@ module pmt_sb1_writer (
   logic          [1:0] done_count;
   logic                done_valid;
 
-  // The engine keeps enough entries free for the rows in flight
-  pmt_sync_fifo #(
-      .WIDTH($bits(writer_entry_t)),
-      .DEPTH(DEPTH)
+  // The engine keeps enough entries free for the rows in flight. The header
+  // fields share the last granule with the top 12 data bits.
+  pmt_ecc_fifo #(
+      .WIDTH   ($bits(writer_entry_t)),
+      .DEPTH   (DEPTH),
+      .GRANULES(5)
   ) u_beats (
-      .clk      (clk),
-      .reset    (reset),
-      .in_valid (push_valid),
-      .in_ready (push_ready),
-      .in_data  (push_entry),
-      .out_valid(entry_valid),
-      .out_ready(entry_pop),
-      .out_data (entry),
-      .count    (count)
+      .clk          (clk),
+      .reset        (reset),
+      .in_valid     (push_valid),
+      .in_ready     (push_ready),
+      .in_data      (push_entry),
+      .out_valid    (entry_valid),
+      .out_ready    (entry_pop),
+      .out_data     (entry),
+      .out_error    (entry_error),
+      .count        (count),
+      .corrected    (queue_corrected),
+      .uncorrectable(queue_uncorrectable)
   );
+
+  // A beat with a double-bit error is sent with every sample invalid
+  always_comb begin
+    series_write.data = entry.data;
+    if (entry_error) begin
+      for (int sample = 0; sample < 16; sample ++) begin
+        series_write.data[16*sample+:16] = {10'd0, COARSE_INVALID_COUNT};
+      end
+    end
+  end
+
+  assign queue_error_pulse = entry_pop && entry_error;
+  assign queue_error_token = entry.token;
 
   assign series_write.valid   = !reset && entry_valid && entry.beat && !beat_sent;
   assign series_write.beam    = entry.token.beam;
@@ -52,7 +77,6 @@ module pmt_sb1_writer (
   assign series_write.subband = entry.subband;
   assign series_write.trial   = entry.trial;
   assign series_write.last    = entry.last;
-  assign series_write.data    = entry.data;
 
   assign beat_ok   = !entry.beat || beat_sent || series_write.ready;
   assign done_ok   = !entry.block_end || done_room;
@@ -88,6 +112,6 @@ module pmt_sb1_writer (
   assign done.valid = !reset && done_valid;
 
   logic unused_status;
-  assign unused_status = push_ready ^ (|done_count);
+  assign unused_status = push_ready ^ (|done_count) ^ queue_uncorrectable;
 
 endmodule

@@ -171,6 +171,7 @@ package pmt_sb_pkg;
   localparam logic [3:0] MEMORY_TABLE = 4'd0;
   localparam logic [3:0] MEMORY_TILE = 4'd1;
   localparam logic [3:0] MEMORY_WORK = 4'd2;
+  localparam logic [3:0] MEMORY_QUEUE = 4'd3;
 
   // ---------------------------------------------------------------------------
   // ECC reports of one cycle
