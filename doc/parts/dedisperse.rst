@@ -88,8 +88,27 @@ in one cycle. A response beat is coded once, as eight granules of four channels
 with their own check bits, and the code is written into both copies of its
 bank. A lane decodes only the granule of the channel it reads, so a double-bit
 error is found only by a read of a channel in its granule (Interface
-Specification, section 11). Each copy scrubs one granule per
-step and writes a corrected granule back in a cycle without a tile write.
+Specification, section 11). One scrubber checks the same granule of every
+copy in a step, in a cycle in which no copy is read or written. A corrected
+granule is held in a register and written back into one copy at a time, in
+the first cycle without a tile write. A tile write of that word wins over the
+write-back. After each write-back, or a tile write during the check, the
+granule is read again without a report, and the step ends when no copy needs
+a correction.
+
+The work buffers hold the rows of the levels below the top level, 512 rows
+for each parity of the level. Every lane keeps two copies of its own values,
+so that a row reads both sources in one cycle, and each value of 19 bits is
+its own codeword. The first copies of the 16 lanes share their read address
+and form one RAM word of 16 granules. The second copies are read at two row
+addresses in one row, so each lane keeps them in a RAM of its own. A row of
+sums is coded once per lane and written into both copies. One scrubber steps
+both copies of every lane at one address in a cycle without a read or a write
+of the work buffers, and writes a corrected value back in the next cycle. The
+other granules of the wide word are rewritten with the codes just read, so a
+double-bit error in one lane stays detectable. A row write in that cycle wins:
+a write of the same word ends the step, and a write of another word makes the
+step read again without a second report.
 
 A double-bit error found in a read of the tile buffer, the work buffers, the
 level directory or the plan while a tile computes makes invalid every series
@@ -137,14 +156,15 @@ subband and trial set. Beat 0 holds samples 0 to 15 and beat 1 samples 16 to
 31 (last set), sample i in bits 16i+15:16i of its beat. The done token of the
 beam-block is sent once every series write of the block has been accepted.
 
-Series beats wait for the series-write interface in a queue of 16 entries of
-305 bits (4,880 bits at full size), which is kept in flops. Its head is offered
-in the cycle after it is written, and the lanes stop issuing rows while fewer
-entries are free than rows are in flight. Behind the RAM wrapper the queue would
-need a read stage and an output register around the same 16 entries, and the
-narrowest register-file macro is 32 words deep. An entry waits only until the
-DRAM write path takes it, so it is not protected by SECDED. The cost is 4,880
-flops and a 16-to-1 read multiplexer.
+Series beats wait for the series-write interface in a queue of 16 entries
+(305 bits at the full size, 300 at the reduced size). The queue is a SECDED
+RAM on register-file macros behind the queue wrapper (pmt_ecc_fifo), coded in
+five granules, and it takes and gives entries in the cycles of a FIFO in flops.
+Its head is offered in the cycle after it is written, and the lanes stop
+issuing rows while fewer entries are free than rows are in flight. A corrected
+entry counts in ECC_CORRECTED. An entry with a double-bit error in any granule
+is sent with every sample (0, 63), counts in ECC_UNCORRECTABLE and is logged
+with code 0x04, memory 3 and the beam and block of the entry.
 
 3.4 Plan table
 ~~~~~~~~~~~~~~
@@ -436,7 +456,7 @@ Code   Event               Info
 0x02   table write reject  bit 16 bank, bits 15:0 address
 0x03   load error          bits 31:0 cost (pmt_sb1) or largest base + 15 (pmt_sb2)
 0x04   double-bit error    bits 31:28 memory (0 table, 1 tile or window cache,
-                           2 work buffer), bits 26:0 block number
+                           2 work buffer, 3 series queue), bits 26:0 block number
 0x05   no valid table      block number
 0x06   invalid unit        bits 31:24 tile (pmt_sb1) or group (pmt_sb2), bits 23:0
                            low bits of the block number
@@ -454,7 +474,8 @@ token is accepted and every table write that reaches the unit is rejected as
 in section 4. The output ``cleared`` is low in reset and during the sweep and
 high after it, and the register block shows it in STATUS.READY, refusing
 table window writes until then. The scrubber steps every ECC RAM of the unit
-on scrub.tick, in cycles in which that RAM is idle. In every cycle the unit
+on scrub.tick, in cycles in which that RAM is idle (every copy of the tile
+buffer or of the work buffers). In every cycle the unit
 sums the corrections and the double-bit detections that its scrub steps found
 (one per word, or per granule in the tile buffer and the window cache), and
 the scrub port reports the two sums one cycle later.

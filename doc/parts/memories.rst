@@ -67,6 +67,10 @@ pool                  pmt_rob   reorder section 10         69,632     2,176     
 queue                 pmt_rob   FIFO position              544        68        51, 42
 queue copy            pmt_rob   FIFO position              544        68        15, 9
 tile buffer           pmt_sb1   64 x slot + 4 x row + m    128        128       8 x 32
+work buffer           pmt_sb1   512 x parity + row         1,024      1,024     16 x 19,
+                                                                                19
+series queue          pmt_sb1   FIFO position              16         16        5 x 61,
+                                                                                5 x 60
 window cache          pmt_sb2   S x q + s                  128        32        16 x 16
 window parameters     pmt_sb2   S x q + s                  128        32        36
 accumulators          pmt_sb2   trial                      8          8         32 x 26
@@ -82,7 +86,11 @@ counters              pmt_csr   NB x id + beam             1,024      128       
 ====================  ========  =========================  =========  ========  ========
 
 Where two data widths are given, the first is for the full size and the
-second for the reduced size, and n x w is n granules of w bits. The tile buffer
+second for the reduced size, and n x w is n granules of w bits. The work
+buffer is the exception: its first copies of the 16 lanes are one RAM of 16
+granules, and its second copies one RAM of 19 bits per lane. Parity is that of
+the level whose rows the word holds, and row is the base of the entry plus its
+row. The tile buffer
 has 16 banks of two copies each, the window cache four RAMs and the
 accumulators one RAM per buffer, and their depths are per bank or RAM. The counters have one RAM per unit, and the read
 location and read address queues one RAM per read ID. The
@@ -111,6 +119,13 @@ queue copy          buffer number and beam, from the low end, of the queue
                     entry at the same FIFO position
 tile buffer         channel 128T + 32m + 4g + i of the tile in bits 8i+7:8i of
                     granule g
+work buffer         value of lane l as total (13 bits) and count (6 bits) from
+                    the low end, in granule l of the first copies and in the
+                    RAM of bank l of the second copies
+series queue        one beat entry: data (256 bits, sample i in bits
+                    16i+15:16i), last, trial, subband, token, block end and
+                    beat, from the low end, bits wg+w-1:wg in granule g for w
+                    bits per granule
 window cache        coarse sample of bank 16u + i in granule i of RAM 2h + u:
                     count in bits 5:0, sum in bits 15:6
 window parameters   eight 4-bit offsets, trial 8g + i of the group in bits
@@ -180,6 +195,12 @@ tile buffer         by the FDMT of the tile,       series of the tile written fr
                     after the tile is loaded,      are invalid (dedispersion section 3.1)
                     granule g by reads of
                     channels 4g to 4g + 3
+work buffer         by the rows of the next level  series of the tile written from then on
+                    of the subband, after the row  are invalid (dedispersion section 3.1)
+                    that wrote it
+series queue        as the entry moves to the      the beat is sent with every sample
+                    output stage                   invalid, ECC_UNCORRECTABLE (dedispersion
+                                                   section 3.3)
 window cache,       by the summation of the        the trial group of that beam-block is
 window parameters   group, after the window has    invalid (dedispersion section 5.2)
                     arrived
@@ -272,6 +293,10 @@ queue               u_rob.u_queue.u_ram.u_ram.storage
 queue copy          u_rob.u_queue_tag.u_ram.u_ram.storage
 tile buffer         u_sb1.u_lanes.g_bank[b].u_tile_a.g_granule[g].u_ram.storage and
                     u_tile_b
+work buffer         u_sb1.u_lanes.u_work.u_ram_a.storage, codeword of lane l in
+                    bits 25l+24:25l, and
+                    u_sb1.u_lanes.u_work.g_copy_b[l].u_ram_b.storage
+series queue        u_sb1.u_writer.u_beats.g_granule[g].u_ram.u_ram.storage
 accumulators        u_sb2.u_sum.u_accumulators.g_buffer[b].u_ram.storage, codeword
                     of granule i in bits 32i+31:32i
 plan table          u_sb1.u_table.u_entries.g_copy[c].u_copy.u_ram.storage

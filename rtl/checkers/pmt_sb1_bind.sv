@@ -34,3 +34,16 @@ bind pmt_sb1 pmt_sb1_checker u_checker (
     .expect_push     (u_fetch.expect_push),
     .expect_ready    (u_fetch.expect_ready)
 );
+
+bind pmt_sb1_work pmt_ecc_ram_checker #(
+    .DEPTH(DEPTH)
+) u_checker (
+    .clk          (clk),
+    .reset        (reset),
+    .write_enable (write_enable),
+    .write_address(write_address),
+    .read_enable  (|read_enable_a || |read_enable_b),
+    .read_address (read_address_a),
+    .scrub_read   (scrub_read),
+    .scrub_write  (fix_write)
+);

@@ -26,94 +26,22 @@ module pmt_ecc_ram_granule #(
     output logic                 read_corrected,
     output logic                 read_uncorrectable,
 
-    // Scrub write-back through the owner's write bus
-    output logic fix_request,
-    input  logic fix_grant,
-
-    input  logic scrub_tick,
-    output logic scrub_corrected,
-    output logic scrub_uncorrectable
+    // Scrub steps of the owner, which shares one walker among its RAMs
+    input  logic                scrub_read,
+    input  logic [  ADDR_W-1:0] scrub_address,
+    input  logic [SELECT_W-1:0] scrub_granule,
+    input  logic                fix_write,
+    output logic                decoded_corrected,
+    output logic                decoded_uncorrectable
 );
-
-  // ---------------------------------------------------------------------------
-  // Scrub sequencing, one granule per step
-  // ---------------------------------------------------------------------------
-  typedef enum logic [1:0] {
-    SCRUB_IDLE,
-    SCRUB_PENDING,
-    SCRUB_CHECK
-  } scrub_state_t;
-
-  scrub_state_t                scrub_state;
-  logic         [  ADDR_W-1:0] scrub_address;
-  logic         [SELECT_W-1:0] scrub_granule;
-  logic                        scrub_retry;
-  logic                        scrub_read;
-  logic                        scrub_check;
-  logic                        scrub_advance;
-  logic                        overwritten;
-  logic                        fix_write;
-
-  logic                        user_read_q;
-  logic         [SELECT_W-1:0] granule_q;
-  logic                        decoded_corrected;
-  logic                        decoded_uncorrectable;
-
-  assign scrub_read = (scrub_state == SCRUB_PENDING) && !read_enable && !write_enable;
-  assign scrub_check = scrub_state == SCRUB_CHECK;
-  assign overwritten = write_enable && write_address == scrub_address;
-
-  // The owner grants only in a cycle in which its write bus is free. The
-  // request does not look at the write of the same cycle, so that the owner's
-  // pick of a copy stays off its write path. A user write to the word wins.
-  assign fix_request = scrub_check && decoded_corrected;
-  assign fix_write = fix_request && fix_grant && !write_enable;
-
-  assign scrub_advance = scrub_check && (!fix_request || fix_write || overwritten);
-
-  always_ff @(posedge clk) begin
-    if (reset) begin
-      scrub_state   <= SCRUB_IDLE;
-      scrub_address <= '0;
-      scrub_granule <= '0;
-      scrub_retry   <= 1'b0;
-    end else begin
-      case (scrub_state)
-        SCRUB_IDLE: begin
-          if (scrub_tick) begin
-            scrub_state <= SCRUB_PENDING;
-          end
-        end
-        SCRUB_PENDING: begin
-          if (scrub_read) begin
-            scrub_state <= SCRUB_CHECK;
-          end
-        end
-        default: begin
-          // A refused write-back reads the granule again without a second report
-          if (scrub_advance) begin
-            scrub_state <= SCRUB_IDLE;
-            scrub_retry <= 1'b0;
-            if (scrub_granule == SELECT_W'(GRANULES - 1)) begin
-              scrub_granule <= '0;
-              scrub_address <= (scrub_address == ADDR_W'(DEPTH - 1)) ? '0 : scrub_address + 1'b1;
-            end else begin
-              scrub_granule <= scrub_granule + 1'b1;
-            end
-          end else begin
-            scrub_state <= SCRUB_PENDING;
-            scrub_retry <= 1'b1;
-          end
-        end
-      endcase
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Storage, one RAM per granule
   // ---------------------------------------------------------------------------
   // Only the granule being read is enabled, so the others hold their output.
-  logic [PIECE_W-1:0] piece_read[GRANULES];
+  logic                user_read_q;
+  logic [SELECT_W-1:0] granule_q;
+  logic [ PIECE_W-1:0] piece_read  [GRANULES];
 
   always_ff @(posedge clk) begin
     if (reset) begin
@@ -160,12 +88,7 @@ module pmt_ecc_ram_granule #(
       .uncorrectable(decoded_uncorrectable)
   );
 
-  // ---------------------------------------------------------------------------
-  // Reports
-  // ---------------------------------------------------------------------------
-  assign read_corrected      = user_read_q && decoded_corrected;
-  assign read_uncorrectable  = user_read_q && decoded_uncorrectable;
-  assign scrub_corrected     = scrub_check && !scrub_retry && decoded_corrected;
-  assign scrub_uncorrectable = scrub_check && decoded_uncorrectable;
+  assign read_corrected     = user_read_q && decoded_corrected;
+  assign read_uncorrectable = user_read_q && decoded_uncorrectable;
 
 endmodule

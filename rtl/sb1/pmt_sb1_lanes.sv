@@ -100,13 +100,14 @@ module pmt_sb1_lanes (
   localparam int TILE_CODE_W = GRANULES * PIECE_W;
   localparam int COPIES = 2 * LANES;
 
+  localparam int TILE_SELECT_W = $clog2(GRANULES);
+
   logic [TILE_CODE_W-1:0] tile_code;
   logic [TILE_CODE_W-1:0] write_code;
-  logic [  GRANULE_W-1:0] fix_data;
-  logic [    PIECE_W-1:0] fix_code;
-  logic [     COPIES-1:0] fix_request;
-  logic [     COPIES-1:0] fix_grant;
-  logic [  GRANULE_W-1:0] copy_data   [COPIES];
+  logic [  GRANULE_W-1:0] copy_data          [COPIES];
+  logic [     COPIES-1:0] copy_corrected;
+  logic [     COPIES-1:0] copy_uncorrectable;
+  logic [     COPIES-1:0] copy_reading;
   logic                   bus_busy;
 
   for (genvar granule = 0; granule < GRANULES; granule++) begin : g_encode
@@ -118,25 +119,113 @@ module pmt_sb1_lanes (
     );
   end
 
-  // Scrub write-back, the lowest requesting copy in a free cycle of the bus.
-  // The pick does not wait for the bus, so a tile write selects the bus
-  // through one multiplexer only.
-  logic [COPIES-1:0] fix_pick;
+  // ---------------------------------------------------------------------------
+  // Tile scrub walker, one granule of every copy per step
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    TILE_SCRUB_IDLE,
+    TILE_SCRUB_PENDING,
+    TILE_SCRUB_CHECK,
+    TILE_SCRUB_WRITE
+  } tile_scrub_state_t;
 
+  tile_scrub_state_t                     tile_scrub_state;
+  logic              [              6:0] tile_scrub_address;
+  logic              [TILE_SELECT_W-1:0] tile_scrub_granule;
+  logic                                  tile_scrub_retry;
+  logic                                  tile_scrub_read;
+  logic                                  tile_scrub_check;
+  logic                                  tile_scrub_report;
+  logic              [       COPIES-1:0] fix_pick;
+  logic              [       COPIES-1:0] fix_copy;
+  logic              [    GRANULE_W-1:0] fix_data;
+  logic              [      PIECE_W-1:0] fix_code;
+  logic                                  fix_write;
+  logic                                  fix_overwritten;
+
+  assign bus_busy = tile_write || init_write;
+  assign tile_scrub_read = tile_scrub_state == TILE_SCRUB_PENDING && !(|copy_reading) && !bus_busy;
+  assign tile_scrub_check = tile_scrub_state == TILE_SCRUB_CHECK;
+  assign tile_scrub_report = tile_scrub_check && !tile_scrub_retry;
+
+  // The lowest corrected copy, held in a register for its write-back
   always_comb begin
     logic [COPIES-1:0] below;
-    below = fix_request << 1;
+    below = copy_corrected << 1;
     for (int step = 1; step < COPIES; step = 2 * step) begin
       below = below | (below << step);
     end
-    fix_pick = fix_request & ~below;
-    fix_data = '0;
+    fix_pick = copy_corrected & ~below;
+  end
+
+  // A tile write of the word being fixed wins and ends the write-back
+  always_comb begin
+    fix_overwritten = init_write;
     for (int copy = 0; copy < COPIES; copy++) begin
-      fix_data = fix_data | (copy_data[copy] & {GRANULE_W{fix_pick[copy]}});
+      if (fix_copy[copy] && tile_write && tile_write_bank == 4'(copy / 2)
+          && tile_write_address == tile_scrub_address) begin
+        fix_overwritten = 1'b1;
+      end
     end
   end
 
-  assign fix_grant = bus_busy ? '0 : fix_pick;
+  assign fix_write = tile_scrub_state == TILE_SCRUB_WRITE && !bus_busy;
+
+  // Every write-back is followed by a second read of the granule without a
+  // report, which finds the next corrected copy or ends the step
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      tile_scrub_state   <= TILE_SCRUB_IDLE;
+      tile_scrub_address <= '0;
+      tile_scrub_granule <= '0;
+      tile_scrub_retry   <= 1'b0;
+      fix_copy           <= '0;
+      fix_data           <= '0;
+    end else begin
+      case (tile_scrub_state)
+        TILE_SCRUB_IDLE: begin
+          if (scrub_tick) begin
+            tile_scrub_state <= TILE_SCRUB_PENDING;
+          end
+        end
+        TILE_SCRUB_PENDING: begin
+          if (tile_scrub_read) begin
+            tile_scrub_state <= TILE_SCRUB_CHECK;
+          end
+        end
+        TILE_SCRUB_CHECK: begin
+          fix_copy <= fix_pick;
+          for (int copy = 0; copy < COPIES; copy++) begin
+            if (fix_pick[copy]) begin
+              fix_data <= copy_data[copy];
+            end
+          end
+          // A tile write in the check cycle may hit the word, so it is read again
+          if (|copy_corrected && bus_busy) begin
+            tile_scrub_state <= TILE_SCRUB_PENDING;
+            tile_scrub_retry <= 1'b1;
+          end else if (|copy_corrected) begin
+            tile_scrub_state <= TILE_SCRUB_WRITE;
+          end else begin
+            tile_scrub_state <= TILE_SCRUB_IDLE;
+            tile_scrub_retry <= 1'b0;
+            if (tile_scrub_granule == TILE_SELECT_W'(GRANULES - 1)) begin
+              tile_scrub_granule <= '0;
+              tile_scrub_address <= tile_scrub_address + 1'b1;
+            end else begin
+              tile_scrub_granule <= tile_scrub_granule + 1'b1;
+            end
+          end
+        end
+        default: begin
+          if (fix_write || fix_overwritten) begin
+            tile_scrub_state <= TILE_SCRUB_PENDING;
+            tile_scrub_retry <= 1'b1;
+          end
+        end
+      endcase
+    end
+  end
 
   pmt_secded_enc #(
       .DATA_W(GRANULE_W)
@@ -146,7 +235,6 @@ module pmt_sb1_lanes (
   );
 
   // The sweep after reset writes code zero, which is the code of data zero
-  assign bus_busy   = tile_write || init_write;
   assign write_code = init_write ? '0 : (tile_write ? tile_code : {GRANULES{fix_code}});
 
   // ---------------------------------------------------------------------------
@@ -179,28 +267,31 @@ module pmt_sb1_lanes (
     assign tile_bank_write = (tile_write && tile_write_bank == 4'(bank)) || init_write;
     assign copy_data[2*bank] = tile_data_a[bank];
     assign copy_data[2*bank+1] = tile_data_b[bank];
+    assign copy_reading[2*bank] = read_a[bank] && row.leaf;
+    assign copy_reading[2*bank+1] = read_b[bank] && row.leaf;
 
     pmt_ecc_ram_granule #(
         .GRANULE_W(GRANULE_W),
         .GRANULES (GRANULES),
         .DEPTH    (128)
     ) u_tile_a (
-        .clk                (clk),
-        .reset              (reset),
-        .write_enable       (tile_bank_write),
-        .write_address      (init_write ? init_address[6:0] : tile_write_address),
-        .write_code         (write_code),
-        .read_enable        (read_a[bank] && row.leaf),
-        .read_address       (tile_address_a),
-        .read_granule       (row.a[4:2]),
-        .read_data          (tile_data_a[bank]),
-        .read_corrected     (corrected_tile_a[bank]),
-        .read_uncorrectable (tile_error_a[bank]),
-        .fix_request        (fix_request[2*bank]),
-        .fix_grant          (fix_grant[2*bank]),
-        .scrub_tick         (scrub_tick),
-        .scrub_corrected    (scrub_corrected[4*bank]),
-        .scrub_uncorrectable(scrub_uncorrectable[4*bank])
+        .clk                  (clk),
+        .reset                (reset),
+        .write_enable         (tile_bank_write),
+        .write_address        (init_write ? init_address[6:0] : tile_write_address),
+        .write_code           (write_code),
+        .read_enable          (read_a[bank] && row.leaf),
+        .read_address         (tile_address_a),
+        .read_granule         (row.a[4:2]),
+        .read_data            (tile_data_a[bank]),
+        .read_corrected       (corrected_tile_a[bank]),
+        .read_uncorrectable   (tile_error_a[bank]),
+        .scrub_read           (tile_scrub_read),
+        .scrub_address        (tile_scrub_address),
+        .scrub_granule        (tile_scrub_granule),
+        .fix_write            (fix_write && fix_copy[2*bank]),
+        .decoded_corrected    (copy_corrected[2*bank]),
+        .decoded_uncorrectable(copy_uncorrectable[2*bank])
     );
 
     pmt_ecc_ram_granule #(
@@ -208,24 +299,29 @@ module pmt_sb1_lanes (
         .GRANULES (GRANULES),
         .DEPTH    (128)
     ) u_tile_b (
-        .clk                (clk),
-        .reset              (reset),
-        .write_enable       (tile_bank_write),
-        .write_address      (init_write ? init_address[6:0] : tile_write_address),
-        .write_code         (write_code),
-        .read_enable        (read_b[bank] && row.leaf),
-        .read_address       (tile_address_b[bank]),
-        .read_granule       (row.b[4:2]),
-        .read_data          (tile_data_b[bank]),
-        .read_corrected     (corrected_tile_b[bank]),
-        .read_uncorrectable (tile_error_b[bank]),
-        .fix_request        (fix_request[2*bank+1]),
-        .fix_grant          (fix_grant[2*bank+1]),
-        .scrub_tick         (scrub_tick),
-        .scrub_corrected    (scrub_corrected[4*bank+1]),
-        .scrub_uncorrectable(scrub_uncorrectable[4*bank+1])
+        .clk                  (clk),
+        .reset                (reset),
+        .write_enable         (tile_bank_write),
+        .write_address        (init_write ? init_address[6:0] : tile_write_address),
+        .write_code           (write_code),
+        .read_enable          (read_b[bank] && row.leaf),
+        .read_address         (tile_address_b[bank]),
+        .read_granule         (row.b[4:2]),
+        .read_data            (tile_data_b[bank]),
+        .read_corrected       (corrected_tile_b[bank]),
+        .read_uncorrectable   (tile_error_b[bank]),
+        .scrub_read           (tile_scrub_read),
+        .scrub_address        (tile_scrub_address),
+        .scrub_granule        (tile_scrub_granule),
+        .fix_write            (fix_write && fix_copy[2*bank+1]),
+        .decoded_corrected    (copy_corrected[2*bank+1]),
+        .decoded_uncorrectable(copy_uncorrectable[2*bank+1])
     );
 
+    assign scrub_corrected[4*bank]       = tile_scrub_report && copy_corrected[2*bank];
+    assign scrub_corrected[4*bank+1]     = tile_scrub_report && copy_corrected[2*bank+1];
+    assign scrub_uncorrectable[4*bank]   = tile_scrub_report && copy_uncorrectable[2*bank];
+    assign scrub_uncorrectable[4*bank+1] = tile_scrub_report && copy_uncorrectable[2*bank+1];
     assign scrub_corrected[4*bank+2]     = work_scrub_corrected[2*bank];
     assign scrub_corrected[4*bank+3]     = work_scrub_corrected[2*bank+1];
     assign scrub_uncorrectable[4*bank+2] = work_scrub_uncorrectable[2*bank];
