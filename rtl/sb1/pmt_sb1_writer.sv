@@ -23,40 +23,53 @@ module pmt_sb1_writer (
 
   localparam int DEPTH = 16;
 
-  logic                entry_valid;
-  writer_entry_t       entry;
-  logic                entry_error;
-  logic                queue_uncorrectable;
-  logic                entry_pop;
-  logic                beat_sent;
-  logic                beat_ok;
-  logic                done_ok;
-  logic                done_push;
-  logic                done_room;
-  logic                push_ready;
-  logic          [1:0] done_count;
-  logic                done_valid;
+  // The entry is padded to whole granules, because its width depends on the size
+  localparam int GRANULES = 5;
+  localparam int ENTRY_W = $bits(writer_entry_t);
+  localparam int QUEUE_W = GRANULES * ((ENTRY_W + GRANULES - 1) / GRANULES);
+
+  logic                        entry_valid;
+  writer_entry_t               entry;
+  logic                        entry_error;
+  logic          [QUEUE_W-1:0] queue_data;
+  logic                        queue_uncorrectable;
+  logic                        entry_pop;
+  logic                        beat_sent;
+  logic                        beat_ok;
+  logic                        done_ok;
+  logic                        done_push;
+  logic                        done_room;
+  logic                        push_ready;
+  logic          [        1:0] done_count;
+  logic                        done_valid;
 
   // The engine keeps enough entries free for the rows in flight. The header
-  // fields share the last granule with the top 12 data bits.
+  // fields share the last granule with the top data bits.
   pmt_ecc_fifo #(
-      .WIDTH   ($bits(writer_entry_t)),
+      .WIDTH   (QUEUE_W),
       .DEPTH   (DEPTH),
-      .GRANULES(5)
+      .GRANULES(GRANULES)
   ) u_beats (
       .clk          (clk),
       .reset        (reset),
       .in_valid     (push_valid),
       .in_ready     (push_ready),
-      .in_data      (push_entry),
+      .in_data      (QUEUE_W'(push_entry)),
       .out_valid    (entry_valid),
       .out_ready    (entry_pop),
-      .out_data     (entry),
+      .out_data     (queue_data),
       .out_error    (entry_error),
       .count        (count),
       .corrected    (queue_corrected),
       .uncorrectable(queue_uncorrectable)
   );
+
+  assign entry = queue_data[ENTRY_W-1:0];
+
+  if (QUEUE_W > ENTRY_W) begin : g_padding
+    logic unused_padding;
+    assign unused_padding = |queue_data[QUEUE_W-1:ENTRY_W];
+  end
 
   // A beat with a double-bit error is sent with every sample invalid
   always_comb begin

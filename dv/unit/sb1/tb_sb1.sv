@@ -287,7 +287,7 @@ module tb_sb1;
     done_out.ready = !reset && ($urandom_range(99) >= 30);
     log.ready = !reset && ($urandom_range(99) >= 50);
     scrub.tick = !reset && scrub_enable &&
-        ($urandom_range(99) < (scenario == "tile_scrub" ? 50 : 2));
+        ($urandom_range(99) < ((scenario == "tile_scrub" || scenario == "work_scrub") ? 50 : 2));
   end
 
   always @(posedge clk) begin
@@ -525,6 +525,14 @@ module tb_sb1;
       end
       if (tile_scrub_left != 0) fail($sformatf("%0d tile words not written back", tile_scrub_left));
     end
+    if (scenario == "work_scrub") begin
+      if (!work_scrub_placed) fail("work single-bit errors never placed");
+      if (work_scrub_reports != 2 * LANES1) begin
+        fail($sformatf(
+             "%0d work scrub corrections counted, expected %0d", work_scrub_reports, 2 * LANES1));
+      end
+      if (work_scrub_left != 0) fail($sformatf("%0d work words not written back", work_scrub_left));
+    end
     if (scenario != "ecc_both" && scenario != "tile_ecc" && double_errors != 0)
       fail("double-bit error reported without a fault");
     if (errors != 0) fail($sformatf("%0d mismatches", errors));
@@ -596,6 +604,45 @@ module tb_sb1;
   always_comb begin
     tile_scrub_left = 0;
     for (int copy = 0; copy < 2 * LANES1; copy++) tile_scrub_left += copy_left[copy];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Single-bit errors in every work copy at once, found by the scrub
+  // ---------------------------------------------------------------------------
+  // The last row of the second region is never written by these plans
+  localparam int WORK_WORD = 1023;
+  localparam int WORK_PIECE_W = pmt_secded_pkg::code_width(PART_W);
+
+  bit work_scrub_placed = 1'b0;
+  int work_scrub_reports = 0;
+  int work_scrub_left;
+  int work_left[2*LANES1];
+
+  for (genvar lane = 0; lane < LANES1; lane++) begin : g_work_flip
+    always @(negedge clk) begin
+      if (scenario == "work_scrub" && !work_scrub_placed && !reset && dut.cleared) begin
+        dut.u_lanes.u_work.u_ram_a.storage[WORK_WORD][WORK_PIECE_W*lane+lane] ^= 1'b1;
+        dut.u_lanes.u_work.g_copy_b[lane].u_ram_b.storage[WORK_WORD][lane] ^= 1'b1;
+      end
+    end
+
+    always_comb begin
+      work_left[2*lane] = int'(dut.u_lanes.u_work.u_ram_a.storage[WORK_WORD][WORK_PIECE_W*lane+:WORK_PIECE_W] != '0);
+      work_left[2*lane+1] = int'(dut.u_lanes.u_work.g_copy_b[lane].u_ram_b.storage[WORK_WORD] != '0);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!reset && work_scrub_placed) work_scrub_reports += int'(dut.corrected_sum);
+    if (scenario == "work_scrub" && !work_scrub_placed && !reset && dut.cleared) begin
+      work_scrub_placed <= 1'b1;
+      $display("single-bit errors placed in %0d work copies", 2 * LANES1);
+    end
+  end
+
+  always_comb begin
+    work_scrub_left = 0;
+    for (int copy = 0; copy < 2 * LANES1; copy++) work_scrub_left += work_left[copy];
   end
 
   initial begin

@@ -82,3 +82,13 @@ sb1_tile_scrub_FILES := $(SB1_FILES)
 sb1_tile_scrub_RTL   := $(SB1_RTL)
 sb1_tile_scrub_PRE   := python3 dv/unit/sb1/sb1_cases.py basic $(BUILD)/test/sb1_tile_scrub
 sb1_tile_scrub_ARGS  := +dir=build/test/sb1_tile_scrub +scenario=tile_scrub
+
+# Single-bit errors in all 32 work-buffer copies of one word, corrected and
+# counted by the shared scrub walker
+UNIT_TESTS += sb1_work_scrub
+
+sb1_work_scrub_TOP   := tb_sb1
+sb1_work_scrub_FILES := $(SB1_FILES)
+sb1_work_scrub_RTL   := $(SB1_RTL)
+sb1_work_scrub_PRE   := python3 dv/unit/sb1/sb1_cases.py basic $(BUILD)/test/sb1_work_scrub
+sb1_work_scrub_ARGS  := +dir=build/test/sb1_work_scrub +scenario=work_scrub
