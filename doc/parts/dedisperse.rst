@@ -159,7 +159,8 @@ beam-block is sent once every series write of the block has been accepted.
 Series beats wait for the series-write interface in a queue of 16 entries
 (305 bits at the full size, 300 at the reduced size). The queue is a SECDED
 RAM on register-file macros behind the queue wrapper (pmt_ecc_fifo), coded in
-five granules, and it takes and gives entries in the cycles of a FIFO in flops.
+five granules after zeros pad the entry to a multiple of five bits. It takes
+and gives entries in the cycles of a FIFO in flops.
 Its head is offered in the cycle after it is written, and the lanes stop
 issuing rows while fewer entries are free than rows are in flight. A corrected
 entry counts in ECC_CORRECTED. An entry with a double-bit error in any granule

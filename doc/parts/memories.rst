@@ -123,9 +123,9 @@ work buffer         value of lane l as total (13 bits) and count (6 bits) from
                     the low end, in granule l of the first copies and in the
                     RAM of bank l of the second copies
 series queue        one beat entry: data (256 bits, sample i in bits
-                    16i+15:16i), last, trial, subband, token, block end and
-                    beat, from the low end, bits wg+w-1:wg in granule g for w
-                    bits per granule
+                    16i+15:16i), last, trial, subband, token (epoch start,
+                    bank, block, beam), block end and beat, from the low end,
+                    with bits wg+w-1:wg in granule g for w bits per granule
 window cache        coarse sample of bank 16u + i in granule i of RAM 2h + u:
                     count in bits 5:0, sum in bits 15:6
 window parameters   eight 4-bit offsets, trial 8g + i of the group in bits

@@ -276,6 +276,7 @@ module tb_sb1;
   int rejects = 0;
   int overruns = 0;
   int repairs = 0;
+  int corrections = 0;
   int log_events[int];
   bit checking = 1'b1;
   bit scrub_enable = 1'b1;
@@ -283,7 +284,8 @@ module tb_sb1;
   int done_base = 0;
 
   always @(negedge clk) begin
-    series_write.ready = !reset && ($urandom_range(99) >= (scenario == "overrun" ? 99 : 20));
+    series_write.ready = !reset &&
+        ($urandom_range(99) >= (scenario == "overrun" ? 99 : (scenario == "queue_ecc" ? 60 : 20)));
     done_out.ready = !reset && ($urandom_range(99) >= 30);
     log.ready = !reset && ($urandom_range(99) >= 50);
     scrub.tick = !reset && scrub_enable &&
@@ -332,6 +334,7 @@ module tb_sb1;
       if (count.counter == COUNTER_ID_W'(COUNT_TABLE_REJECTS)) rejects++;
       if (count.counter == COUNTER_ID_W'(COUNT_OVERRUNS)) overruns++;
       if (count.counter == COUNTER_ID_W'(COUNT_TABLE_REPAIRS)) repairs++;
+      if (count.counter == COUNTER_ID_W'(COUNT_ECC_CORRECTED)) corrections++;
     end
     if (!reset && log.valid && log.ready) begin
       log_events[int'(log.event_entry.code)]++;
@@ -495,6 +498,10 @@ module tb_sb1;
       if (!log_events.exists(5)) fail("no missing-table event logged");
     end
     if (scenario == "invalid" && invalid_units == 0) fail("no invalid tile counted");
+    if (scenario == "queue_ecc") begin
+      if (!queue_ecc_placed) fail("series queue error never placed");
+      if (corrections == 0) fail("series queue correction not counted");
+    end
     if ((scenario == "overrun") != (overruns != 0) || (scenario == "overrun" && !log_events.exists(
             1
         ))) begin
@@ -643,6 +650,20 @@ module tb_sb1;
   always_comb begin
     work_scrub_left = 0;
     for (int copy = 0; copy < 2 * LANES1; copy++) work_scrub_left += work_left[copy];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Single-bit error in the series queue, in the word fetched next
+  // ---------------------------------------------------------------------------
+  bit queue_ecc_placed = 1'b0;
+
+  always @(negedge clk) begin
+    if (scenario == "queue_ecc" && !queue_ecc_placed && !reset && dut.u_writer.u_beats.stored > 1) begin
+      dut.u_writer.u_beats.g_granule[0].u_ram.u_ram.storage[dut.u_writer.u_beats.read_pointer][3] ^= 1'b1;
+      queue_ecc_placed = 1'b1;
+      $display("single-bit error placed in series queue word %0d",
+               dut.u_writer.u_beats.read_pointer);
+    end
   end
 
   initial begin

@@ -92,3 +92,12 @@ sb1_work_scrub_FILES := $(SB1_FILES)
 sb1_work_scrub_RTL   := $(SB1_RTL)
 sb1_work_scrub_PRE   := python3 dv/unit/sb1/sb1_cases.py basic $(BUILD)/test/sb1_work_scrub
 sb1_work_scrub_ARGS  := +dir=build/test/sb1_work_scrub +scenario=work_scrub
+
+# Single-bit error in a series queue word, corrected on its way out and counted
+UNIT_TESTS += sb1_queue_ecc
+
+sb1_queue_ecc_TOP   := tb_sb1
+sb1_queue_ecc_FILES := $(SB1_FILES)
+sb1_queue_ecc_RTL   := $(SB1_RTL)
+sb1_queue_ecc_PRE   := python3 dv/unit/sb1/sb1_cases.py basic $(BUILD)/test/sb1_queue_ecc
+sb1_queue_ecc_ARGS  := +dir=build/test/sb1_queue_ecc +scenario=queue_ecc
