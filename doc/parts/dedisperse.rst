@@ -160,12 +160,15 @@ Series beats wait for the series-write interface in a queue of 16 entries
 (305 bits at the full size, 300 at the reduced size). The queue is a SECDED
 RAM on register-file macros behind the queue wrapper (pmt_ecc_fifo), coded in
 five granules after zeros pad the entry to a multiple of five bits. It takes
-and gives entries in the cycles of a FIFO in flops.
-Its head is offered in the cycle after it is written, and the lanes stop
-issuing rows while fewer entries are free than rows are in flight. A corrected
-entry counts in ECC_CORRECTED. An entry with a double-bit error in any granule
-is sent with every sample (0, 63), counts in ECC_UNCORRECTABLE and is logged
-with code 0x04, memory 3 and the beam and block of the entry.
+and gives entries in the cycles of a FIFO in flops. Its head is offered in the
+cycle after it is written, and the lanes stop issuing rows while fewer entries
+are free than rows are in flight. A corrected entry counts in ECC_CORRECTED.
+An entry with a double-bit error in any granule is sent with every sample (0,
+63), counts in ECC_UNCORRECTABLE and is logged with code 0x04, memory 3 and
+the beam and block of the entry. The header fields are used as read, so a
+double-bit error in the last granule, which holds them, can also send the beat
+with a wrong beam, block, subband or trial, or lose the done token of its
+beam-block.
 
 3.4 Plan table
 ~~~~~~~~~~~~~~
