@@ -276,6 +276,7 @@ module tb_sb1;
   int rejects = 0;
   int overruns = 0;
   int repairs = 0;
+  int corrections = 0;
   int log_events[int];
   bit checking = 1'b1;
   bit scrub_enable = 1'b1;
@@ -283,11 +284,12 @@ module tb_sb1;
   int done_base = 0;
 
   always @(negedge clk) begin
-    series_write.ready = !reset && ($urandom_range(99) >= (scenario == "overrun" ? 99 : 20));
+    series_write.ready = !reset &&
+        ($urandom_range(99) >= (scenario == "overrun" ? 99 : (scenario == "queue_ecc" ? 60 : 20)));
     done_out.ready = !reset && ($urandom_range(99) >= 30);
     log.ready = !reset && ($urandom_range(99) >= 50);
     scrub.tick = !reset && scrub_enable &&
-        ($urandom_range(99) < (scenario == "tile_scrub" ? 50 : 2));
+        ($urandom_range(99) < ((scenario == "tile_scrub" || scenario == "work_scrub") ? 50 : 2));
   end
 
   always @(posedge clk) begin
@@ -332,6 +334,7 @@ module tb_sb1;
       if (count.counter == COUNTER_ID_W'(COUNT_TABLE_REJECTS)) rejects++;
       if (count.counter == COUNTER_ID_W'(COUNT_OVERRUNS)) overruns++;
       if (count.counter == COUNTER_ID_W'(COUNT_TABLE_REPAIRS)) repairs++;
+      if (count.counter == COUNTER_ID_W'(COUNT_ECC_CORRECTED)) corrections++;
     end
     if (!reset && log.valid && log.ready) begin
       log_events[int'(log.event_entry.code)]++;
@@ -495,6 +498,10 @@ module tb_sb1;
       if (!log_events.exists(5)) fail("no missing-table event logged");
     end
     if (scenario == "invalid" && invalid_units == 0) fail("no invalid tile counted");
+    if (scenario == "queue_ecc") begin
+      if (!queue_ecc_placed) fail("series queue error never placed");
+      if (corrections == 0) fail("series queue correction not counted");
+    end
     if ((scenario == "overrun") != (overruns != 0) || (scenario == "overrun" && !log_events.exists(
             1
         ))) begin
@@ -524,6 +531,14 @@ module tb_sb1;
              "%0d tile scrub corrections counted, expected %0d", tile_scrub_reports, 2 * LANES1));
       end
       if (tile_scrub_left != 0) fail($sformatf("%0d tile words not written back", tile_scrub_left));
+    end
+    if (scenario == "work_scrub") begin
+      if (!work_scrub_placed) fail("work single-bit errors never placed");
+      if (work_scrub_reports != 2 * LANES1) begin
+        fail($sformatf(
+             "%0d work scrub corrections counted, expected %0d", work_scrub_reports, 2 * LANES1));
+      end
+      if (work_scrub_left != 0) fail($sformatf("%0d work words not written back", work_scrub_left));
     end
     if (scenario != "ecc_both" && scenario != "tile_ecc" && double_errors != 0)
       fail("double-bit error reported without a fault");
@@ -596,6 +611,59 @@ module tb_sb1;
   always_comb begin
     tile_scrub_left = 0;
     for (int copy = 0; copy < 2 * LANES1; copy++) tile_scrub_left += copy_left[copy];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Single-bit errors in every work copy at once, found by the scrub
+  // ---------------------------------------------------------------------------
+  // The last row of the second region is never written by these plans
+  localparam int WORK_WORD = 1023;
+  localparam int WORK_PIECE_W = pmt_secded_pkg::code_width(PART_W);
+
+  bit work_scrub_placed = 1'b0;
+  int work_scrub_reports = 0;
+  int work_scrub_left;
+  int work_left[2*LANES1];
+
+  for (genvar lane = 0; lane < LANES1; lane++) begin : g_work_flip
+    always @(negedge clk) begin
+      if (scenario == "work_scrub" && !work_scrub_placed && !reset && dut.cleared) begin
+        dut.u_lanes.u_work.u_ram_a.storage[WORK_WORD][WORK_PIECE_W*lane+lane] ^= 1'b1;
+        dut.u_lanes.u_work.g_copy_b[lane].u_ram_b.storage[WORK_WORD][lane] ^= 1'b1;
+      end
+    end
+
+    always_comb begin
+      work_left[2*lane] = int'(dut.u_lanes.u_work.u_ram_a.storage[WORK_WORD][WORK_PIECE_W*lane+:WORK_PIECE_W] != '0);
+      work_left[2*lane+1] = int'(dut.u_lanes.u_work.g_copy_b[lane].u_ram_b.storage[WORK_WORD] != '0);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!reset && work_scrub_placed) work_scrub_reports += int'(dut.corrected_sum);
+    if (scenario == "work_scrub" && !work_scrub_placed && !reset && dut.cleared) begin
+      work_scrub_placed <= 1'b1;
+      $display("single-bit errors placed in %0d work copies", 2 * LANES1);
+    end
+  end
+
+  always_comb begin
+    work_scrub_left = 0;
+    for (int copy = 0; copy < 2 * LANES1; copy++) work_scrub_left += work_left[copy];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Single-bit error in the series queue, in the word fetched next
+  // ---------------------------------------------------------------------------
+  bit queue_ecc_placed = 1'b0;
+
+  always @(negedge clk) begin
+    if (scenario == "queue_ecc" && !queue_ecc_placed && !reset && dut.u_writer.u_beats.stored > 1) begin
+      dut.u_writer.u_beats.g_granule[0].u_ram.u_ram.storage[dut.u_writer.u_beats.read_pointer][3] ^= 1'b1;
+      queue_ecc_placed = 1'b1;
+      $display("single-bit error placed in series queue word %0d",
+               dut.u_writer.u_beats.read_pointer);
+    end
   end
 
   initial begin
