@@ -35,6 +35,11 @@ module pmt_ecc_fifo #(
   localparam int GRANULE_W = WIDTH / GRANULES;
   localparam int LEVEL_W = 3;
 
+  // Bits past the last whole granule would be dropped without a word
+  if (WIDTH % GRANULES != 0) begin : g_width_check
+    $error("pmt_ecc_fifo: WIDTH %0d is not a multiple of GRANULES %0d", WIDTH, GRANULES);
+  end
+
   logic [  ADDR_W-1:0] write_pointer;
   logic [  ADDR_W-1:0] read_pointer;
   logic [ COUNT_W-1:0] stored;
