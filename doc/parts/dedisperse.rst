@@ -256,8 +256,8 @@ sample accepted in pmt_sb2). A write whose bank is the active bank or is in use
 (including a token of that bank accepted in the same cycle) is rejected: it
 changes nothing in the bank, sets load_error, and is counted and logged. A
 token whose bank is invalid is processed without a table (sections 3.2 and
-5.3). bank_busy is high while the bank other than active_bank is in use. In
-pmt_sb2 it comes from a flop, so it shows the state of the cycle before.
+5.3). bank_busy is high while the bank other than active_bank is in use. It
+comes from a flop in both units, so it shows the state of the cycle before.
 
 Every table word that is held in RAM (the entry words of the plan and both
 words of every delay-table entry) is stored in two copies, each with its own

@@ -194,7 +194,16 @@ module pmt_sb1_table (
     end
   end
 
-  assign plan_table.bank_busy = in_use[!plan_table.active_bank];
+  // Registered, so that no path runs from active_bank straight back to the
+  // register block. The lock of the register block covers the cycle of delay
+  // at a flip.
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      plan_table.bank_busy <= 1'b0;
+    end else begin
+      plan_table.bank_busy <= in_use[!plan_table.active_bank];
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Headers in flops
