@@ -132,6 +132,9 @@ endif
 endef
 $(foreach test,$(TOP_TESTS) $(UNIT_TESTS),$(eval $(call test_build,$(test))))
 
+# Netlist runs of laid-out units (outside CI)
+-include dv/netlist/netlist.mk
+
 build-%:
 	@SIM_OPT=$(call test_opt,$(BUILD_TEST)) SIM_PCH=$(call test_pch,$(BUILD_TEST)) \
 	  COVERAGE=$(call test_cover,$(BUILD_TEST)) \

@@ -79,3 +79,31 @@ models are in rtl/common/macros. Setup and hold are checked at the WC and BC cor
 A unit passes when every net is routed, the router reports no DRC violation, and neither corner has negative
 setup or hold slack. syn/pnr_check.sh prints, for each unit, the cells, area, utilization, power, DRC count
 and the setup and hold WNS and TNS of each corner, and fails on a missing figure or a failed rule.
+
+4. Netlist runs
+===============
+
+The final netlist of a laid-out unit is run twice, so that what is taped out is simulated as well as the
+RTL. The targets read the netlist that ``make pnr`` leaves in build/pnr, and fail when it is missing.
+
+.. list-table:: Netlist targets
+   :header-rows: 1
+
+   * - Target
+     - Simulator and cell models
+     - Pass rule
+   * - ``make netlist-reset``
+     - Icarus Verilog with the platform's ASAP7 RVT cell models, every flop starting at X
+     - every control output of the unit known from the first cycle after reset for 512 cycles, with every
+       input idle
+   * - ``make netlist-test``
+     - Verilator, the netlist in place of the unit's RTL inside pmt_top, cell models written by Yosys from
+       the Liberty cell functions
+     - top_pulses passes against the model
+
+NETLIST_UNITS picks the units. Verilator does not run the user primitives of the platform's cell models,
+which is why the second run takes its cell models from the Liberty functions. The unit's bound checker
+looks at internal signals and is left out of that build, while the checkers of the other units and of the
+top-level ports stay in. The reset run needs a testbench per unit (dv/netlist/tb_UNIT_reset.sv) that lists
+its control outputs, and the top-level run a wrapper (dv/netlist/UNIT_netlist.sv) that gives the netlist the
+unit's interface ports.

@@ -1,0 +1,71 @@
+# =============================================================================
+# netlist.mk : laid-out unit netlists in simulation
+# =============================================================================
+# netlist-reset: the netlist of each unit in NETLIST_UNITS, started from X in
+# every flop under Icarus with the ASAP7 cell models, must leave reset with
+# every control output known. netlist-test: the same netlist replaces the
+# unit's RTL inside pmt_top and runs top_pulses against the model, with cell
+# models that Yosys writes from the Liberty functions (Verilator does not run
+# the primitives of the ASAP7 models). Both read the final netlist of make pnr.
+
+NETLIST_UNITS ?= pmt_dma
+NETLIST_DIR    = $(BUILD)/netlist/$(1)
+NETLIST_FINAL  = $(BUILD)/pnr/results/asap7/$(1)/base/6_final.v
+
+PLATFORM_HOME  := $(FLOW_HOME)/platforms/asap7
+CELL_MODELS    := $(wildcard $(PLATFORM_HOME)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
+CELL_LIBERTY   := $(foreach group,AO INVBUF OA SIMPLE,$(wildcard $(PLATFORM_HOME)/lib/NLDM/asap7sc7p5t_$(group)_RVT_TT_nldm_*.lib.gz)) \
+                  $(wildcard $(PLATFORM_HOME)/lib/NLDM/asap7sc7p5t_SEQ_RVT_TT_nldm_*.lib)
+
+.PHONY: netlist-reset netlist-test
+.PRECIOUS: $(BUILD)/netlist/%/netlist.v $(BUILD)/netlist/cells.v $(BUILD)/netlist/%/files.f
+netlist-reset: $(addprefix netlist-reset-,$(NETLIST_UNITS))
+netlist-test: $(addprefix test-netlist_,$(NETLIST_UNITS))
+	@dv/summarize.sh "$(addprefix netlist_,$(NETLIST_UNITS))" ""
+
+# -----------------------------------------------------------------------------
+# Netlist and file lists
+# -----------------------------------------------------------------------------
+# The netlist module is renamed so that the unit's own name can stay on the
+# wrapper, which gives pmt_top the RTL ports. The unit's bound checker looks
+# inside the RTL and is left out.
+$(BUILD)/netlist/%/netlist.v:
+	@test -f $(call NETLIST_FINAL,$*) || { echo "no netlist of $*: run make pnr PNR_UNITS=$* first"; exit 1; }
+	@mkdir -p $(@D)
+	sed 's/^module $*(/module $*_netlist(/' $(call NETLIST_FINAL,$*) > $@
+
+$(BUILD)/netlist/cells.v:
+	@mkdir -p $(@D)
+	@for lib in $(CELL_LIBERTY); do zcat -f $$lib > $(@D)/$$(basename $${lib%.gz}); done
+	yosys -q -p "read_liberty -ignore_miss_func $(addprefix $(@D)/,$(notdir $(CELL_LIBERTY:.gz=))); write_verilog -noattr $@"
+
+$(BUILD)/netlist/%/files.f: $(BUILD)/netlist/%/netlist.v $(BUILD)/netlist/cells.v
+	syn/flatten_filelist.sh rtl/pmt_design.f | grep -v '^rtl/$(subst pmt_,,$*)/$*\.sv$$' > $@
+	echo dv/netlist/$*_netlist.sv $(BUILD)/netlist/$*/netlist.v $(BUILD)/netlist/cells.v \
+	  rtl/common/macros/pmt_macros.f | tr ' ' '\n' | sed 's|^rtl/common/macros/pmt_macros.f$$|-f &|' >> $@
+	grep -v 'rtl/$(subst pmt_,,$*)/$*_checkers\.f' rtl/pmt_checkers.f > $(@D)/checkers.f
+
+# -----------------------------------------------------------------------------
+# Reset from X in Icarus
+# -----------------------------------------------------------------------------
+netlist-reset-%: $(BUILD)/netlist/%/netlist.v
+	iverilog -g2012 -o $(call NETLIST_DIR,$*)/reset.vvp -s tb_$*_reset $(CELL_MODELS) \
+	  $(call NETLIST_DIR,$*)/netlist.v dv/netlist/tb_$*_reset.sv 2> $(call NETLIST_DIR,$*)/iverilog.log
+	vvp -n $(call NETLIST_DIR,$*)/reset.vvp | tee $(call NETLIST_DIR,$*)/reset.log
+	@grep -q "NETLIST RESET PASSED" $(call NETLIST_DIR,$*)/reset.log
+
+# -----------------------------------------------------------------------------
+# top_pulses with one unit as its netlist
+# -----------------------------------------------------------------------------
+define netlist_test
+NETLIST_TESTS       += netlist_$(1)
+netlist_$(1)_TOP    := $$(top_pulses_TOP)
+netlist_$(1)_FILES  := $$(top_pulses_FILES)
+netlist_$(1)_RTL    := $(BUILD)/netlist/$(1)/files.f $(BUILD)/netlist/$(1)/checkers.f
+netlist_$(1)_SIZE   := reduced
+netlist_$(1)_PRE    := $$(subst $$(call TB_DIR,top_pulses),$$(call TB_DIR,netlist_$(1)),$$(top_pulses_PRE))
+netlist_$(1)_ARGS   := $$(subst $$(call TB_DIR,top_pulses),$$(call TB_DIR,netlist_$(1)),$$(top_pulses_ARGS))
+$$(eval $$(call test_build,netlist_$(1)))
+build-$$(netlist_$(1)_KEY): $(BUILD)/netlist/$(1)/files.f
+endef
+$(foreach unit,$(NETLIST_UNITS),$(eval $(call netlist_test,$(unit))))
