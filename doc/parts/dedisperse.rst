@@ -350,7 +350,10 @@ once every window response of the block has arrived.
 ~~~~~~~~~~~~~~~~
 
 The fine sums of a group are formed in two buffers of eight trials by 32
-samples, each a 15-bit sum and an 11-bit count. Each buffer is a RAM of eight
+samples. A sum has 10 + log2(NS) bits and a count log2(32 NS + 1) bits rounded
+up, which is 15 and 11 bits at the full size and 13 and 9 bits at the reduced
+size. Neither can overflow, and the fine sample widens them to its own 15 and
+11 bits. Each buffer is a RAM of eight
 words, one per trial, and a word holds the 32 samples as granules with their
 own check bits. The operation of a trial reads its word one cycle before the
 add, decodes all 32 granules, and writes the coded sums two cycles after the

@@ -60,7 +60,7 @@ queue copy            pmt_rob   FIFO position              544        68        
 tile buffer           pmt_sb1   64 x slot + 4 x row + m    128        128       8 x 32
 window cache          pmt_sb2   S x q + s                  128        32        16 x 16
 window parameters     pmt_sb2   S x q + s                  128        32        36
-accumulators          pmt_sb2   trial                      8          8         32 x 26
+accumulators          pmt_sb2   trial                      8          8         32 x 26, 32 x 22
 history               pmt_box   16 x (NT x beam + trial)   524,288    8,192     108
                                 + 8 x half + word
 box statistics        pmt_box   NT x beam + trial          32,768     512       32
@@ -102,8 +102,9 @@ window cache        coarse sample of bank 16u + i in granule i of RAM 2h + u:
                     count in bits 5:0, sum in bits 15:6
 window parameters   eight 4-bit offsets, trial 8g + i of the group in bits
                     4i+3:4i, and the window phase a in bits 35:32
-accumulators        sample i of the trial in granule i, as sum (15 bits) and
-                    count (11 bits) from the low end
+accumulators        sample i of the trial in granule i, as sum and count from
+                    the low end (15 and 11 bits at the full size, 13 and 9 bits
+                    at the reduced size)
 history             sample 4 x word + i of one beam-block in bits 27i+26:27i,
                     as sum (15 bits), count (11 bits) and invalid (1 bit) from
                     the low end
@@ -243,7 +244,8 @@ queue copy          u_rob.u_queue_tag.u_ram.u_ram.storage
 tile buffer         u_sb1.u_lanes.g_bank[b].u_tile_a.g_granule[g].u_ram.storage and
                     u_tile_b
 accumulators        u_sb2.u_sum.u_accumulators.g_buffer[b].u_ram.storage, codeword
-                    of granule i in bits 32i+31:32i
+                    of granule i in bits 32i+31:32i (28i+27:28i at the reduced
+                    size)
 plan table          u_sb1.u_table.u_entries.g_copy[c].u_copy.u_ram.storage
 window cache        u_sb2.u_sum.g_cache[r].u_cache.u_ram.storage, codeword of
                     granule i in bits 22i+21:22i

@@ -117,10 +117,16 @@ module pmt_ecc_ram_wide #(
   // ---------------------------------------------------------------------------
   // Check of one granule, and the word with that granule corrected
   // ---------------------------------------------------------------------------
+  logic [PIECE_W-1:0] read_piece[GRANULES];
+
+  for (genvar granule = 0; granule < GRANULES; granule++) begin : g_piece
+    assign read_piece[granule] = read_code[granule*PIECE_W+:PIECE_W];
+  end
+
   pmt_secded_dec #(
       .DATA_W(GRANULE_W)
   ) u_decoder (
-      .codeword     (read_code[scrub_granule*PIECE_W+:PIECE_W]),
+      .codeword     (read_piece[scrub_granule]),
       .data         (fixed_data),
       .corrected    (decoded_corrected),
       .uncorrectable(decoded_uncorrectable)
@@ -133,9 +139,9 @@ module pmt_ecc_ram_wide #(
       .codeword(fixed_piece)
   );
 
-  always_comb begin
-    patched = read_code;
-    patched[scrub_granule*PIECE_W+:PIECE_W] = fixed_piece;
+  for (genvar granule = 0; granule < GRANULES; granule++) begin : g_patch
+    assign patched[granule*PIECE_W+:PIECE_W] = (scrub_granule == SELECT_W'(granule)) ?
+        fixed_piece : read_piece[granule];
   end
 
   // ---------------------------------------------------------------------------

@@ -137,10 +137,13 @@ package pmt_sb_pkg;
     logic [31:0]         deltas;
   } delay_entry_t;
 
-  // Fine-sample accumulator of one lane
+  // Fine-sample accumulator of one lane, as wide as the subband count needs
+  localparam int FINE_TOTAL_W = 10 + SUBBAND_W;
+  localparam int FINE_COUNT_W = $clog2(SUBBAND_CHANNELS * NUM_SUBBANDS + 1);
+
   typedef struct packed {
-    logic signed [14:0] total;
-    logic [10:0]        count;
+    logic signed [FINE_TOTAL_W-1:0] total;
+    logic [FINE_COUNT_W-1:0]        count;
   } fine_part_t;
 
   // ---------------------------------------------------------------------------

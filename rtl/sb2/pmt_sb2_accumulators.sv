@@ -215,8 +215,8 @@ module pmt_sb2_accumulators (
         fine_part_t base;
         base = (add_valid && add_first) ? '0 : previous[lane];
         if (add_valid) begin
-          sum3[lane].total <= base.total + 15'($signed(lane_value[lane][15:6]));
-          sum3[lane].count <= base.count + 11'(lane_value[lane][5:0]);
+          sum3[lane].total <= base.total + FINE_TOTAL_W'($signed(lane_value[lane][15:6]));
+          sum3[lane].count <= base.count + FINE_COUNT_W'(lane_value[lane][5:0]);
         end else begin
           sum3[lane] <= base;
         end
@@ -336,10 +336,16 @@ module pmt_sb2_accumulators (
     end
   end
 
+  logic [PIECE_W-1:0] output_piece[LANES];
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_output_piece
+    assign output_piece[lane] = ram_read_code[output_buffer][lane*PIECE_W+:PIECE_W];
+  end
+
   pmt_secded_dec #(
       .DATA_W(FINE_W)
   ) u_output_decoder (
-      .codeword     (ram_read_code[output_buffer][held_sample*PIECE_W+:PIECE_W]),
+      .codeword     (output_piece[held_sample]),
       .data         (held_part),
       .corrected    (held_corrected),
       .uncorrectable(held_uncorrectable)
@@ -377,7 +383,7 @@ module pmt_sb2_accumulators (
         if (buffer_invalid[output_buffer] || held_uncorrectable) begin
           fine.value <= {1'b1, 26'd0};
         end else begin
-          fine.value <= {1'b0, held_part.count, held_part.total};
+          fine.value <= {1'b0, 11'(held_part.count), 15'(held_part.total)};
         end
       end else if (fine.ready) begin
         fine_valid <= 1'b0;

@@ -148,9 +148,12 @@ module pmt_sb2_sum (
   logic                 params_error;
   logic                 params_fixed;
 
+  // Placed on a register-file macro although it is small, because in flops
+  // its write decode and read select cost about 9,000 cells
   pmt_ecc_ram #(
-      .DATA_W(36),
-      .DEPTH (PARAMS_DEPTH)
+      .DATA_W        (36),
+      .DEPTH         (PARAMS_DEPTH),
+      .MACRO_MIN_BITS(0)
   ) u_params (
       .clk                (clk),
       .reset              (reset),
