@@ -101,7 +101,7 @@ bind pmt_ecc_ram_wide pmt_ecc_ram_checker #(
 ) u_checker (
     .clk          (clk),
     .reset        (reset),
-    .write_enable (write_enable),
+    .write_enable (|write_enable),
     .write_address(write_address),
     .read_enable  (read_enable),
     .read_address (read_address),

@@ -92,30 +92,32 @@ module pmt_sb2_sum (
     );
   end
 
-  for (genvar ram = 0; ram < CACHE_RAMS; ram++) begin : g_cache
-    logic ram_write;
+  logic [CACHE_RAMS-1:0] ram_write;
 
-    assign ram_write = init_write || (cache_write && cache_address[0] == 1'(ram / 2)
-                                      && cache_upper == 1'(ram % 2));
-
-    pmt_ecc_ram_wide #(
-        .GRANULE_W(SAMPLE_W),
-        .GRANULES (BEAT_BANKS),
-        .DEPTH    (CACHE_DEPTH / 2)
-    ) u_cache (
-        .clk                (clk),
-        .reset              (reset),
-        .write_enable       (ram_write),
-        .write_address      (cache_write_address),
-        .write_code         (init_write ? '0 : beat_code),
-        .read_enable        (operate),
-        .read_address       (cache_read_address),
-        .read_code          (cache_code[ram]),
-        .scrub_tick         (scrub_tick),
-        .scrub_corrected    (scrub_corrected[ram]),
-        .scrub_uncorrectable(scrub_uncorrectable[ram])
-    );
+  for (genvar ram = 0; ram < CACHE_RAMS; ram++) begin : g_write
+    assign ram_write[ram] = init_write || (cache_write && cache_address[0] == 1'(ram / 2)
+                                           && cache_upper == 1'(ram % 2));
   end
+
+  // The four RAMs share one scrub write-back path
+  pmt_ecc_ram_wide #(
+      .GRANULE_W(SAMPLE_W),
+      .GRANULES (BEAT_BANKS),
+      .DEPTH    (CACHE_DEPTH / 2),
+      .BANKS    (CACHE_RAMS)
+  ) u_cache (
+      .clk                (clk),
+      .reset              (reset),
+      .write_enable       (ram_write),
+      .write_address      (cache_write_address),
+      .write_code         (init_write ? '0 : beat_code),
+      .read_enable        (operate),
+      .read_address       (cache_read_address),
+      .read_code          (cache_code),
+      .scrub_tick         (scrub_tick),
+      .scrub_corrected    (scrub_corrected[CACHE_RAMS-1:0]),
+      .scrub_uncorrectable(scrub_uncorrectable[CACHE_RAMS-1:0])
+  );
 
   // Each bank decodes its granule from the half it reads
   always_ff @(posedge clk) begin
