@@ -7,7 +7,6 @@ rtl/common/pmt_ram_sp.sv
 rtl/common/pmt_ecc_ram.sv
 rtl/common/pmt_ecc_ram_mirror.sv
 rtl/common/pmt_ecc_ram_granule.sv
-rtl/common/pmt_ecc_ram_wide.sv
 rtl/common/pmt_scrub_report.sv
 rtl/common/pmt_sync_bit.sv
 rtl/common/pmt_reset_sync.sv

@@ -30,10 +30,13 @@ granules holds n independent codewords. A read decodes only the granules it
 uses, and an error is found only by a read or a scrub step that decodes its
 granule. In the tile buffer every granule is a separate RAM
 (pmt_ecc_ram_granule), a scrub step checks one granule, and a corrected granule
-is written back alone. In the window cache (pmt_ecc_ram_wide) a scrub step
-checks one granule at the same position in each of the four RAMs. The RAMs
-share one write-back path, so the words that need a correction are written
-back one per cycle, and the word is read again between two write-backs. In
+is written back alone. The window cache is scrubbed through the 32 decoders of the
+summation lanes. A scrub step reads one address of all four RAMs and checks
+half h of every bank, which is the whole word of RAMs 2h and 2h + 1, and
+reports at most one correction and one double-bit error per RAM word. A word
+with a corrected granule and no double-bit error is written back through the
+encoders of the response beat, one RAM per cycle, and the word is read again
+before the second write-back. In
 the accumulators a scrub step checks every granule of a word and writes the
 word back when each granule is correct or corrected.
 
@@ -249,7 +252,7 @@ accumulators        u_sb2.u_sum.u_accumulators.g_buffer[b].u_ram.storage, codewo
                     of granule i in bits 32i+31:32i (28i+27:28i at the reduced
                     size)
 plan table          u_sb1.u_table.u_entries.g_copy[c].u_copy.u_ram.storage
-window cache        u_sb2.u_sum.u_cache.g_bank[r].u_ram.storage, codeword of
+window cache        u_sb2.u_sum.g_cache[r].u_ram.storage, codeword of
                     granule i in bits 22i+21:22i
 window parameters   u_sb2.u_sum.u_params.u_ram.storage
 delay table         u_sb2.u_table.u_first.g_copy[c].u_copy.u_ram.storage and u_second

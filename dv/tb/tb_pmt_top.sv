@@ -664,7 +664,7 @@ module tb_pmt_top #(
   //   dut.u_sb1.u_table.u_entries.g_copy[0..1].u_copy.u_ram.storage
   //   dut.u_sb2.u_table.u_first.g_copy[0..1].u_copy.u_ram.storage
   //   dut.u_sb2.u_table.u_second.g_copy[0..1].u_copy.u_ram.storage
-  //   dut.u_sb2.u_sum.u_cache.g_bank[0..3].u_ram.storage, granule per lane, and
+  //   dut.u_sb2.u_sum.g_cache[0..3].u_ram.storage, granule per lane, and
   //   the cache write port of dut.u_sb2.u_sum
   //   dut.u_sb1.u_lanes.g_bank[0..15].u_tile_a and u_tile_b (write port) and
   //   .g_granule[0..7].u_ram.storage
@@ -935,8 +935,8 @@ module tb_pmt_top #(
       always @(negedge clk) begin
         if (window_flip_cycle != 0 && window_flip_cycle == cycles && window_target_lane == lane
             && window_target_address % 2 == half) begin
-          dut.u_sb2.u_sum.u_cache.g_bank[RAM].u_ram.storage[window_target_address/2][BIT+:2] =
-              ~dut.u_sb2.u_sum.u_cache.g_bank[RAM].u_ram.storage[window_target_address/2][BIT+:2];
+          dut.u_sb2.u_sum.g_cache[RAM].u_ram.storage[window_target_address/2][BIT+:2] =
+              ~dut.u_sb2.u_sum.g_cache[RAM].u_ram.storage[window_target_address/2][BIT+:2];
           window_faults_hit++;
           $display("window fault: lane %0d address %0d corrupted at cycle %0d", lane,
                    window_target_address, cycles);

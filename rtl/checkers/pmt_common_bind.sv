@@ -95,16 +95,3 @@ bind pmt_ecc_ram_granule pmt_ecc_ram_checker #(
     .scrub_read   (scrub_read),
     .scrub_write  (fix_write)
 );
-
-bind pmt_ecc_ram_wide pmt_ecc_ram_checker #(
-    .DEPTH(DEPTH)
-) u_checker (
-    .clk          (clk),
-    .reset        (reset),
-    .write_enable (|write_enable),
-    .write_address(write_address),
-    .read_enable  (read_enable),
-    .read_address (read_address),
-    .scrub_read   (scrub_read),
-    .scrub_write  (scrub_write)
-);

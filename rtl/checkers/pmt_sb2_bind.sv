@@ -26,3 +26,16 @@ bind pmt_sb2 pmt_sb2_checker u_checker (
     .slot_free    (slot_free),
     .free_started (slot_started[free_slot])
 );
+
+bind pmt_sb2_sum pmt_ecc_ram_checker #(
+    .DEPTH(4 * pmt_pkg::NUM_SUBBANDS)
+) u_cache_checker (
+    .clk          (clk),
+    .reset        (reset),
+    .write_enable (user_write),
+    .write_address(user_write_address),
+    .read_enable  (operate),
+    .read_address (operation_address),
+    .scrub_read   (scrub_read),
+    .scrub_write  (scrub_write)
+);

@@ -69,55 +69,91 @@ module pmt_sb2_sum (
   localparam int WORD_W = BEAT_BANKS * PIECE_W;
 
   logic           [      WORD_W-1:0] beat_code;
+  logic           [      WORD_W-1:0] write_code;
   logic           [      WORD_W-1:0] cache_code          [CACHE_RAMS];
   logic           [       LANES-1:0] read_upper;
   logic           [       LANES-1:0] upper1;
   coarse_sample_t                    bank_data           [     LANES];
   logic           [       LANES-1:0] bank_error;
   logic           [       LANES-1:0] bank_fixed;
+  logic           [CACHE_ADDR_W-2:0] operation_address;
   logic           [CACHE_ADDR_W-2:0] cache_read_address;
   logic           [CACHE_ADDR_W-2:0] cache_write_address;
+  logic           [CACHE_ADDR_W-2:0] user_write_address;
   logic           [     PIECE_W-1:0] bank_code           [     LANES];
+  logic           [  CACHE_RAMS-1:0] ram_write;
+  logic                              user_write;
   logic                              operate;
 
-  assign cache_write_address = init_write ? init_address[CACHE_ADDR_W-1:1] :
-                                            cache_address[CACHE_ADDR_W-1:1];
+  // Scrub signals
+  typedef enum logic [1:0] {
+    SCRUB_IDLE,
+    SCRUB_PENDING,
+    SCRUB_CHECK
+  } scrub_state_t;
+
+  scrub_state_t                    scrub_state;
+  logic         [CACHE_ADDR_W-2:0] scrub_address;
+  logic                            scrub_half;
+  logic                            scrub_retry;
+  logic         [             1:0] scrub_written;
+  logic                            scrub_read;
+  logic                            scrub_check;
+  logic                            scrub_write;
+  logic                            scrub_advance;
+  logic         [             1:0] column_fixed;
+  logic         [             1:0] column_double;
+  logic         [             1:0] needs_fix;
+  logic         [             1:0] fix_ram;
+  logic         [             1:0] fix_left;
+  logic         [ DRAM_DATA_W-1:0] fix_data;
+
+  assign user_write = init_write || cache_write;
+  assign user_write_address = init_write ? init_address[CACHE_ADDR_W-1:1] :
+                                           cache_address[CACHE_ADDR_W-1:1];
+  assign cache_write_address = user_write ? user_write_address : scrub_address;
+  assign cache_read_address = operate ? operation_address : scrub_address;
+
+  // Write-back data is the corrected half word, coded by the beat encoders
+  always_comb begin
+    for (int bank = 0; bank < BEAT_BANKS; bank++) begin
+      fix_data[SAMPLE_W*bank+:SAMPLE_W] = fix_ram[1] ? bank_data[BEAT_BANKS+bank] : bank_data[bank];
+    end
+  end
 
   for (genvar bank = 0; bank < BEAT_BANKS; bank++) begin : g_encode
     pmt_secded_enc #(
         .DATA_W(SAMPLE_W)
     ) u_encoder (
-        .data    (cache_data[SAMPLE_W*bank+:SAMPLE_W]),
+        .data(user_write ? cache_data[SAMPLE_W*bank+:SAMPLE_W] : fix_data[SAMPLE_W*bank+:SAMPLE_W]),
         .codeword(beat_code[PIECE_W*bank+:PIECE_W])
     );
   end
 
-  logic [CACHE_RAMS-1:0] ram_write;
+  assign write_code = init_write ? '0 : beat_code;
 
-  for (genvar ram = 0; ram < CACHE_RAMS; ram++) begin : g_write
-    assign ram_write[ram] = init_write || (cache_write && cache_address[0] == 1'(ram / 2)
-                                           && cache_upper == 1'(ram % 2));
+  for (genvar ram = 0; ram < CACHE_RAMS; ram++) begin : g_cache
+    logic ram_read;
+
+    assign ram_write[ram] = init_write
+                            || (cache_write && cache_address[0] == 1'(ram / 2)
+                                && cache_upper == 1'(ram % 2))
+                            || (scrub_write && scrub_half == 1'(ram / 2) && fix_ram[ram%2]);
+    assign ram_read = operate || scrub_read;
+
+    pmt_ram_1r1w #(
+        .WIDTH(WORD_W),
+        .DEPTH(CACHE_DEPTH / 2)
+    ) u_ram (
+        .clk          (clk),
+        .write_enable (ram_write[ram]),
+        .write_address(cache_write_address),
+        .write_data   (write_code),
+        .read_enable  (ram_read),
+        .read_address (cache_read_address),
+        .read_data    (cache_code[ram])
+    );
   end
-
-  // The four RAMs share one scrub write-back path
-  pmt_ecc_ram_wide #(
-      .GRANULE_W(SAMPLE_W),
-      .GRANULES (BEAT_BANKS),
-      .DEPTH    (CACHE_DEPTH / 2),
-      .BANKS    (CACHE_RAMS)
-  ) u_cache (
-      .clk                (clk),
-      .reset              (reset),
-      .write_enable       (ram_write),
-      .write_address      (cache_write_address),
-      .write_code         (init_write ? '0 : beat_code),
-      .read_enable        (operate),
-      .read_address       (cache_read_address),
-      .read_code          (cache_code),
-      .scrub_tick         (scrub_tick),
-      .scrub_corrected    (scrub_corrected[CACHE_RAMS-1:0]),
-      .scrub_uncorrectable(scrub_uncorrectable[CACHE_RAMS-1:0])
-  );
 
   // Each bank decodes its granule from the half it reads
   always_ff @(posedge clk) begin
@@ -125,6 +161,8 @@ module pmt_sb2_sum (
       upper1 <= '0;
     end else if (operate) begin
       upper1 <= read_upper;
+    end else if (scrub_read) begin
+      upper1 <= {LANES{scrub_half}};
     end
   end
 
@@ -139,6 +177,75 @@ module pmt_sb2_sum (
         .corrected    (bank_fixed[bank]),
         .uncorrectable(bank_error[bank])
     );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window cache scrub through the lane decoders
+  // ---------------------------------------------------------------------------
+  // A step reads one word of all four RAMs in a free cycle and checks half h
+  // of every bank, which is the whole word of RAMs 2h and 2h + 1. A word with
+  // a corrected granule and no double error is written back through the beat
+  // encoders, one RAM per cycle, and the word is read again before the second
+  // write-back.
+  assign scrub_read  = (scrub_state == SCRUB_PENDING) && !operate && !user_write;
+  assign scrub_check = scrub_state == SCRUB_CHECK;
+
+  for (genvar column = 0; column < 2; column++) begin : g_scrub_column
+    assign column_fixed[column]  = |bank_fixed[BEAT_BANKS*column+:BEAT_BANKS];
+    assign column_double[column] = |bank_error[BEAT_BANKS*column+:BEAT_BANKS];
+  end
+
+  assign needs_fix = scrub_check ? (column_fixed & ~column_double & ~scrub_written) : '0;
+  assign fix_ram = needs_fix[0] ? 2'b01 : needs_fix & 2'b10;
+  assign fix_left = needs_fix & ~fix_ram;
+  assign scrub_write = (|needs_fix) && !user_write;
+  assign scrub_advance = (scrub_check && !(|needs_fix)) || (scrub_write && !(|fix_left));
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      scrub_state   <= SCRUB_IDLE;
+      scrub_address <= '0;
+      scrub_half    <= 1'b0;
+      scrub_retry   <= 1'b0;
+      scrub_written <= '0;
+    end else begin
+      case (scrub_state)
+        SCRUB_IDLE: begin
+          if (scrub_tick) begin
+            scrub_state <= SCRUB_PENDING;
+          end
+        end
+        SCRUB_PENDING: begin
+          if (scrub_read) begin
+            scrub_state <= SCRUB_CHECK;
+          end
+        end
+        default: begin
+          if (scrub_advance) begin
+            scrub_state   <= SCRUB_IDLE;
+            scrub_retry   <= 1'b0;
+            scrub_written <= '0;
+            scrub_half    <= !scrub_half;
+            if (scrub_half) begin
+              scrub_address <= scrub_address + 1'b1;
+            end
+          end else begin
+            scrub_state <= SCRUB_PENDING;
+            scrub_retry <= 1'b1;
+            if (scrub_write) begin
+              scrub_written <= scrub_written | fix_ram;
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  for (genvar ram = 0; ram < CACHE_RAMS; ram++) begin : g_scrub_report
+    assign scrub_corrected[ram] = scrub_check && !scrub_retry && scrub_half == 1'(ram / 2)
+                                  && column_fixed[ram%2];
+    assign scrub_uncorrectable[ram] = scrub_check && !scrub_retry && scrub_half == 1'(ram / 2)
+                                      && column_double[ram%2];
   end
 
   // ---------------------------------------------------------------------------
@@ -279,7 +386,7 @@ module pmt_sb2_sum (
     end
   end
 
-  assign cache_read_address = {slot, subband};
+  assign operation_address = {slot, subband};
 
   // ---------------------------------------------------------------------------
   // Pipeline: cache read, rotate and check, accumulate

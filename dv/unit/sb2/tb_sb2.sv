@@ -321,12 +321,8 @@ module tb_sb2;
             && dut.u_issue.slot_arrived[q][ecc_subband]) begin
           // Bank 31 at half 0 holds window position 31, which every trial reads.
           // It is granule 15 of cache RAM 1.
-          dut.u_sum.u_cache.g_bank[1].u_ram.storage[{
-            2'(q), SUBBAND_W'(ecc_subband)
-          }][22*15+2] ^= 1'b1;
-          dut.u_sum.u_cache.g_bank[1].u_ram.storage[{
-            2'(q), SUBBAND_W'(ecc_subband)
-          }][22*15+7] ^= 1'b1;
+          dut.u_sum.g_cache[1].u_ram.storage[{2'(q), SUBBAND_W'(ecc_subband)}][22*15+2] ^= 1'b1;
+          dut.u_sum.g_cache[1].u_ram.storage[{2'(q), SUBBAND_W'(ecc_subband)}][22*15+7] ^= 1'b1;
           ecc_placed = 1'b1;
           $display("double-bit error placed in cache slot %0d subband %0d", q, ecc_subband);
         end
@@ -393,7 +389,7 @@ module tb_sb2;
   for (genvar ram = 0; ram < 4; ram++) begin : g_cache_scrub
     always @(negedge clk) begin
       if (scenario == "cache_scrub" && !cache_scrub_placed && !reset && cleared) begin
-        dut.u_sum.u_cache.g_bank[ram].u_ram.storage[CACHE_SCRUB_WORD][22*(4*ram+1)+3] ^= 1'b1;
+        dut.u_sum.g_cache[ram].u_ram.storage[CACHE_SCRUB_WORD][22*(4*ram+1)+3] ^= 1'b1;
       end
     end
   end
@@ -407,10 +403,10 @@ module tb_sb2;
   end
 
   assign cache_scrub_left =
-      int'(dut.u_sum.u_cache.g_bank[0].u_ram.storage[CACHE_SCRUB_WORD] != '0)
-      + int'(dut.u_sum.u_cache.g_bank[1].u_ram.storage[CACHE_SCRUB_WORD] != '0)
-      + int'(dut.u_sum.u_cache.g_bank[2].u_ram.storage[CACHE_SCRUB_WORD] != '0)
-      + int'(dut.u_sum.u_cache.g_bank[3].u_ram.storage[CACHE_SCRUB_WORD] != '0);
+      int'(dut.u_sum.g_cache[0].u_ram.storage[CACHE_SCRUB_WORD] != '0)
+      + int'(dut.u_sum.g_cache[1].u_ram.storage[CACHE_SCRUB_WORD] != '0)
+      + int'(dut.u_sum.g_cache[2].u_ram.storage[CACHE_SCRUB_WORD] != '0)
+      + int'(dut.u_sum.g_cache[3].u_ram.storage[CACHE_SCRUB_WORD] != '0);
 
   // ---------------------------------------------------------------------------
   // Fine sample and done checks
