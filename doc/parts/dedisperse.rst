@@ -336,6 +336,10 @@ positions b and b + 32. Each position is one granule with its own check bits.
 RAM 2h + u keeps half h of banks 16u to 16u + 15, so a response beat is coded
 once and written as one word, and every operation reads the same word of the
 four RAMs. Each lane decodes the granule of its bank from the half it needs.
+A scrub step uses the same 32 decoders in a cycle without an operation or a
+cache write, with every lane set to half h, and so checks the whole word of
+RAMs 2h and 2h + 1. A word with a corrected granule and no double-bit error is
+written back through the response beat encoders, one RAM per cycle.
 
 5.3 Output order
 ~~~~~~~~~~~~~~~~
@@ -460,7 +464,7 @@ high after it, and the register block shows it in STATUS.READY, refusing
 table window writes until then. The scrubber steps every ECC RAM of the unit
 on scrub.tick, in cycles in which that RAM is idle. In every cycle the unit
 sums the corrections and the double-bit detections that its scrub steps found
-(one per word, or per granule in the tile buffer and the window cache), and
+(one per word, or per granule in the tile buffer), and
 the scrub port reports the two sums one cycle later.
 
 7. Table generator
