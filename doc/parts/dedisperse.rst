@@ -360,6 +360,10 @@ positions b and b + 32. Each position is one granule with its own check bits.
 RAM 2h + u keeps half h of banks 16u to 16u + 15, so a response beat is coded
 once and written as one word, and every operation reads the same word of the
 four RAMs. Each lane decodes the granule of its bank from the half it needs.
+A scrub step uses the same 32 decoders in a cycle without an operation or a
+cache write, with every lane set to half h, and so checks the whole word of
+RAMs 2h and 2h + 1. A word with a corrected granule and no double-bit error is
+written back through the response beat encoders, one RAM per cycle.
 
 5.3 Output order
 ~~~~~~~~~~~~~~~~
@@ -374,7 +378,10 @@ once every window response of the block has arrived.
 ~~~~~~~~~~~~~~~~
 
 The fine sums of a group are formed in two buffers of eight trials by 32
-samples, each a 15-bit sum and an 11-bit count. Each buffer is a RAM of eight
+samples. A sum has 10 + log2(NS) bits and a count log2(32 NS + 1) bits rounded
+up, which is 15 and 11 bits at the full size and 13 and 9 bits at the reduced
+size. Neither can overflow, and the fine sample widens them to its own 15 and
+11 bits. Each buffer is a RAM of eight
 words, one per trial, and a word holds the 32 samples as granules with their
 own check bits. The operation of a trial reads its word one cycle before the
 add, decodes all 32 granules, and writes the coded sums two cycles after the
@@ -486,7 +493,7 @@ table window writes until then. The scrubber steps every ECC RAM of the unit
 on scrub.tick, in cycles in which that RAM is idle (every copy of the tile
 buffer or of the work buffers). In every cycle the unit
 sums the corrections and the double-bit detections that its scrub steps found
-(one per word, or per granule in the tile buffer and the window cache), and
+(one per word, or per granule in the tile buffer), and
 the scrub port reports the two sums one cycle later.
 
 7. Table generator

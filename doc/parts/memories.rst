@@ -40,8 +40,13 @@ granules holds n independent codewords. A read decodes only the granules it
 uses, and an error is found only by a read or a scrub step that decodes its
 granule. In the tile buffer every granule is a separate RAM
 (pmt_ecc_ram_granule), a scrub step checks one granule, and a corrected granule
-is written back alone. In the window cache (pmt_ecc_ram_wide) a scrub step
-checks one granule and writes the word back with that granule corrected. In
+is written back alone. The window cache is scrubbed through the 32 decoders of the
+summation lanes. A scrub step reads one address of all four RAMs and checks
+half h of every bank, which is the whole word of RAMs 2h and 2h + 1, and
+reports at most one correction and one double-bit error per RAM word. A word
+with a corrected granule and no double-bit error is written back through the
+encoders of the response beat, one RAM per cycle, and the word is read again
+before the second write-back. In
 the accumulators a scrub step checks every granule of a word and writes the
 word back when each granule is correct or corrected.
 
@@ -74,7 +79,7 @@ series queue          pmt_sb1   FIFO position              16         16        
                                                                                 5 x 60
 window cache          pmt_sb2   S x q + s                  128        32        16 x 16
 window parameters     pmt_sb2   S x q + s                  128        32        36
-accumulators          pmt_sb2   trial                      8          8         32 x 26
+accumulators          pmt_sb2   trial                      8          8         32 x 26, 32 x 22
 history               pmt_box   16 x (NT x beam + trial)   524,288    8,192     108
                                 + 8 x half + word
 box statistics        pmt_box   NT x beam + trial          32,768     512       32
@@ -134,8 +139,9 @@ window cache        coarse sample of bank 16u + i in granule i of RAM 2h + u:
                     count in bits 5:0, sum in bits 15:6
 window parameters   eight 4-bit offsets, trial 8g + i of the group in bits
                     4i+3:4i, and the window phase a in bits 35:32
-accumulators        sample i of the trial in granule i, as sum (15 bits) and
-                    count (11 bits) from the low end
+accumulators        sample i of the trial in granule i, as sum and count from
+                    the low end (15 and 11 bits at the full size, 13 and 9 bits
+                    at the reduced size)
 history             sample 4 x word + i of one beam-block in bits 27i+26:27i,
                     as sum (15 bits), count (11 bits) and invalid (1 bit) from
                     the low end
@@ -314,9 +320,10 @@ work buffer         u_sb1.u_lanes.u_work.u_ram_a.storage, codeword of lane l in
                     u_sb1.u_lanes.u_work.g_copy_b[l].u_ram_b.storage
 series queue        u_sb1.u_writer.u_beats.g_granule[g].u_ram.u_ram.storage
 accumulators        u_sb2.u_sum.u_accumulators.g_buffer[b].u_ram.storage, codeword
-                    of granule i in bits 32i+31:32i
+                    of granule i in bits 32i+31:32i (28i+27:28i at the reduced
+                    size)
 plan table          u_sb1.u_table.u_entries.g_copy[c].u_copy.u_ram.storage
-window cache        u_sb2.u_sum.g_cache[r].u_cache.u_ram.storage, codeword of
+window cache        u_sb2.u_sum.g_cache[r].u_ram.storage, codeword of
                     granule i in bits 22i+21:22i
 window parameters   u_sb2.u_sum.u_params.u_ram.storage
 delay table         u_sb2.u_table.u_first.g_copy[c].u_copy.u_ram.storage and u_second
