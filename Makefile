@@ -33,6 +33,10 @@ PARAMS_default        :=
 PARAMS_no_coincidence := -GENABLE_COINCIDENCE=0
 PARAMS_no_zero_dm     := -GENABLE_ZERO_DM=0
 
+# The longest proof of a run that also does make formal starts ahead of the
+# builds, so that it never runs alone at the end
+EARLY_PROOFS := $(if $(filter formal,$(MAKECMDGOALS)),formal-mem_read_port)
+
 # Tests register themselves here (see dv/unit/*/tests.mk)
 UNIT_TESTS :=
 TOP_TESTS  :=
@@ -158,7 +162,7 @@ test: $(addprefix test-,$(TESTS))
 SIM_TESTS = $(foreach test,$(TESTS),$(if $(filter python:%,$($(test)_TOP)),,$(test)))
 
 .PHONY: coverage
-coverage: $(addprefix test-,$(TESTS))
+coverage: $(EARLY_PROOFS) $(addprefix test-,$(TESTS))
 	@dv/summarize.sh "$(TESTS)" "$(KNOWN_ISSUES)"; tests=$$?; \
 	python3 dv/coverage/report.py --exclusions $(COVERAGE_EXCLUSIONS) $(SIM_TESTS); covered=$$?; \
 	[ $$tests -eq 0 ] && [ $$covered -eq 0 ]
