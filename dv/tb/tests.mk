@@ -53,7 +53,8 @@ top_reset_core_ARGS  := +test=reset_core +case=$(call TB_DIR,top_reset_core)/a \
 
 TOP_TESTS += top_grid top_bursts top_faults top_jump top_ahead top_outage top_lost top_wrap top_zero_dm top_no_zero_dm top_no_coincidence
 
-# Pulses on a grid of trials and widths
+# Pulses on a grid of trials and widths. The run stops at 23 blocks, once the
+# last record has left, because later blocks add no record or trigger message.
 top_grid_TOP    := $(TB_TOP)
 top_grid_FILES  := $(TB_FILES)
 top_grid_RTL    := $(TB_RTL)
@@ -93,7 +94,8 @@ top_jump_PRE    := $(TB_CASES) dv/tests/cases/top_jump/case.json $(call TB_DIR,t
 top_jump_ARGS   := +test=stream +case=$(call TB_DIR,top_jump) +truncated_count=0 +seed=14 \
                   +lpddr5_seed=14 +lpddr5_stall=20
 
-# One beam running ahead of the others (time base quorum)
+# One beam running ahead of the others (time base quorum). The run stops at
+# 20 blocks, after the shifted beam has rejoined and the last record has left.
 top_ahead_TOP    := $(TB_TOP)
 top_ahead_FILES  := $(TB_FILES)
 top_ahead_RTL    := $(TB_RTL)
@@ -103,7 +105,8 @@ top_ahead_PRE    := $(TB_CASES) dv/tests/cases/top_ahead/case.json $(call TB_DIR
 top_ahead_ARGS   := +test=stream +case=$(call TB_DIR,top_ahead) +truncated_count=0 +seed=15 \
                   +lpddr5_seed=15 +lpddr5_stall=20
 
-# A link outage with one dead beam, then resync
+# A link outage with one dead beam, then resync. The run stops at 21 blocks,
+# once the last record has left.
 top_outage_TOP    := $(TB_TOP)
 top_outage_FILES  := $(TB_FILES)
 top_outage_RTL    := $(TB_RTL)
@@ -113,7 +116,8 @@ top_outage_PRE    := $(TB_CASES) dv/tests/cases/top_outage/case.json $(call TB_D
 top_outage_ARGS   := +test=stream +case=$(call TB_DIR,top_outage) +truncated_count=0 +seed=16 \
                   +lpddr5_seed=16 +lpddr5_stall=20
 
-# A silent beam declared lost that returns
+# A silent beam declared lost that returns. The run stops at 19 blocks, once
+# the record of the pulse after its return has left.
 top_lost_TOP    := $(TB_TOP)
 top_lost_FILES  := $(TB_FILES)
 top_lost_RTL    := $(TB_RTL)
@@ -123,7 +127,8 @@ top_lost_PRE    := $(TB_CASES) dv/tests/cases/top_lost/case.json $(call TB_DIR,t
 top_lost_ARGS   := +test=stream +case=$(call TB_DIR,top_lost) +truncated_count=0 +seed=17 \
                   +lpddr5_seed=17 +lpddr5_stall=20
 
-# Sequence wrap inside the run
+# Sequence wrap inside the run, at block 8. The run stops at 17 blocks, once
+# the record of the pulse after the wrap has left.
 top_wrap_TOP    := $(TB_TOP)
 top_wrap_FILES  := $(TB_FILES)
 top_wrap_RTL    := $(TB_RTL)
@@ -133,7 +138,8 @@ top_wrap_PRE    := $(TB_CASES) dv/tests/cases/top_wrap/case.json $(call TB_DIR,t
 top_wrap_ARGS   := +test=stream +case=$(call TB_DIR,top_wrap) +truncated_count=0 +seed=18 \
                   +lpddr5_seed=18 +lpddr5_stall=20
 
-# Zero-DM filter, channel mask and clipping
+# Zero-DM filter, channel mask and clipping. The run stops at 14 blocks, once
+# the last record has left.
 top_zero_dm_TOP    := $(TB_TOP)
 top_zero_dm_FILES  := $(TB_FILES)
 top_zero_dm_RTL    := $(TB_RTL)
@@ -629,7 +635,8 @@ top_masked_ARGS  := +test=stream +case=$(call TB_DIR,top_masked) +truncated_coun
 
 # A pulse at the maximum delay (trial 127) on beam 1 whose stage-2 sum at block 16
 # reads the subband ring from slot 9 to slot 15 and then slot 0; the window bursts
-# at the wrap are printed and checked
+# at the wrap are printed and checked. The run stops at 18 blocks, the first
+# length at which the model gives that pulse its record.
 TOP_TESTS += top_ring_wrap
 top_ring_wrap_TOP   := $(TB_TOP)
 top_ring_wrap_FILES := $(TB_FILES)
