@@ -33,9 +33,9 @@ PARAMS_default        :=
 PARAMS_no_coincidence := -GENABLE_COINCIDENCE=0
 PARAMS_no_zero_dm     := -GENABLE_ZERO_DM=0
 
-# The longest proof of a run that also does make formal starts ahead of the
-# builds, so that it never runs alone at the end
-EARLY_PROOFS := $(if $(filter formal,$(MAKECMDGOALS)),formal-mem_read_port)
+# The longest proofs of a run that also does make formal start ahead of the
+# builds, so that they never run alone at the end
+EARLY_PROOFS := $(if $(filter formal,$(MAKECMDGOALS)),formal-async_fifo.unbounded formal-mem_read_port)
 
 # Tests register themselves here (see dv/unit/*/tests.mk)
 UNIT_TESTS :=

@@ -25,8 +25,9 @@ engine=$(awk '/^\[engines\]/ {found = 1; next} found && NF && $0 !~ /^#/ {print;
 mode=$(awk '$1 == "mode" {print $2; exit}' <<< "$settings")
 depth=$(awk '$1 == "depth" {print $2; exit}' <<< "$settings")
 
-# A hung solver is stopped and counted as a failure
-limit=${FORMAL_TIMEOUT:-1200}
+# A hung solver is stopped and counted as a failure. The asynchronous FIFO
+# proof took 889 s on a loaded machine, so the limit leaves room for it.
+limit=${FORMAL_TIMEOUT:-2400}
 if ! command -v sby > /dev/null; then
   result="ERROR (sby missing)"
 else

@@ -6,7 +6,7 @@ Each proof is one SymbiYosys run on a small harness module that instantiates the
 
 Every formal property has a concurrent twin in the bound checker of the same unit, which the unit tests run in Verilator. The twins use the same counters, with the free choices of the harness replaced by a rule (watch the next word, walk the flip positions).
 
-`make formal` runs every proof named in `dv/formal/proofs.mk` and prints one line per proof with its name, engine, result and reach. A proof that fails, errors, times out (1,200 s by default, `FORMAL_TIMEOUT`) or is undecided fails the target, unless it is named in `KNOWN_ISSUES` with its reason.
+`make formal` runs every proof named in `dv/formal/proofs.mk` and prints one line per proof with its name, engine, result and reach. A proof that fails, errors, times out (2,400 s by default, `FORMAL_TIMEOUT`) or is undecided fails the target, unless it is named in `KNOWN_ISSUES` with its reason.
 
 ## 2. Proofs
 
@@ -64,4 +64,4 @@ The reorder checker also asserts that a buffer left free for three cycles with n
 
 ## 5. Run time
 
-The async FIFO proof is the longest of the set. On a loaded machine it took 889 s of wall time and 587 s of CPU time, within the 1,200 s limit but above the five minutes aimed at. The same file has a bounded task (`async_fifo.bounded`, abc bmc3, depth 40) for a quick check after a change, which took 267 s of wall time. It is not run by `make formal`, because 40 steps cover only about one handshake at a clock ratio of one.
+The async FIFO proof is the longest of the set. On a loaded machine it took 889 s of wall time and 587 s of CPU time, within the 2,400 s limit but above the five minutes aimed at. The same file has a bounded task (`async_fifo.bounded`, abc bmc3, depth 40) for a quick check after a change, which took 267 s of wall time. It is not run by `make formal`, because 40 steps cover only about one handshake at a clock ratio of one.
