@@ -32,7 +32,7 @@ netlist-test: $(addprefix test-netlist_,$(NETLIST_UNITS))
 $(BUILD)/netlist/%/netlist.v:
 	@test -f $(call NETLIST_FINAL,$*) || { echo "no netlist of $*: run make pnr PNR_UNITS=$* first"; exit 1; }
 	@mkdir -p $(@D)
-	sed 's/^module $*(/module $*_netlist(/' $(call NETLIST_FINAL,$*) > $@
+	sed -E 's/^module $*[ ]*\(/module $*_netlist (/' $(call NETLIST_FINAL,$*) > $@
 
 $(BUILD)/netlist/cells.v:
 	@mkdir -p $(@D)

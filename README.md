@@ -24,17 +24,17 @@ Every unit below is built and runs at the top level.
 
 | Unit | What it does |
 |---|---|
-| pmt_ing | Asynchronous FIFO from the MAC clock with a cross-domain reset handshake, a parser at one 64-bit word per cycle (Ethernet, 802.1Q with port VLAN ID, VID 0 priority-tagged, VID 4095 reserved, IPv4 with header checksum, UDP, beamformer header, FCS error from TUSER), fail-closed admission against a 16-entry binding table, source-move logging, a counter per drop reason |
-| pmt_rob | Reorder window of 16 spectra per beam over a shared pool of 17 buffers per beam with a held bit per buffer and a two-stage find-first allocation, duplicate, late, ahead and out-of-window drops, slides with flagged gaps, lost-beam timeout on the core clock with one declaration per loss, resync at a block boundary, a quorum time base computed as a pipelined tree, re-establishment after an outage or restart, overrun drops with the slot still leaving, lost and ahead status per beam, a queue entry in two SECDED copies (the copy holds beam and buffer) so that a damaged entry releases its buffer and its slot leaves flagged, repair of an entry lost in both copies once the queue has drained past it, every unwritten log entry counted in LOG_DROPPED |
+| pmt_ing | Asynchronous FIFO from the MAC clock with a four-phase cross-domain reset handshake that no reset of either side withdraws, a parser at one 64-bit word per cycle (Ethernet, 802.1Q with port VLAN ID, VID 0 priority-tagged, VID 4095 reserved, IPv4 with header checksum, UDP, beamformer header, FCS error from TUSER), fail-closed admission against a 16-entry binding table, source-move logging, a counter per drop reason |
+| pmt_rob | Reorder window of 16 spectra per beam over a shared pool of 17 buffers per beam with a held bit per buffer and a two-stage find-first allocation, duplicate, late, ahead and out-of-window drops, slides with flagged gaps, lost-beam timeout on the core clock with one declaration per loss, resync at a block boundary, a quorum time base computed as a pipelined tree, re-establishment after an outage or restart, overrun drops with the slot still leaving, lost and ahead status per beam, a queue entry in two SECDED copies on register-file macros (the copy holds beam and buffer) so that a damaged entry releases its buffer and its slot leaves flagged, repair of an entry lost in both copies once the queue has drained past it, every unwritten log entry counted in LOG_DROPPED |
 | pmt_nrm | Per-beam, per-channel running mean and variance in ECC RAM, normalization to signed 8 bits (noise at 16 codes, -128 flagged), channel mask, clipping, zero-DM subtraction with a reciprocal table (build option), two channels per cycle |
-| pmt_mem | Input and subband rings in DRAM, 256-bit AXI4 manager with one ID per client and 32 reads outstanding (16 for stage 2), bursts split at the ring wrap and 4 KB, ring guards at the maximum delay, first valid block per epoch, bad-slot map, SLVERR/DECERR and timeout handling with ID quarantine and a fatal second timeout |
-| pmt_sb1 | Table-driven FDMT per subband on 16 lanes, double-buffered tiles of four subbands in two copies per bank, each beat encoded once and each lane decoding only its 32-bit granule, plan table in two banks with a cost check on load, each table word in two SECDED copies repaired from the good one, overrun detection |
-| pmt_sb2 | Fine-trial summation on 32 lanes with the accumulators in granule-coded RAMs, window cache of three groups in four granule-coded RAMs with continuous read issue, delay table in two banks with two SECDED copies per word, invalid propagation per trial group |
-| pmt_box | Boxcars of 1 to 64 samples from running sums over a 64-sample history per trial, per-trial baseline and variance without division, held for up to hold_limit blocks in a trial with an event, S/N as signed 16 bits through a table-and-Newton inverse square root, minimum valid fraction, one result per cycle |
-| pmt_cnd | Threshold and per-beam clustering over time, trial and width with 16 open clusters saved and restored per beam, closing one block after the peak's block, records in peak-time order, trigger offers at close, a chain number on every record that links a continuation to its head |
+| pmt_mem | Input and subband rings in DRAM, 256-bit AXI4 manager with one ID per client and 32 reads outstanding (16 for stage 2), bursts split at the ring wrap and 4 KB, ring guards at the maximum delay, first valid block per epoch, bad-slot map, SLVERR/DECERR and timeout handling with ID quarantine and a fatal second timeout, read-port queues and series write data in SECDED register-file RAM behind FIFOs that keep the cycle behaviour of flops |
+| pmt_sb1 | Table-driven FDMT per subband on 16 lanes, double-buffered tiles of four subbands in two copies per bank, each beat encoded once and each lane decoding only its 32-bit granule, one scrub walker for the 32 tile copies, the sixteen first work copies in one wide RAM, the beat queue in SECDED register-file RAM, plan table in two banks with a cost check on load, each table word in two SECDED copies repaired from the good one, overrun detection |
+| pmt_sb2 | Fine-trial summation on 32 lanes with the accumulators in granule-coded RAMs sized to the subband count, window cache of three groups in four SECDED RAMs scrubbed through the lane decoders, with continuous read issue, delay table in two banks with two SECDED copies per word, invalid propagation per trial group |
+| pmt_box | Boxcars of 1 to 64 samples from running sums over a 64-sample history per trial, per-trial baseline and variance without division, held for up to hold_limit blocks in a trial with an event, S/N as signed 16 bits through a table-and-Newton inverse square root, minimum valid fraction, one result per cycle, the trial copy of the history and the result queue in SECDED register files |
+| pmt_cnd | Threshold and per-beam clustering over time, trial and width with 16 open clusters saved and restored per beam, closing one block after the peak's block, the joined cluster formed once through one read port shared by the save, ranking and release, records in peak-time order, trigger offers at close, a chain number on every record that links a continuation to its head |
 | pmt_coi | Event map of 4 blocks x 8 time bins x 64 trial bins in SECDED RAM, decision per beam-block once every beam that is not lost or ahead has finished the block (or at the deadline, late, or forced when its queues fill), beam-block queue in SECDED RAM with its record counts in flops, veto above OUT_VETO_BEAMS beams in the peak cell, a chain table (64 entries per beam, SECDED RAM) that carries the outcome, peak S/N and end of a head along its continuations and suppresses a continuation only within the chain's span and below its head's S/N, four-beat trigger messages with a per-beam holdoff and a four-message queue that drops and counts while TREADY is low, double-bit errors marked COUNT_UNKNOWN with the trigger suppressed (build option) |
 | pmt_dma | Record FIFO, 128-bit AXI4 writes into the host ring, per-beam drop counts carried in the beam's next record, interrupt coalescing; it never stalls the search |
-| pmt_csr | AXI4-Lite registers, two configuration banks with a commit at a block boundary, table-loading windows with bank locking, the old search-settings bank locked (STATUS.BANK_BUSY) until every beam has retired a beam-block of the committed bank, STATUS.READY after the RAM clears that follow a core reset, counters per unit and beam with every count port registered on entry, error log with every unit's log port registered on entry, ECC reports added up per cycle, interrupts, scrubbing on from reset |
+| pmt_csr | AXI4-Lite registers, two configuration banks with a commit at a block boundary, table-loading windows with bank locking, the old search-settings bank locked (STATUS.BANK_BUSY) until every beam has retired a beam-block of the committed bank or no beam-block of the old bank is left in the pipeline, STATUS.READY after the RAM clears that follow a core reset, counters per unit and beam with every count port registered on entry, error log in SECDED RAM with every unit's log port registered on entry, ECC reports added up per cycle, interrupts, scrubbing on from reset |
 
 Every RAM wrapper instance is protected by SECDED with a scrub port, and every unit clears its working RAMs after
 a core reset. The flop arrays that are still larger than 4,096 bits are listed under known issues. The
@@ -47,7 +47,7 @@ top_no_zero_dm).
 | Folder | Contents |
 |---|---|
 | rtl/pkg, rtl/if | Package of sizes and formats, interfaces with modports between units |
-| rtl/common | RAM, mirrored RAM, SECDED, ECC RAM (whole-word, per-granule and wide granule-coded), synchronizer, FIFO, arbiter and inverse square root wrappers |
+| rtl/common | RAM, mirrored RAM, SECDED, ECC RAM (whole-word and per-granule), ECC FIFO, synchronizer, FIFO, arbiter and inverse square root wrappers |
 | rtl/<unit> | Unit RTL and its file list |
 | rtl/checkers | Bound SVA checker modules |
 | rtl/top | pmt_top with flat ports |
@@ -59,6 +59,7 @@ top_no_zero_dm).
 | dv/mutants | Mutant table (deliberate one-line RTL faults), its draw script and runner |
 | dv/murphi | Murphi models of the reorder protocol and pipeline |
 | dv/coverage | Coverage report per unit and its exclusions, each with a reason |
+| dv/netlist | Netlist runs of laid-out units: reset from X in Icarus, top_pulses with the unit's netlist |
 | doc | Interface and datapath specifications, synthesis and layout flow, design review |
 | syn | Synthesis per unit and of pmt_top, unit SDC with the boundary budget, layout configuration and report check |
 | include/pmt_regs.h | Register header for software |
@@ -80,6 +81,7 @@ make model                   # Murphi models (installs rumur), outside CI
 make synth-unit UNIT=pmt_box # one unit at the reduced size against the boundary budget, outside CI
 make synth                   # every unit, then pmt_top at reduced and full size, outside CI
 make pnr PNR_UNITS=pmt_ing   # OpenROAD flow on ASAP7, unit by unit at the reduced size, outside CI
+make netlist-reset netlist-test NETLIST_UNITS=pmt_dma  # laid-out netlist from X, and in top_pulses, outside CI
 make sensitivity robustness  # search targets on the reference model, outside CI
 make latency                 # trigger latency on pmt_top at the throughput size, outside CI
 make test-top_full_load robustness-rtl  # long runs of pmt_top, outside CI
