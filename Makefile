@@ -94,19 +94,21 @@ export RUN_ID
 # because theirs are the longest builds and runs.
 test_size   = $(SIZE_$(or $($(1)_SIZE),reduced))
 test_rtl    = $(or $($(1)_RTL),rtl/pmt_common.f rtl/pmt_common_checkers.f)
-test_opt    = $(or $($(1)_OPT),$(if $(filter $(UNOPTIMIZED_TOPS),$($(1)_TOP)),-O0,-O1))
+test_opt    = $(or $($(1)_OPT),$(if $(filter $(OPTIMIZED_TOPS),$($(1)_TOP)),-O1,-O0))
 test_pch    = $(if $(filter $(PCH_TOPS),$($(1)_TOP)),1,0)
 test_cover  = $(if $(filter $(1),$(UNCOVERED_TESTS)),0,$(COVERAGE))
 test_inputs = "$($(1)_TOP)" "$(call test_size,$(1))" "$(call test_rtl,$(1))" "$($(1)_FILES)" "$($(1)_PARAMS)" \
               "$(call test_opt,$(1))" "$(call test_cover,$(1))"
 
-# NAME_OPT sets the optimization of the fast-path C++ of a test (-O1 by
-# default), and Verilator leaves the slow path at -O0. At -Os the pmt_top build
-# takes 40 % more CPU than at -O1, and its runs are no shorter. The testbenches
-# below compile at -O0, which takes a third of the compile time, while their
-# runs stay within seconds. The pmt_sb1 testbench is not one of them, because
-# at -O0 a run takes thirty times as long.
-UNOPTIMIZED_TOPS := tb_nrm tb_nrm_no_zero_dm
+# NAME_OPT sets the optimization of the fast-path C++ of a test, and
+# Verilator leaves the slow path at -O0. Unit testbenches compile at -O0, which
+# takes about 40 % less CPU than -O1, while each of their runs stays under a
+# minute. The testbenches below compile at -O1 because their runs would not:
+# pmt_top and the throughput testbench run for minutes, a pmt_sb1 run takes
+# thirty times as long at -O0, and the chain testbench of pmt_cnd and pmt_coi
+# four times. At -Os the pmt_top build takes 40 % more CPU than at -O1, and its
+# runs are no shorter.
+OPTIMIZED_TOPS := tb_pmt_top tb_throughput tb_sb1 tb_coi_chain
 
 # Only the pmt_top testbenches compile with Verilator's precompiled header.
 # Its bytes differ from build to build, so ccache never serves a file that
@@ -185,17 +187,14 @@ MUTANTS := $(strip \
   $(foreach unit,$(MUTANT_FIRST),$(foreach row,$(MUTANT_ROWS),$(if $(filter $(unit),$(call mutant_field,$(row),2)),$(call mutant_field,$(row),1)))) \
   $(foreach row,$(MUTANT_ROWS),$(if $(filter $(MUTANT_FIRST),$(call mutant_field,$(row),2)),,$(call mutant_field,$(row),1))))
 
-# A mutant starts once its test has been built from the unchanged tree, with
-# the same coverage setting, so that its own build finds every file that the
-# fault leaves alone in the compiler cache
-$(foreach row,$(MUTANT_ROWS),$(eval mutant-$(call mutant_field,$(row),1): build-$$($(call mutant_field,$(row),3)_KEY)))
 
 .PHONY: mutants
 mutants: $(addprefix mutant-,$(MUTANTS))
 	@dv/mutants/summarize.sh $(MUTANT_TABLE) "$(KNOWN_ISSUES)"
 
+# Mutants are built without coverage, which only the test list measures
 mutant-%:
-	@COVERAGE=$(COVERAGE) dv/mutants/run_mutant.sh $*
+	@dv/mutants/run_mutant.sh $*
 
 # -----------------------------------------------------------------------------
 # Elaboration

@@ -24,7 +24,7 @@ tar -C . --exclude=./build --exclude=./.git -cf - . | tar -C "$work/tree" -xf -
 python3 dv/mutants/mutate.py "$work/tree" "$file" "$line" "$old" "$new" > "$work/apply.log" 2>&1 ||
   outcome "line gone"
 
-(cd "$work/tree" && TEST_TIMEOUT=${MUTANT_TIMEOUT:-600} make --no-print-directory COVERAGE="${COVERAGE:-0}" "test-$test") \
+(cd "$work/tree" && TEST_TIMEOUT=${MUTANT_TIMEOUT:-600} make --no-print-directory COVERAGE=0 "test-$test") \
   > "$work/test.log" 2>&1
 result=$(cat "$work/tree/build/test/$test/result" 2>/dev/null || echo MISSING)
 reason=$(cat "$work/tree/build/test/$test/reason" 2>/dev/null || echo missing)
