@@ -255,3 +255,18 @@ finding, as run on the design in this repository. A finding whose covering test 
      - minor
      - None. The path is kept as a guard, and the coverage exclusion gives the arithmetic.
      - none (dma_count_lost exclusion)
+   * - DR-45
+     - At the reduced size make synth-unit gave pmt_mem 103,723 cells, pmt_nrm 52,417, pmt_rob 72,370, pmt_cnd 66,903, pmt_csr 62,277 and pmt_sb2 69,034 after buffering, against the 50,000-cell budget of one layout run, because queues and tables of a few thousand bits were flops (the read-port queues of pmt_mem, the reorder queue and its copy, the error log, the window parameters of pmt_sb2) and wide indexed writes built whole-array multiplexers.
+     - serious
+     - A RAM wrapper instance can place a small array on the platform's register-file macros (MACRO_MIN_BITS), and a SECDED queue on such a RAM keeps the cycle behaviour of a FIFO in flops (pmt_ecc_fifo). The cluster table forms the joined cluster once through one read port, the register banks are written under constant indices, and the pmt_sb2 accumulators are sized to the subband count. pmt_nrm, pmt_rob, pmt_cnd, pmt_csr and pmt_sb2 are now within the budget. pmt_mem is 66,628 cells after two attempts and stays over (README known issues).
+     - make synth-unit per unit, common_ecc_fifo, syn_ram_macros, the unit and top-level tests of each unit
+   * - DR-46
+     - pmt_sb1 was 112,103 cells and pmt_box 109,382, because the writer's beat queue of pmt_sb1 was 4,800 flops and each of its 32 work-buffer wrappers had its own encoders and scrub walker, and the seven bit-exact S/N lanes of pmt_box alone take 57,148 cells.
+     - serious
+     - The beat queue sits in a SECDED register file, the sixteen first work copies share one wide RAM, and one walker scrubs the 32 tile copies (79,848 cells). The trial copy of the history and the result queue of pmt_box sit in SECDED register files (94,714 cells). Both stay over the budget after two attempts. pmt_box would need an S/N arithmetic that is no longer bit-exact to the present specification, which is not done.
+     - make synth-unit UNIT=pmt_sb1, make synth-unit UNIT=pmt_box, sb1_*, box_*, perf_throughput
+   * - DR-47
+     - The pmt_dma layout misses setup by 50.8 ps at WC and 26.1 ps at BC on reset to record.ready: the unit drives ready as !reset, and the boundary budget gives the reset port 40 % of the period and the ready port 60 %, which leaves nothing for the gate. The same pattern (a port valid or ready gated by !reset) stands in pmt_cnd, pmt_box, pmt_sb1, pmt_sb2, pmt_mem, pmt_csr and pmt_coi.
+     - serious
+     - None yet. Either the gating comes from a flop that follows reset, with the specification of each port's first cycles in reset changed to match, or the boundary budget gives the reset ports, which a synchronizer flop drives, their own input delay.
+     - make pnr PNR_UNITS=pmt_dma
