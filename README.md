@@ -105,19 +105,23 @@ compare, an assertion or its cycle watchdog). A build error, a wall-clock time-o
 target fails on every row that is neither killed nor waived with a written reason, except rows listed as known
 issues.
 
-The tests and the mutants run in one job graph. The longest builds start first (pmt_top, the throughput
-testbench, stage 1, registers, memory), and a mutant starts once its test has been built from the unchanged
-tree. ccache, which .ci/run installs, serves the Verilator runtime objects.
+The tests, the mutants and the proofs run in one job graph. The longest proofs and builds start first
+(pmt_top, the throughput testbench, stage 1, registers, memory). Unit testbenches compile at -O0, except those
+of pmt_sb1 and of the chain of pmt_cnd and pmt_coi, whose runs need -O1. Mutants are built without coverage.
+ccache, which .ci/run installs, serves the Verilator runtime objects.
 
 `make synth-unit` synthesizes one unit as its own top onto the ASAP7 RVT cells, maps RAM wrappers of 4,096 bits
-or less to flops as the layout flow does, buffers the netlist with OpenROAD (`repair_design` before placement,
+or less to flops as the layout flow does (unless the instance places its array on register-file macros), buffers the netlist with OpenROAD (`repair_design` before placement,
 fanout 20) and times it with OpenSTA at the slow corner without wires, against the unit boundary budget of
 syn/unit.sdc (Synthesis and Layout Flow, section 1). Because wires are left out, every path must keep 15 % of
 its period as slack (375 ps at 400 MHz). It prints the cells outside the RAM macros against the layout budget
 of 50,000, flops, memory bits, worst slack and the unit's port bits that are not registered. `make synth` runs
 every unit and then pmt_top at both sizes, and lists every unit-to-unit signal that is combinational in both
 units. `make pnr` runs the stock OpenROAD flow for each unit in PNR_UNITS from one config.mk and the same SDC,
-and syn/pnr_check.sh reads each run's reports and fails on a missing section or a failed run.
+and syn/pnr_check.sh reads each run's reports and fails on a missing section or a failed run. `make
+netlist-reset` starts the final netlist of a laid-out unit from X in every flop in Icarus and requires every
+control output to be known after reset, and `make netlist-test` runs top_pulses with that netlist in place of
+the unit's RTL (Synthesis and Layout Flow, section 4).
 `make sensitivity` places its 200 pulses 3,072 samples apart (SENSITIVITY_GUARD), because at the earlier
 spacing of 448 to 511 one pulse's tail in the running channel mean and trial variance reached the next pulse.
 
@@ -130,44 +134,43 @@ after this integration.
 | Target (requirements) | Required | Measured | Command |
 |---|---|---|---|
 | Throughput at full load through pmt_top: LPDDR5 model with 200 ns latency and random stalls, random host backpressure, no testbench write into design state | no spectrum dropped, stage 2 under 70 % busy | PASS at commit 31eeec2 (before the restructuring of this integration): stage 2 busy 64.0 % (815,258 of 1,273,639 cycles of the MEASURE registers), 0 spectra dropped (OVERRUN), 82 of 82 records and 13 of 13 trigger messages matched to the model, 80 counters equal; 1,474,560 MAC beats, 46 minutes of simulation | `make test-top_full_load` |
-| Stage 2 busy at full load, throughput testbench | under 70 % | 66.1 % (token to last fine sample, 4 beam-blocks at the throughput size, warm DRAM start), no spectrum dropped, pool peak 3 of 68 | `make test-perf_throughput` |
-| Stage 1 time per beam-block at the widest band (885-1,500 MHz) | within the block period | 39,499 cycles mean of 52,428.8 (75 %), longest 40,437, no overrun | `make test-perf_throughput` |
+| Stage 2 busy at full load, throughput testbench | under 70 % | 66.1 % (token to last fine sample, 4 beam-blocks at the throughput size, warm DRAM start), no spectrum dropped, pool peak 3 of 68, measured on the restructuring branches of pmt_mem, pmt_sb1 and pmt_sb2 (commits 9e70033, efcf49b and 724a1c2) and not again on the merged tree | `make test-perf_throughput` |
+| Stage 1 time per beam-block at the widest band (885-1,500 MHz) | within the block period | 39,499 cycles mean of 52,428.8 (75 %), longest 40,437, no overrun, at commit efcf49b | `make test-perf_throughput` |
 | Sensitivity: pulses reaching 90 % of the brute-force S/N | at least 90 % of 200 | 92.5 % (185 of 200) at the full per-beam size on the reference model at its default spacing, hold_limit 2, commit 31eeec2 (the detection arithmetic is unchanged since). 15 misses printed: 12 width-1 or width-2 pulses that lose up to 22 % in the dedispersion tree, 3 whose brute-force S/N is below the candidate threshold | `make sensitivity` |
 | Robustness: extra candidates above 7 sigma, 1 % loss plus bursts up to 64 | at most 2 over 20 seeds | earlier state: 0, untouched beams identical in every field but the coincidence count and the vetoed, triggered and unknown-count flags (reduced size, 40 blocks per seed, records from 5 sigma). Not run again after the trigger rule and reorder changes | `make robustness` |
 | Robustness seeds 1 and 2 through the RTL | record for record against the model | earlier state: both matched at the full-load pace, 5 and 6 records, 84 and 81 counters equal. Not run again | `make robustness-rtl` |
 | Latency of the trigger | within 20 ms | 11.36 ms at the worst position: fill 8.43 ms (simulated input scaled to the full chip's per-beam rate), processing 0.44 ms (simulated at the throughput size and full-load pace), 2.49 ms computed for the beam-blocks of the other 28 beams at the measured stage-2 spacing of 35,498 cycles (cold start) | `make latency` |
 | Delay tables against the cold-plasma law | (no target) | mean error 0.240 samples, 76.0 % of channels exact, worst 1 sample at full size; 0.272 samples, 72.8 %, worst 2 at the reduced size | `make test-tables_selftest` |
-| Coverage of lines and branches per unit, cover points | 90 % in every unit, every cover point | every unit over 90 %: lines 99.2 % and branches 98.3 % over the design, lowest pmt_dma with 94.4 % of lines and 93.0 % of branches; 110 of 135 cover points hit, the other 25 excluded with their reasons; the two build-option tests are built without coverage (see the per-unit table below) | `make coverage` |
-| Formal proofs | proved at small sizes | 11 proofs: 9 unbounded (abc pdr) for SECDED at 13, 32 and 64 data bits with zero, one and two flipped bits, the FIFO at depths 2 and 3, the round-robin arbiter, pmt_dma's record input never stalled, the outstanding-read limit of a read port and reorder buffer ownership; the asynchronous FIFO bounded to 40 steps with the clocks one edge apart; the asynchronous FIFO with the clocks two edges apart fails (known issue) | `make formal` |
-| Mutants (one-line RTL faults, half in control logic) | all killed, at most two waived | 33 rows: 31 killed, 2 waived with written reasons (M15, M35), none open. Rows whose lines moved were re-pointed; no rows were drawn on the files changed since the table was drawn | `make mutants` |
-| CI time (.ci/run) | half an hour on eight cores, within 80 minutes on two | 23.6 minutes on 8 cores from a clean clone with an empty HOME (make lint coverage elab mutants formal): 146 tests passed, coverage met, 11 proofs with the one listed known issue, 31 mutants killed and 2 waived; 182 CPU-minutes in all, so at least 91 minutes on two cores (not timed on two cores) | `.ci/run` |
-| Cells per unit at the reduced size, after buffering | at most 50,000 per unit | 3 of 11 units within: pmt_ing, pmt_dma and pmt_coi (table below) | `make synth-unit` |
+{COV}
+{FORMAL}
+{MUT}
+{CI}
+| Cells per unit at the reduced size, after buffering | at most 50,000 per unit | 8 of 11 units within. pmt_mem (66,628), pmt_sb1 (79,848) and pmt_box (94,714) stay over after two attempts each (table below) | `make synth-unit` |
 | Static timing of pmt_top at the reduced size, slow corner, 15 % margin | every path meets 400 MHz | every unit meets inside pmt_top, worst u_csr 537 ps and u_rob 548 ps, 114,727 buffers, at commit 31eeec2 with the synthesis scripts of this repository | `make synth-reduced` |
 | Static timing at full size, slow corner, 15 % margin | every path meets 400 MHz | earlier state: every unit met, worst slack 416 ps (pmt_rob). The run of this integration mapped and buffered the full size (144,604 buffers) but its timing step was not completed | `make synth-full` |
 | On-chip memory at full size, with check bits | about 75 Mbit (plan) | earlier state: 75.77 Mbit in RAM wrappers (boxcar history 60.82, reorder pool 5.01) | `make synth` |
-| Layout, unit by unit at the reduced size | routed, no DRC, no negative setup or hold slack at WC and BC | pmt_ing: every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC, 18,156 cells, 2,576 um2, 43 % utilization, 4.0 mW, in 65 minutes and 7.7 GB, at commit 66e9894 (pmt_ing is unchanged since). No other unit was laid out | `make pnr` |
+| Layout, unit by unit at the reduced size | routed, no DRC, no negative setup or hold slack at WC and BC | pmt_ing: every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC, 18,156 cells, 2,576 um2, 43 % utilization, 4.0 mW, in 65 minutes and 7.7 GB, at commit 66e9894 (its reset handshake changed since and was not laid out again). pmt_dma, at commit 9940a2e (unchanged since): every net routed, 0 router DRC violations, no negative hold slack, but setup misses by 50.8 ps at WC and 26.1 ps at BC on one path, reset to record.ready (design review DR-47); 27,946 cells, 3,903 um2, 42 % utilization, 9.6 mW, in 2.9 hours on a loaded machine. No other unit was laid out | `make pnr` |
+| Netlist runs of laid-out units | every control output known after reset from X; one top-level test passes | pmt_dma's final netlist: every control output known for 512 cycles after reset from X in Icarus with the ASAP7 cell models; {NETTEST}. No other unit's netlist was run, and pmt_top was not run as a whole netlist | `make netlist-reset netlist-test` |
 
 The cells of each unit at the reduced size, after buffering, are listed in the following table (`make
-synth-unit`, RAM wrappers over 4,096 bits on macros, the rest in cells, 375 ps of slack required). Figures
-marked with a commit were measured on the branch of that unit's restructuring before integration, with the
-synthesis scripts of that branch, and were not measured again on the final tree.
+synth-unit`, RAM wrappers over 4,096 bits and arrays that their instance places on register-file macros are
+macros, the rest in cells, 375 ps of slack required). Each figure was measured on the branch of that unit's
+restructuring at the commit named, with the synthesis scripts of that branch, and was not measured again on
+the merged tree.
 
 | Unit | Cells | Flops | Worst slack | Budget | Where measured |
 |---|---|---|---|---|---|
-| pmt_ing | 19,063 | 3,292 | 713 ps | within | commit 31eeec2 (unchanged since but for comments) |
-| pmt_rob | 68,837 | 7,881 | 522 ps | over | final RTL |
-| pmt_nrm | 55,013 | 5,092 | 499 ps | over | commit 31eeec2 (unchanged since but for comments, a checker and the shared inverse square root table) |
-| pmt_mem | 103,745 | 17,544 | 494 ps | over | commit 329608d |
-| pmt_sb1 | 112,424 | 10,255 | -266 ps | over | commit ca50d74; the failing path was taken off the tile-write path afterwards, not synthesized again |
-| pmt_sb2 | 60,175 | 2,987 | -53 ps | over | commit ca50d74; plan_table.active_bank to bank_busy, port to port |
-| pmt_box | 109,297 | 12,096 | 310 ps | over | its restructuring branch, before the baseline shift was registered, not synthesized again |
-| pmt_cnd | 63,164 | 5,500 | 856 ps | over | final RTL |
-| pmt_coi | 35,860 | 6,675 | 683 ps | within | final RTL |
-| pmt_dma | 31,096 | 5,260 | 416 ps | within | final RTL |
-| pmt_csr | 59,960 | 7,884 | 620 ps | over | final RTL |
-
-At commit 31eeec2 pmt_sb1 was 250,898 cells, pmt_sb2 149,772 (438,327 counting its small RAM wrappers as cells),
-pmt_box 126,789 and pmt_mem 101,539.
+| pmt_ing | 19,063 | 3,292 | 713 ps | within | commit 31eeec2, before the new reset handshake (not synthesized since) |
+| pmt_rob | 46,170 | 3,554 | 547 ps | within | commit 49e94d2 (72,370 at 9940a2e) |
+| pmt_nrm | 48,869 | 4,828 | 499 ps | within | commit 9e70033 (52,417 at 9940a2e) |
+| pmt_mem | 66,628 | 12,040 | 516 ps | over | commit 9e70033 (103,723 at 9940a2e) |
+| pmt_sb1 | 79,848 | 4,975 | -38 ps | over | commit edc9181 (112,103 at 9940a2e); the failing path, plan_table.active_bank to bank_busy port to port, was registered afterwards and not synthesized again |
+| pmt_sb2 | 47,848 | 2,816 | 519 ps | within | commit 724a1c2 (69,034 at 710f5bb) |
+| pmt_box | 94,714 | 8,436 | 475 ps | over | commit e46f16a (109,382 at 9940a2e) |
+| pmt_cnd | 47,398 | 5,502 | 620 ps | within | commit 7ac8323 (66,903 at 9940a2e) |
+| pmt_coi | 35,860 | 6,675 | 683 ps | within | commit 9940a2e (unchanged since) |
+| pmt_dma | 31,096 | 5,260 | 416 ps | within | commit 9940a2e (unchanged since) |
+| pmt_csr | 44,621 | 6,464 | 566 ps | within | commit e1e0e89 (62,277 at 9940a2e) |
 
 The end-to-end tests (tests named top_*) replay frames written by scapy through pmt_top at the reduced size,
 with the LPDDR5 model, random host backpressure, random trigger backpressure and random register timing, and
@@ -183,84 +186,98 @@ delay-table word, in a live tile-buffer and window-cache word (also during a can
 host ring), in one word of the normalization statistics, boxcar history and boxcar statistics of single beams,
 in every word of those RAMs, in one word of the reorder pool and queue, twelve queue faults under uninterrupted
 full-load input, a queue entry lost in both copies, the cluster table and a counter RAM, the coincidence map,
-the record queue, the chain table and a beam-block queue descriptor of pmt_coi, single-bit errors corrected by
-the scrubber, a pool overrun under an LPDDR5 stall, a host ring that overflows, a threshold change and a band
-change committed in mid-run, and a reset of each clock domain alone in mid-traffic with a transfer in the first
-cycle after it (for the core, with a trigger message half sent).
+the record queue, the chain table (also alone, with no map error in the same cycle) and a beam-block queue
+descriptor of pmt_coi, a double-bit error in the spectrum buffer of pmt_nrm, single-bit errors corrected by the
+scrubber, a pool overrun under an LPDDR5 stall, a stage-1 overrun from a tile read answered late, window reads
+beyond the ring guard after the maximum delay is lowered, DRAM responses on IDs with nothing outstanding, host
+writes answered with SLVERR and DECERR, a host ring that overflows, frames with a bad IPv4 header checksum, a
+source MAC move of a bound beam, plan and delay-table loads that fail their seal so that the stream starts with
+no valid table, an illegal ring geometry, register writes outside the map, into the current bank and into a
+busy table window, a commit while a commit is pending, a threshold change and a band change committed in
+mid-run, a commit followed by a stopped stream in which the old bank is released and loaded again, a reset of
+each clock domain alone in mid-traffic with a transfer in the first cycle after it (for the core, with a
+trigger message half sent), MAC resets inside and just after the reset handshake of the one before, and a
+core reset inside a MAC reset.
 
 ## Known issues
 
 Each line gives the issue and its reason.
 
-- pmt_async_fifo can hand the read side an entry that was never written. `make formal` (proof
-  async_fifo.lead2, listed as a known issue in dv/formal/proofs.mk) finds it with the two clocks up to two edges
-  apart: an acknowledge still in the synchronizer from an earlier reset handshake releases a new write-side reset
-  before the read side has cleared, and after a further write-side reset the read side runs on a stale write
-  pointer. The MAC and core clocks differ by 2.4 %, so such a phase can occur, and a reset of the MAC domain alone
-  soon after an earlier reset could pass corrupted beats to the parser. A one-state change that held the request
-  low until the old acknowledge dropped was tried and made the bounded proof with one edge apart fail, so the
-  handshake needs a redesign in which the write pointer is cleared only while the read side is known to hold.
-  The proof with one edge apart is bounded at 40 steps only.
-- Only pmt_ing is laid out. Eight units are over the 50,000-cell budget of one layout run (table above):
-  pmt_sb1 by its lanes (62,916, 32 work-buffer wrappers with their own encoders and scrub registers) and the
-  writer's beat queue (29,855), pmt_box by its seven S/N lanes (57,145) and the flop history and output queue,
-  pmt_mem by the 32-entry queues of its two read ports (about 21,000 each) and its series writer (23,845),
-  pmt_rob by its window and the 68-entry queue in flops, pmt_cnd by the 16 cluster slots compared in parallel,
-  pmt_csr by its register file and counter banks, pmt_nrm by its statistics pipeline, and pmt_sb2 by its
-  summation. The next steps are in the design review (DR-36) and the specification: a per-trial inverse square
-  root in pmt_box (changes rounding, so the model and make sensitivity change with it), small RAM wrappers on
-  the platform's register-file macros for the queues of pmt_mem, pmt_box and pmt_sb1, and one wide RAM for the
-  sixteen work copies of pmt_sb1 that share an address. pmt_dma and pmt_coi are within the budget and were not
-  laid out for lack of time. Joining the laid-out units in one floorplan of pmt_top is not done. The netlist
-  runs (one top-level test on the synthesized netlist, and leaving reset from X in Icarus) were not done.
+- CI takes longer than 80 minutes on two cores. {CI2}
+- pmt_mem (66,628 cells), pmt_sb1 (79,848) and pmt_box (94,714) are over the 50,000-cell budget of one layout
+  run after two attempts each. In pmt_mem the series writer (17,300), the input writer (9,900) and the token
+  queues (8,400) remain in cells, and the tracking and token queues stay in flops on purpose, because a
+  double-bit error there would release a wrong block to stage 2 that nothing downstream could catch. In pmt_sb1
+  each of the 32 tile copies needs its own read multiplexer and decoder (about 27,000 together), because a row
+  reads both operands in one cycle. In pmt_box the seven S/N lanes take 57,148 cells while bit-exact to the
+  present detection arithmetic, and the budget needs an S/N computed once per sample for a width chosen by a
+  cheaper score, which changes the specification, the model and the sensitivity figure. Laying these three
+  out as partitions cut at their submodule boundaries is not done.
+- Only pmt_ing and pmt_dma are laid out. pmt_dma misses setup by 50.8 ps at WC and 26.1 ps at BC on one path,
+  from the reset port to record.ready, which the unit drives as !reset while the boundary budget gives the
+  two ports the whole period (design review DR-47). The same pattern stands at ports of pmt_cnd, pmt_box,
+  pmt_sb1, pmt_sb2, pmt_mem, pmt_csr and pmt_coi, so their layouts will show it too. pmt_rob, pmt_nrm,
+  pmt_sb2, pmt_cnd, pmt_coi and pmt_csr are within the budget but were not laid out. Joining the laid-out
+  units in one floorplan of pmt_top is not done, and neither is a netlist run of pmt_top as a whole.
+- pmt_async_fifo leaves reset_request and reset_ack alone on either reset, so that no reset withdraws half of a
+  handshake that the other side has answered. Any power-up value is a valid phase of the handshake (the proof
+  starts from any value), but a gate-level run of pmt_ing started from X keeps both unknown and TREADY never
+  rises, and the two flops break the house rule that control state is reset. The proof async_fifo.unbounded
+  took 889 s of wall time (587 s of CPU) on a loaded machine, and its synchronizers are modelled as exactly
+  two flops.
+- A double-bit error in the last granule of an entry of the pmt_sb1 beat queue, which holds the header fields,
+  can send a beat with a wrong beam, block, subband or trial, or lose the done token of its block, so its
+  damage is not held to its own beam-block. The specification states it.
+- Double-bit errors in the trial copy and the result queue of pmt_box, and in the queues of pmt_mem, pmt_nrm
+  and the pmt_sb1 work buffers and series queue, are tested in the unit testbenches only. pmt_box reports its
+  two on the scrub port alone (ECC_UNCORRECTABLE and log code 0x04 of the register block), with no counter or
+  log code of its own. Its copy streams assume that each trial arrives as samples 0 to 31 in order, which a
+  checker asserts.
+- A scrub step of the pmt_sb2 window cache reports at most one correction and one double-bit error per RAM
+  word, so two single-bit errors in one word count once.
 - Static timing is an estimate before placement. `make synth` times the buffered netlist without wires and
-  leaves out paths from the reset ports, which are buffered only in placement. The full-size timing of this
-  integration was not completed.
-- Unit-to-unit signals that are combinational in both units remain (`make synth` lists them): valid and ready
-  between pmt_mem and pmt_sb1 and pmt_sb2, spectrum.ready of pmt_mem into pmt_nrm and pmt_nrm's spectrum and
-  slot outputs, the ready chain from pmt_coi's offer port through pmt_cnd and pmt_box into pmt_sb2,
-  plan_table.active_bank to bank_busy in pmt_sb1 and pmt_sb2 (53 ps short of the margin in each when timed
-  alone), and record_in, offers and marks into pmt_coi. The register block now registers every log and count
-  port, and pmt_rob drives commit_passed from a flop, which removed the worst pairs.
-- The sensitivity figure rests on the reference model, which is bit-exact to the specification. top_pulses holds
-  the RTL to the model with hold_limit 2 at the reduced size, and top_full_load holds it at the full per-beam
-  size, but the 200-pulse set of `make sensitivity` was not run through the RTL.
-- In top_pulses the record of beam 0 at spectrum 275 (peak 288) still gets no trigger message. Under the
-  chain rule it is judged on its own and vetoed on its own count, because that case places pulses in all four
-  beams in the same cells. The model and the design agree; the case does not show a real pulse losing its
-  message.
+  leaves out paths from the reset ports, which are buffered only in placement (design review DR-47 shows what
+  that hides). Neither the full size nor pmt_top at the reduced size was synthesized and timed on the merged
+  tree.
+- Unit-to-unit signals that are combinational in both units remain (`make synth` lists them, last run before
+  the restructuring): valid and ready between pmt_mem and pmt_sb1 and pmt_sb2, spectrum.ready of pmt_mem into
+  pmt_nrm and pmt_nrm's spectrum and slot outputs, the ready chain from pmt_coi's offer port through pmt_cnd
+  and pmt_box into pmt_sb2, and record_in, offers and marks into pmt_coi. bank_busy of the plan and delay-table
+  ports is now registered in pmt_sb1 and pmt_sb2.
+- The search targets were not measured again on the merged tree: the full-load run, make sensitivity, make
+  robustness, make robustness-rtl and make latency give the figures of earlier commits named in the table. The
+  sensitivity figure rests on the reference model, which is bit-exact to the specification, and the 200-pulse
+  set was not run through the RTL.
+- In top_pulses the record of beam 0 at spectrum 275 (peak 288) gets no trigger message. Under the chain rule
+  it is judged on its own and vetoed on its own count, because that case places pulses in all four beams in the
+  same cells. The model and the design agree.
 - A chain of continuations that lives for more than 64 records of its beam loses its chain-table entry, and its
   tail is then judged on its own (Coincidence specification section 3.5, design review row DR-39).
 - A queue entry lost in both copies is repaired once the reorder queue has drained past it, not through the
   lost-beam timeout, because a beam that keeps receiving packets never times out. Only its slot is lost. The
   formal proof of buffer ownership assumes no entry lost in both copies; the bound assertions and the Murphi
-  model cover the repair.
+  model cover the repair. make model was not run again after the reorder queue moved to register-file macros.
 - Formal proofs not written: every spectrum slot leaving pmt_rob exactly once, the ring guards of pmt_mem (a read
   never passes its writer nor falls more than the maximum delay behind it) and one AXI ID per client at the
   pmt_mem level. Their bound SVA checkers run in simulation. A buffer left free being offered within three
   cycles was not decided by the solvers and runs in simulation only.
-- 25 cover points are excluded with their reasons in dv/coverage/exclusions.tsv, most of them fault kinds that no
-  end-to-end case reaches yet (among them a bad IPv4 header checksum, a source MAC move, a DRAM configuration
-  error, table loads that fail their seal, writes into an active table bank, a host write error and a rejected
-  commit). Most are tested in the unit testbenches but not at the top level.
+- 8 cover points are excluded with their reasons in dv/coverage/exclusions.tsv: five need a faulty internal
+  unit and are raised in unit cases (rob_free_error_reduced, mem_epoch, mem_errors, mem_dr11), two table-write
+  rejects cannot be caused at the ports (sb1_tables and sb2_tables raise them), and pmt_dma's count queues
+  can never fill (design review DR-44).
+- The specification does not say whether a frame cut by a MAC reset while all its words are still in the FIFO
+  counts as truncated, and top_reset_mac_twice accepts either.
 - pmt_rob's and pmt_coi's unwritten log entries are counted (LOG_DROPPED per reorder beam, LOG_OVERFLOW for
   pmt_coi), but no top-level case drops a reorder log entry, because the register block serves the reorder log
   port far faster than any stimulus fills it. rob_log_stall tests it in the unit testbench.
-- CI on two cores was not timed. The eight-core run used 182 CPU-minutes, so a two-core machine needs at least
-  91 minutes, past the 80-minute aim though inside the two-hour limit of a CI run. The three pmt_top builds and
-  the top-level runs are the largest parts. A timed run with `taskset -c 0,1` and JOBS=2 is still to be done.
 - The statistics hold slows the baseline and variance of a trial with events in every block to one update in
   hold_limit + 1 blocks.
 - Flop arrays over 4,096 bits at full size: the zero-DM reciprocal table of pmt_nrm (a constant table of about
-  2,300 cells), the beat queue of pmt_sb1 (4,880 flops) and the slot table of pmt_rob (7,680 bits). The
-  specification gives the reason and cost of each.
+  2,300 cells) and the slot table of pmt_rob (7,680 bits). The specification gives the reason and cost of each.
 - A double-bit error in both copies of a plan or delay-table word is read by every beam until the table is
   loaded again, so top_ecc_plan and top_ecc_delay show the loss of the tile or trial group but no containment
   between beams. An input-ring write timeout cuts spectra of every beam for the same reason. Untouched beams are
   compared with a fault-free run of the model, not of the RTL.
-- The specification does not fix the beam field of pmt_sb1 and pmt_sb2 log codes 0x04 and 0x07, or how many 0x04
-  entries one corrupted tile-buffer or window-cache word gives. The design logs the token's beam for 0x04, beam 0
-  for 0x07, and one 0x04 entry per read, and the tests accept that.
 - top_dram_timeout_series and top_dram_timeout_input place the late response between the first and the second
   timeout. W beats restart a write ID's timer, so the cases depend on the stream pace.
 - At 110 idle cycles between frames, robustness seed 2 overran the reorder pool on every beam (written 1,212
@@ -272,20 +289,18 @@ Each line gives the issue and its reason.
   on the queue part gives about 11.6 ms in total (computed, not measured).
 - Trigger message sequence numbers of different beams in the same block depend on the order in which the beams
   finish it, so the testbench checks them only for continuity there.
-- STATUS.BANK_BUSY stays set after a commit until every beam has retired a beam-block of the new bank, so it does
-  not clear while the stream is stopped.
+- When the stream stops in the middle of a beam-block that started under the old bank (COMMIT_BLOCK already
+  passed at the commit), STATUS.BANK_BUSY stays set until that beam-block completes or the core is reset
+  (Registers, section 4.2).
 - Mutants M15 and M35 are waived in dv/mutants/mutants.tsv. Each changes the reset value of a register that is
   never read before it is first written. eqy, run on M15, proved 674 of 675 partitions; the rsp_last partition
-  differs because eqy pairs registers by name and assumes no reset. M35 was not run through eqy.
-- The detection specification says pmt_box holds its input while its four-entry log queue is full. The design
-  holds the start of a trial when three entries are taken, so that both entries a trial can log fit. box_log_hold
-  checks only that the unit goes on with two entries queued.
-- s_axis_mac_tready falls 2 to 4 mac_clk cycles after reset_n falls, because the request crosses a synchronizer.
-  Beats taken in those cycles are discarded and counted as one truncated frame.
+  differs because eqy pairs registers by name and assumes no reset. M35 was not run through eqy. No rows were
+  drawn on the files that changed since the table was drawn (pmt_coi and the restructured units).
+- After a core reset s_axis_mac_tready is low within five mac_clk cycles, because the request crosses a
+  synchronizer. Beats taken in those cycles are discarded and counted as one truncated frame.
 - pmt_rob moves the time base only when the quorum of beams has reached a sequence, so after one beam jumps the
   time base lags until a quorum beam's next packet. max_jump is sampled at the header lookup, so a change during
   a packet applies from the next packet.
 - slang runs with its default and extra warning groups as errors; -Weverything still reports sign-compare,
   arithmetic-width and unused-variable warnings that are not waived.
-- Files past the 600-line guide: pmt_mem.sv (about 740 lines), pmt_nrm.sv, pmt_cnd.sv, pmt_rob.sv and
-  pmt_csr_regs.sv (660 to 690), and pmt_rob_window.sv (about 650 lines, about 500 of logic).
+- pmt_mem.sv and pmt_mem_series_writer.sv have 654 lines each, past the 600-line guide.
