@@ -43,14 +43,14 @@ module pmt_async_fifo_checker #(
   // again, because until the read side has seen it, words written before it
   // may still be read in order. A read reset binds at once. The first word
   // read after the read side held must be the first one written after the
-  // write side last came out of its handshake. Tags are compared by their
-  // distance from the write count, so that their start value does not matter.
+  // write side stopped for the handshake that the read side last held in.
+  // Tags are compared by their distance from the write count, so that their
+  // start value does not matter.
   logic [          63:0] write_count;
   logic [          63:0] reset_tag;
   logic [          63:0] write_floor;
   logic [          63:0] write_floor_now;
-  logic [          63:0] release_tag;
-  logic [          63:0] release_tag_now;
+  logic [          63:0] first_tag;
   logic [          63:0] read_floor;
   logic [          63:0] last_tag;
   logic [          63:0] read_tag;
@@ -70,22 +70,29 @@ module pmt_async_fifo_checker #(
   end
 
   assign write_floor_now = wr_in_reset ? write_floor : reset_tag;
-  assign release_tag_now = wr_in_reset ? write_count : release_tag;
 
   always_ff @(posedge wr_clk) begin
     if (wr_reset) reset_tag <= write_count;
     write_floor <= write_floor_now;
-    release_tag <= release_tag_now;
   end
 
   always_ff @(posedge rd_clk) begin
     if (rd_reset) read_floor <= write_count;
   end
 
-  assign read_tag  = in_run ? last_tag + 1'b1 : release_tag_now;
+  assign read_tag  = in_run ? last_tag + 1'b1 : first_tag;
   assign read_slot = read_tag[SLOTS_LOG2-1:0];
 
   assign read_age  = write_count - read_tag;
+
+  // The write side stops within a few cycles of the read side holding and
+  // runs again only after the read side has left its hold, so the count in
+  // the last cycle of the hold is the tag of the first word of the new run.
+  // The count when the write side leaves its own handshake is not, because a
+  // further write reset may already have started when that word is read.
+  always_ff @(posedge rd_clk) begin
+    if (rd_in_reset) first_tag <= write_count;
+  end
 
   // A read reset may clear the last tag, because the read floor covers it
   always_ff @(posedge rd_clk) begin
