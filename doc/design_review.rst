@@ -270,3 +270,8 @@ finding, as run on the design in this repository. A finding whose covering test 
      - serious
      - None yet. Either the gating comes from a flop that follows reset, with the specification of each port's first cycles in reset changed to match, or the boundary budget gives the reset ports, which a synchronizer flop drives, their own input delay.
      - make pnr PNR_UNITS=pmt_dma
+   * - DR-48
+     - The simulation twin of the asynchronous FIFO proof took the tag of the first word after a read-side hold from the write count at the write side's release. A MAC reset right after a handshake, with the first new word not yet read, moved that count, so a correct read failed read_written in top_reset_mac_twice.
+     - minor (checker)
+     - The twin takes the write count in the last cycle of the read-side hold, because the write side stops within a few cycles of the hold and runs again only after the read side has left it. The proof, which carries a tag in every word, was not affected.
+     - top_reset_mac_twice, top_reset_mac, top_reset_core, common_async_fifo
