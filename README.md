@@ -147,7 +147,7 @@ after this integration.
 | CI time (.ci/run) | half an hour on eight cores, within 80 minutes on two | first run of the final tree: 37.2 minutes on six cores (taskset -c 2-7) beside a two-core run, 212.7 CPU-minutes, so at least 106 minutes on two cores (computed); it failed on top_reset_mac_twice and the formal error above, both mended after it. Two cores, measured at commit cdda543 before this integration's new cases: 101.4 minutes and 193.6 CPU-minutes (taskset -c 0,1, JOBS=2). {CIFINAL} | `.ci/run` |
 | Cells per unit at the reduced size, after buffering | at most 50,000 per unit | 8 of 11 units within. pmt_mem (66,628), pmt_sb1 (79,848) and pmt_box (94,714) stay over after two attempts each (table below) | `make synth-unit` |
 | Static timing of pmt_top at the reduced size, slow corner, 15 % margin | every path meets 400 MHz | every unit meets inside pmt_top, worst u_csr 537 ps and u_rob 548 ps, 114,727 buffers, at commit 31eeec2 with the synthesis scripts of this repository | `make synth-reduced` |
-| Static timing at full size, slow corner, 15 % margin | every path meets 400 MHz | earlier state: every unit met, worst slack 416 ps (pmt_rob). The run of this integration mapped and buffered the full size (144,604 buffers) but its timing step was not completed | `make synth-full` |
+| Static timing at full size, slow corner, 15 % margin | every path meets 400 MHz | earlier state: every unit met, worst slack 416 ps (pmt_rob). A later run mapped and buffered the full size (144,604 buffers) but did not complete its timing step, and the merged tree was not synthesized at full size | `make synth-full` |
 | On-chip memory at full size, with check bits | about 75 Mbit (plan) | earlier state: 75.77 Mbit in RAM wrappers (boxcar history 60.82, reorder pool 5.01) | `make synth` |
 | Layout, unit by unit at the reduced size | routed, no DRC, no negative setup or hold slack at WC and BC | pmt_ing: every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC, 18,156 cells, 2,576 um2, 43 % utilization, 4.0 mW, in 65 minutes and 7.7 GB, at commit 66e9894 (its reset handshake changed since and was not laid out again). pmt_dma, at commit 9940a2e (unchanged since): every net routed, 0 router DRC violations, no negative hold slack, but setup misses by 50.8 ps at WC and 26.1 ps at BC on one path, reset to record.ready (design review DR-47); 27,946 cells, 3,903 um2, 42 % utilization, 9.6 mW, in 2.9 hours and 9.4 GB on a loaded machine. No other unit was laid out | `make pnr` |
 | Netlist runs of laid-out units | every control output known after reset from X; one top-level test passes | pmt_dma's final netlist: every control output known for 512 cycles after reset from X in Icarus with the ASAP7 cell models; top_pulses passes against the model with that netlist in place of pmt_dma's RTL inside pmt_top (Verilator, cell models written by Yosys from the Liberty functions), at commit 2e8e203. No other unit's netlist was run, and pmt_top was not run as a whole netlist | `make netlist-reset netlist-test` |
