@@ -141,10 +141,10 @@ after this integration.
 | Robustness seeds 1 and 2 through the RTL | record for record against the model | earlier state: both matched at the full-load pace, 5 and 6 records, 84 and 81 counters equal. Not run again | `make robustness-rtl` |
 | Latency of the trigger | within 20 ms | 11.36 ms at the worst position: fill 8.43 ms (simulated input scaled to the full chip's per-beam rate), processing 0.44 ms (simulated at the throughput size and full-load pace), 2.49 ms computed for the beam-blocks of the other 28 beams at the measured stage-2 spacing of 35,498 cycles (cold start) | `make latency` |
 | Delay tables against the cold-plasma law | (no target) | mean error 0.240 samples, 76.0 % of channels exact, worst 1 sample at full size; 0.272 samples, 72.8 %, worst 2 at the reduced size | `make test-tables_selftest` |
-| Coverage of lines and branches per unit, cover points | 90 % in every unit, every cover point | every unit over 90 %: lines 99.0 % and branches 98.0 % over the design, lowest pmt_dma with 94.4 % of lines and 93.0 % of branches; 127 of 135 cover points hit, the other 8 excluded with their reasons; the two build-option tests are built without coverage. Read with dv/coverage/report.py from the coverage files of the first .ci/run of the final tree, because that run stopped at the formal error below before its report | `make coverage` |
-| Formal proofs | proved at small sizes | 10 proofs, all unbounded (abc pdr, induction): SECDED at 13, 32 and 64 data bits with zero, one and two flipped bits, the FIFO at depths 2 and 3, the round-robin arbiter, pmt_dma's record input never stalled, the outstanding-read limit of a read port, reorder buffer ownership, and the asynchronous FIFO with both clocks and both resets free at every step (no entry read that was not written since the last reset of both sides, order kept, nothing read twice). In the first .ci/run of the final tree mem_read_port failed to elaborate because its file list lacked the queue wrapper that the read port now uses; with the list completed it passes in 25 s | `make formal` |
-| Mutants (one-line RTL faults, half in control logic) | all killed, at most two waived | 33 rows: 31 killed, 2 waived with written reasons (M15, M35), none open, in the first .ci/run of the final tree. Rows whose lines moved were re-pointed; no rows were drawn on the files changed since the table was drawn | `make mutants` |
-| CI time (.ci/run) | half an hour on eight cores, within 80 minutes on two | first run of the final tree: 37.2 minutes on six cores (taskset -c 2-7) beside a two-core run, 212.7 CPU-minutes, so at least 106 minutes on two cores (computed); it failed on top_reset_mac_twice and the formal error above, both mended after it. Two cores, measured at commit cdda543 before this integration's new cases: 101.4 minutes and 193.6 CPU-minutes (taskset -c 0,1, JOBS=2). {CIFINAL} | `.ci/run` |
+| Coverage of lines and branches per unit, cover points | 90 % in every unit, every cover point | every unit over 90 %: lines 99.0 % and branches 98.0 % over the design, lowest pmt_dma with 94.4 % of lines and 93.0 % of branches; 127 of 135 cover points hit, the other 8 excluded with their reasons; the two build-option tests are built without coverage | `make coverage` |
+| Formal proofs | proved at small sizes | 10 proofs, all unbounded (abc pdr, induction), all passed: SECDED at 13, 32 and 64 data bits with zero, one and two flipped bits, the FIFO at depths 2 and 3, the round-robin arbiter, pmt_dma's record input never stalled, the outstanding-read limit of a read port, reorder buffer ownership, and the asynchronous FIFO with both clocks and both resets free at every step (no entry read that was not written since the last reset of both sides, order kept, nothing read twice) | `make formal` |
+| Mutants (one-line RTL faults, half in control logic) | all killed, at most two waived | 33 rows: 31 killed, 2 waived with written reasons (M15, M35), none open. Rows whose lines moved were re-pointed; no rows were drawn on the files changed since the table was drawn | `make mutants` |
+| CI time (.ci/run) | half an hour on eight cores, within 80 minutes on two | 29.1 minutes on eight cores from a clean clone with an empty HOME: 156 passed, 0 failed, coverage met, 10 proofs passed, 31 mutants killed and 2 waived; 227.9 CPU-minutes, so at least 114 minutes on two cores (computed, not timed). Two cores, measured at commit cdda543 before this integration's ten new tests: 101.4 minutes and 193.6 CPU-minutes (taskset -c 0,1, JOBS=2) | `.ci/run` |
 | Cells per unit at the reduced size, after buffering | at most 50,000 per unit | 8 of 11 units within. pmt_mem (66,628), pmt_sb1 (79,848) and pmt_box (94,714) stay over after two attempts each (table below) | `make synth-unit` |
 | Static timing of pmt_top at the reduced size, slow corner, 15 % margin | every path meets 400 MHz | every unit meets inside pmt_top, worst u_csr 537 ps and u_rob 548 ps, 114,727 buffers, at commit 31eeec2 with the synthesis scripts of this repository | `make synth-reduced` |
 | Static timing at full size, slow corner, 15 % margin | every path meets 400 MHz | earlier state: every unit met, worst slack 416 ps (pmt_rob). A later run mapped and buffered the full size (144,604 buffers) but did not complete its timing step, and the merged tree was not synthesized at full size | `make synth-full` |
@@ -204,8 +204,8 @@ core reset inside a MAC reset.
 Each line gives the issue and its reason.
 
 - CI takes longer than 80 minutes on two cores: 101.4 minutes measured before this integration's ten new
-  tests, and at least 106 minutes computed for the final tree from its 212.7 CPU-minutes, close to the
-  two-hour limit of a CI run. pmt_top's three builds and 61 top-level runs take about 92 CPU-minutes of it and
+  tests, and at least 114 minutes computed for the final tree from its 227.9 CPU-minutes on eight cores, close
+  to the two-hour limit of a CI run. pmt_top's three builds and 61 top-level runs take about 92 CPU-minutes of it and
   run instrumented once, as the coverage target requires. Unit testbenches now compile at -O0 and mutants
   build without coverage, which did not offset the new tests.
 - pmt_mem (66,628 cells), pmt_sb1 (79,848) and pmt_box (94,714) are over the 50,000-cell budget of one layout
