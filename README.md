@@ -67,7 +67,7 @@ top_no_zero_dm).
 ## Build and test
 
 The machines of this project carry Verilator 5.052, slang, Verible, Yosys with read_slang, SymbiYosys,
-OpenROAD with OpenSTA and Python 3.11 with NumPy. The tests write their frames with scapy 2.8.0
+OpenROAD with OpenSTA, Icarus Verilog 13 and Python 3.11 with NumPy. The tests write their frames with scapy 2.8.0
 (`pip install scapy==2.8.0`).
 
 ```
