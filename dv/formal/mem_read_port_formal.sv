@@ -116,6 +116,12 @@ module mem_read_port_formal
     end
   end
 
+  // The count above is the port's own. Stating it lets abc pdr close the
+  // induction at once, where the queues' data bits alone kept it busy for over
+  // 40 minutes on some runs.
+  count_matches_port :
+  assert property (@(posedge clk) disable iff (reset) outstanding == u_port.outstanding);
+
   outstanding_limit :
   assert property (@(posedge clk) disable iff (reset)
                    outstanding <= (OUTSTANDING_W + 1)'(MAX_OUTSTANDING));

@@ -18,7 +18,7 @@ The proofs below are run by `make formal`. "Induction" marks an unbounded proof 
 | sync_fifo.depth2, .depth3 | pmt_sync_fifo | WIDTH 2, DEPTH 2 and 3 | abc pdr | induction | `count_in_range`, `watched_held`, `watched_in_order` |
 | rr_arb | pmt_rr_arb | N 3 | abc pdr | induction | `grant_one_hot`, `grant_requested`, `grant_when_requested`, `served_in_turn` |
 | dma | pmt_dma | default | abc pdr | induction | `record_always_ready` |
-| mem_read_port | pmt_mem_read_port (window ID) | package size | abc pdr | induction | `outstanding_limit` |
+| mem_read_port | pmt_mem_read_port (window ID) | package size | abc pdr | induction | `outstanding_limit`, with `count_matches_port` as its strengthening |
 | rob_owner | pmt_rob_owner | reduced (68 buffers) | abc pdr | induction | `offered_in_range`, `taken_once` |
 | async_fifo.unbounded | pmt_async_fifo | WIDTH 3, DEPTH_LOG2 1 | abc pdr | induction | `write_blocked_in_reset`, `read_blocked_in_reset`, `read_written`, `read_in_order`, `read_not_repeated` |
 
