@@ -63,6 +63,9 @@ timeout "$limit" yosys -q -l "$out/elaborate.log" -s "$out/elaborate.ys" > /dev/
 # array outside the RAM wrappers becomes flops, so memory_map runs without the
 # memory pass, whose write-port priority step takes about ten minutes on the
 # arrays with dozens of write ports (stage-1 lanes, cluster table).
+# Constants are driven by tie cells as in the layout flow, because OpenROAD
+# drops a constant assignment and leaves the net undriven in the netlist it
+# writes after buffering.
 python3 syn/synth_split.py "$out/design.il" "$jobs" "$out/units/job_"
 
 for job in $(seq 0 $((jobs - 1))); do
@@ -89,6 +92,8 @@ techmap
 opt -fast
 dfflibmap -liberty $seq_lib $dont_use
 abc -script $out/abc.script$liberty $dont_use
+setundef -zero
+hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 opt_clean -purge
 tee -q -o $out/units/cells_$job.json stat -json -liberty $seq_lib$liberty
 write_verilog -noattr -noexpr $out/units/netlist_$job.v
@@ -108,7 +113,7 @@ fi
 
 PMT_LEF="$lef $out/units/job_rams.lef" PMT_LIBERTY="$seq_lib$liberty_files $out/units/job_rams.lib" \
   PMT_NETLISTS="$(ls "$out"/units/netlist_*.v)" PMT_TOP=$top PMT_SDC=$sdc PMT_DONT_USE="$dont_use_cells" \
-  PMT_OUT="$out/timing_paths.txt" \
+  PMT_OUT="$out/timing_paths.txt" PMT_NETLIST="$out/netlist.v" \
   /usr/bin/time -f "RESOURCES %e s %M KB" timeout "$limit" openroad -no_init -no_splash -exit syn/timing.tcl \
   > "$out/timing.log" 2>&1 ||
   { tail -20 "$out/timing.log" >&2; exit 1; }

@@ -2,7 +2,7 @@
 # timing.tcl : buffering and setup check of a mapped top
 # =============================================================================
 # Environment: PMT_LEF, PMT_LIBERTY, PMT_NETLISTS (lists of files), PMT_TOP,
-# PMT_SDC, PMT_DONT_USE, PMT_OUT
+# PMT_SDC, PMT_DONT_USE, PMT_OUT, PMT_NETLIST
 
 foreach file $::env(PMT_LEF) {
   read_lef $file
@@ -41,6 +41,9 @@ set_max_fanout 20 [current_design]
 remove_buffers
 repair_design -pre_placement
 puts "BUFFERED"
+
+# Buffered netlist for the gate-level runs of dv/netlist
+write_verilog $::env(PMT_NETLIST)
 
 # RAM wrappers are timed as the registered macros they stand for, from the
 # Liberty written by synth_split.py
