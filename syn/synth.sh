@@ -92,7 +92,6 @@ techmap
 opt -fast
 dfflibmap -liberty $seq_lib $dont_use
 abc -script $out/abc.script$liberty $dont_use
-setundef -zero
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 opt_clean -purge
 tee -q -o $out/units/cells_$job.json stat -json -liberty $seq_lib$liberty

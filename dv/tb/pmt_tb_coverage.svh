@@ -234,6 +234,7 @@ always @(posedge clk) begin
     end
 
     // Error log entries as the log takes them
+`ifndef PMT_TB_NETLIST
     if (dut.u_csr.u_log.grant != '0) begin
       fault_coverage.sample({dut.u_csr.u_log.chosen.unit, dut.u_csr.u_log.chosen.code[7:0]});
       if (dut.u_csr.u_log.chosen.unit == UNIT_SB2 &&
@@ -243,6 +244,7 @@ always @(posedge clk) begin
         corner_coverage.sample(CORNER_WINDOW_ECC_RING_FULL);
       end
     end
+`endif
 
     // Slots leaving pmt_rob
     if (dut.slot.valid && dut.slot.ready) begin
@@ -267,6 +269,7 @@ always @(posedge clk) begin
     // Commits once stage 2 has taken a block since the reset
     if (dut.sb2_token.valid && dut.sb2_token.ready) coverage_mid_run <= 1'b1;
     if (dut.plan_table.write_valid || dut.delay_table.write_valid) coverage_tables_written <= 1'b1;
+`ifndef PMT_TB_NETLIST
     if (dut.u_csr.commit_applied) begin
       if (coverage_mid_run &&
           dut.cfg_search[0].detect.candidate_threshold != dut.cfg_search[1].detect.candidate_threshold) begin
@@ -275,5 +278,6 @@ always @(posedge clk) begin
       if (coverage_mid_run && coverage_tables_written) corner_coverage.sample(CORNER_BAND_COMMIT);
       coverage_tables_written <= 1'b0;
     end
+`endif
   end
 end

@@ -401,6 +401,9 @@ module tb_pmt_top #(
     end
   end
 
+  // Paths into the units are left out of a netlist run
+`ifndef PMT_TB_NETLIST
+
   // ---------------------------------------------------------------------------
   // Errors written into RAM storage on request of the environment
   // ---------------------------------------------------------------------------
@@ -1045,6 +1048,25 @@ module tb_pmt_top #(
     end
   end
 
+`else
+
+  // A netlist run has no unit hierarchy to write errors into, so a request
+  // for one fails the test
+  bit          window_fault_armed = 1'b0;
+  int unsigned window_faults_hit = 0;
+  bit          tile_fault_armed = 1'b0;
+  int unsigned tile_faults_hit = 0;
+  bit          buffer_armed = 1'b0;
+  bit          buffer_watching = 1'b0;
+
+  task automatic inject(string ram, int unsigned bits);
+    pmt_tb_log::error("inject", $sformatf("no %0d-bit error in %s in a netlist run", bits, ram));
+  endtask
+
+  function void check_watches();
+  endfunction
+
+`endif
 
   // ---------------------------------------------------------------------------
   // Window reads across the subband ring wrap
