@@ -61,7 +61,7 @@ module tb_pmt_ing_reset;
       .\log.valid         (log_valid)
   );
 
-  // Control outputs
+  // Control outputs: handshakes, strobes and status, not the fields that a valid qualifies
   wire [6:0] control = {
     s_axis_mac_tready, pkt_done, pkt_good, pkt_start, pkt_word_valid, count_valid, log_valid
   };

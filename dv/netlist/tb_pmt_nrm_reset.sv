@@ -73,15 +73,11 @@ module tb_pmt_nrm_reset;
       .cleared               (cleared)
   );
 
-  // Control outputs
-  wire [24:0] control = {
+  // Control outputs: handshakes, strobes and status, not the fields that a valid qualifies
+  wire [20:0] control = {
     slot_free_valid,
     slot_read_valid,
     slot_ready,
-    spectrum_bank,
-    spectrum_epoch_start,
-    spectrum_invalid,
-    spectrum_last,
     spectrum_valid,
     count_valid,
     log_valid,
@@ -96,11 +92,6 @@ module tb_pmt_nrm_reset;
     if ((^slot_free_valid) === 1'bx) $display("  slot.free_valid unknown: %b", slot_free_valid);
     if ((^slot_read_valid) === 1'bx) $display("  slot.read_valid unknown: %b", slot_read_valid);
     if ((^slot_ready) === 1'bx) $display("  slot.ready unknown: %b", slot_ready);
-    if ((^spectrum_bank) === 1'bx) $display("  spectrum.bank unknown: %b", spectrum_bank);
-    if ((^spectrum_epoch_start) === 1'bx)
-      $display("  spectrum.epoch_start unknown: %b", spectrum_epoch_start);
-    if ((^spectrum_invalid) === 1'bx) $display("  spectrum.invalid unknown: %b", spectrum_invalid);
-    if ((^spectrum_last) === 1'bx) $display("  spectrum.last unknown: %b", spectrum_last);
     if ((^spectrum_valid) === 1'bx) $display("  spectrum.valid unknown: %b", spectrum_valid);
     if ((^count_valid) === 1'bx) $display("  count.valid unknown: %b", count_valid);
     if ((^log_valid) === 1'bx) $display("  log.valid unknown: %b", log_valid);

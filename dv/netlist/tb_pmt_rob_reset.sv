@@ -71,7 +71,7 @@ module tb_pmt_rob_reset;
       .\scrub.uncorrectable  (scrub_uncorrectable)
   );
 
-  // Control outputs
+  // Control outputs: handshakes, strobes and status, not the fields that a valid qualifies
   wire [27:0] control = {
     commit_passed,
     beam_lost,
