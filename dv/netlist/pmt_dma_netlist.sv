@@ -1,5 +1,5 @@
 // =============================================================================
-// pmt_dma_netlist.sv : pmt_dma ports around its laid-out netlist
+// pmt_dma_netlist.sv : pmt_dma ports around its netlist
 // =============================================================================
 
 module pmt_dma
