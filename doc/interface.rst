@@ -85,9 +85,33 @@ outcome of a reset of one domain alone is given in the next table.
    * - both
      - As for reset_n.
 
-No port accepts a transfer while the logic behind it is in reset. A transfer in the first cycle after a
-reset ends is accepted normally, except on the MAC stream, where a beat offered then is accepted once the
-FIFO handshake has ended.
+No port of pmt_top accepts a transfer while the logic behind it is in reset. A transfer in the first cycle
+after a reset ends is accepted normally, except on the MAC stream, where a beat offered then is accepted
+once the FIFO handshake has ended.
+
+Between units, the ready and valid outputs that reset closes are closed by a flop that follows the core
+reset, so that no output of a unit depends on its reset input through logic. This applies to pmt_mem,
+pmt_sb1, pmt_sb2, pmt_box, pmt_cnd, pmt_coi, pmt_dma and pmt_csr. The next table gives those outputs in
+the cycles around a core reset. The logic of every unit is reset from the first cycle of reset as before.
+
+.. list-table:: Closed unit outputs around a core reset
+   :header-rows: 1
+
+   * - Cycle
+     - Ready and valid outputs between units
+   * - First cycle of reset
+     - As in the cycle before
+   * - Later cycles of reset
+     - Low
+   * - First cycle after reset
+     - Low
+   * - Later cycles
+     - As in operation
+
+A transfer between units in the first cycle of reset is lost on both sides, because every core unit is
+reset in that cycle. Outputs that come straight from flops cleared by reset, in every unit, also keep
+their value in the first cycle of reset. A transfer offered between units in the first cycle after reset
+is accepted one cycle later.
 
 After a core reset every unit clears its SECDED RAMs before it uses them, which takes 8,192 cycles at
 the reduced size and 524,288 cycles at full size (Registers, section 10). STATUS.READY rises when the

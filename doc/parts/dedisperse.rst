@@ -480,8 +480,9 @@ codes 0x03 and 0x07, which concern a table rather than a beam. A corrupted tile-
 word gives one 0x04 entry for every read of it.
 
 A reset clears every control state: tokens in flight are lost and both banks
-become invalid. No port accepts or offers a transfer during the reset (ready
-and valid outputs are low while reset is high). After the reset the unit
+become invalid. No port accepts or offers a transfer from the second cycle of
+the reset to the first cycle after it, in which the ready and valid outputs
+are low (Interface Specification, section 2). After the reset the unit
 writes zero to every word of its RAMs (both copies of the table), so that the
 scrubber never reads a word that was not written. The sweep takes 2 x
 PLAN_DEPTH cycles in pmt_sb1 and the larger of 2 x G x S and 8 x S cycles in

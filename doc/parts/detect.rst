@@ -511,7 +511,7 @@ Requests that meet on one resource have the outcomes below.
 A reset empties every pipeline and queue, so results, records and offers in flight are lost.
 pmt_box forgets the age of every beam, so the first beam-block of each beam after reset is
 processed as an epoch start. pmt_cnd marks every beam's table empty, clears the table-full marks
-and restarts every record_sequence at 0. Neither unit asserts ready while in reset.
+and restarts every record_sequence at 0. Neither unit asserts ready from the second cycle of reset to the first cycle after it (Interface Specification, section 2).
 
 After reset both units write every word of their RAMs with zeros, one word per cycle, so that the
 scrubber never reads an unwritten word. pmt_box clears its history (beams x trials x 16 words) and,

@@ -84,8 +84,9 @@ and then programs the ring again. A change of base or size while the ring is on 
 3. Record path and drop accounting
 ----------------------------------
 
-Records enter a FIFO of 16 records. ``record.ready`` is high in every cycle outside reset, so a record
-is taken in every cycle in which it is offered. A record offered while the FIFO is full is dropped
+Records enter a FIFO of 16 records. ``record.ready`` is high in every cycle except from the second
+cycle of reset to the first cycle after it (Interface Specification, section 2), so a record is taken in every cycle in which it
+is offered. A record offered while the FIFO is full is dropped
 (FIFO_FULL drop). The FIFO does not take a record in a cycle in which it is full, even if it sends one
 in the same cycle.
 
@@ -169,5 +170,6 @@ log                source    pmt_log_if                   error log entries
 
 A core reset empties the FIFO and every queue, clears the drop counts, P, the issue index and the
 coalescing state, and abandons outstanding writes. It is also the reset of the host port's subordinate,
-so no response from before the reset arrives after it. During reset ``record.ready``, ``awvalid``,
-``wvalid`` and ``bready`` are low, and a record offered in the first cycle after reset is taken.
+so no response from before the reset arrives after it. During reset ``awvalid``, ``wvalid`` and
+``bready`` are low. ``record.ready`` is low from the second cycle of reset to the first cycle after it,
+so a record offered in the first cycle after reset is taken one cycle later.

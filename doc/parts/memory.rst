@@ -542,8 +542,10 @@ Code  Event                Beam   Info
 
 A reset clears every control state of pmt_mem: ring positions, grants, queues,
 bad marks, timers, quarantine and fatal_error. Outstanding AXI transactions
-are dropped together with the subordinate, which shares the reset. No port
-accepts a transfer during reset. After reset the first spectrum of every beam
-starts a new epoch, so no DRAM content written before the reset is ever read
-as valid data. A transfer in the first cycle after reset is accepted
-normally.
+are dropped together with the subordinate, which shares the reset. The DRAM
+port accepts no transfer during reset, and the ports towards other units
+accept none from the second cycle of reset to the first cycle after it
+(Interface Specification, section 2). After reset the first spectrum of every beam starts a new epoch, so no
+DRAM content written before the reset is ever read as valid data. A transfer
+in the first cycle after reset is accepted normally on the DRAM port and one
+cycle later on the other ports.

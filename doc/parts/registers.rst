@@ -601,7 +601,8 @@ A core reset returns every register to its reset value, empties the error log, c
 commit, sets CURRENT_BANK to 0, clears BANK_BUSY and the in-flight counts of both banks and starts the
 counter clear. The configuration
 outputs show the reset values from the first clock edge in reset. The log ports do not raise
-``ready`` and the table ports do not write during reset. There is no other clock domain in pmt_csr.
+``ready`` from the second cycle of reset to the first cycle after it (Interface Specification, section 2), and the table ports
+do not write during reset. There is no other clock domain in pmt_csr.
 
 Every unit clears its SECDED RAMs after a core reset, one word per cycle, and takes no input until
 its clear has ended, so that no word is read before it is written. The clears run in parallel from

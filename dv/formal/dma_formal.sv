@@ -77,7 +77,12 @@ module dma_formal
       .log               (log.source)
   );
 
+  // pmt_dma registers its reset input, so ready follows reset one cycle later
+  logic reset_held = 1'b1;
+
+  always_ff @(posedge clk) reset_held <= reset;
+
   record_always_ready :
-  assert property (@(posedge clk) disable iff (reset) record.ready);
+  assert property (@(posedge clk) disable iff (reset_held) record.ready);
 
 endmodule

@@ -16,6 +16,14 @@ module pmt_box
     output logic                  cleared
 );
 
+  // Ports closed by reset follow it one cycle later from this flop, so that
+  // no output depends on the reset input through logic
+  logic reset_held;
+
+  always_ff @(posedge clk) begin
+    reset_held <= reset;
+  end
+
   localparam int SNR_LATENCY = 9;
   localparam int SELECT_LATENCY = 2;
   localparam int RESULT_LATENCY = SNR_LATENCY + SELECT_LATENCY;
@@ -79,7 +87,7 @@ module pmt_box
   ) u_input_queue (
       .clk      (clk),
       .reset    (reset),
-      .in_valid (fine.valid && !reset),
+      .in_valid (fine.valid && !reset_held),
       .in_ready (input_ready),
       .in_data  (fine_entry),
       .out_valid(head_valid),
@@ -88,7 +96,7 @@ module pmt_box
       .count    (input_count)
   );
 
-  assign fine.ready = input_ready && !reset;
+  assign fine.ready = input_ready && !reset_held;
 
   assign head_bad = head.value.invalid || (int'(head.value.count) > NUM_CHANNELS);
   assign head_sample = head_bad ? '{invalid: 1'b1, count: '0, sum: '0} : head.value;

@@ -40,8 +40,13 @@ module pmt_coi_checker
   // ---------------------------------------------------------------------------
   // Inputs from clustering
   // ---------------------------------------------------------------------------
+  // ready follows reset one cycle later, and the clear always outlasts that
+  ready_closed_in_reset :
+  assert property (@(posedge clk) reset && $past(reset) |-> !record_ready && !offer_ready);
+
   ready_outside_reset_and_clear :
-  assert property (@(posedge clk) record_ready == (!reset && !clearing) && offer_ready == record_ready);
+  assert property (@(posedge clk) disable iff (reset)
+                   record_ready == !clearing && offer_ready == record_ready);
 
   nothing_during_clear :
   assert property (@(posedge clk) disable iff (reset)

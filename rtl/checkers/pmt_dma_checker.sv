@@ -40,8 +40,12 @@ module pmt_dma_checker #(
   // ---------------------------------------------------------------------------
   // Record port never stalls
   // ---------------------------------------------------------------------------
+  // ready follows reset one cycle later
+  ready_closed_in_reset :
+  assert property (@(posedge clk) reset && $past(reset) |-> !record_ready);
+
   ready_outside_reset :
-  assert property (@(posedge clk) record_ready == !reset);
+  assert property (@(posedge clk) disable iff (reset) !$past(reset) |-> record_ready);
 
   // ---------------------------------------------------------------------------
   // AXI4 write channels

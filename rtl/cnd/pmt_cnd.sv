@@ -22,6 +22,14 @@ module pmt_cnd
     output logic  retired_bank
 );
 
+  // Ports closed by reset follow it one cycle later from this flop, so that
+  // no output depends on the reset input through logic
+  logic reset_held;
+
+  always_ff @(posedge clk) begin
+    reset_held <= reset;
+  end
+
   localparam int INDEX_W = $clog2(OPEN_CLUSTERS);
   localparam int OUTPUT_DEPTH = 4;
   localparam int LOG_DEPTH = 4;
@@ -93,7 +101,7 @@ module pmt_cnd
   ) u_input_queue (
       .clk      (clk),
       .reset    (reset),
-      .in_valid (box.valid && !reset),
+      .in_valid (box.valid && !reset_held),
       .in_ready (input_ready),
       .in_data  (result_in),
       .out_valid(queue_valid),
@@ -102,7 +110,7 @@ module pmt_cnd
       .count    (input_count)
   );
 
-  assign box.ready  = input_ready && !reset;
+  assign box.ready  = input_ready && !reset_held;
   assign head_valid = queue_valid && !clearing;
 
   // ---------------------------------------------------------------------------

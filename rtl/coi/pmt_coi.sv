@@ -27,6 +27,14 @@ module pmt_coi
            pmt_scrub_if.responder                 scrub
 );
 
+  // Ports closed by reset follow it one cycle later from this flop, so that
+  // no output depends on the reset input through logic
+  logic reset_held;
+
+  always_ff @(posedge clk) begin
+    reset_held <= reset;
+  end
+
   // ---------------------------------------------------------------------------
   // Clear after reset
   // ---------------------------------------------------------------------------
@@ -46,7 +54,7 @@ module pmt_coi
     end
   end
 
-  assign accept            = !reset && !clearing;
+  assign accept            = !reset_held && !clearing;
   assign record_in.ready   = accept;
   assign offer.offer_ready = accept;
 

@@ -32,6 +32,14 @@ module pmt_csr_log
     output logic                         scrub_uncorrectable
 );
 
+  // Ports closed by reset follow it one cycle later from this flop, so that
+  // no output depends on the reset input through logic
+  logic reset_held;
+
+  always_ff @(posedge clk) begin
+    reset_held <= reset;
+  end
+
   // ---------------------------------------------------------------------------
   // Own events, merged per kind while waiting
   // ---------------------------------------------------------------------------
@@ -111,7 +119,7 @@ module pmt_csr_log
       if (reset) begin
         held_valid[port] <= 1'b0;
       end else if (!held_valid[port]) begin
-        held_valid[port] <= log_valid[port];
+        held_valid[port] <= log_valid[port] && !reset_held;
       end else if (grant[port]) begin
         held_valid[port] <= 1'b0;
       end
@@ -127,7 +135,7 @@ module pmt_csr_log
 
   always_comb begin
     for (int port = 0; port < UNIT_PORTS; port++) begin
-      log_ready[port] = !held_valid[port] && !reset;
+      log_ready[port] = !held_valid[port] && !reset_held;
       request[port]   = held_valid[port] && fifo_cleared;
     end
     request[UNIT_PORTS] = own_request && fifo_cleared && !reset;

@@ -39,6 +39,14 @@ module pmt_dma
            pmt_log_if.source                     log
 );
 
+  // Ports closed by reset follow it one cycle later from this flop, so that
+  // no output depends on the reset input through logic
+  logic reset_held;
+
+  always_ff @(posedge clk) begin
+    reset_held <= reset;
+  end
+
   localparam int OUTSTANDING_W = $clog2(MAX_OUTSTANDING + 1);
   localparam int RECORD_COUNT_W = $clog2(RECORD_FIFO_DEPTH + 1);
   localparam int EVENT_W = 3 + BEAM_W;
@@ -60,8 +68,8 @@ module pmt_dma
   logic    input_drop;
   beam_t   input_beam;
 
-  assign record.ready = !reset;
-  assign input_drop   = record.valid && !reset && !fifo_in_ready;
+  assign record.ready = !reset_held;
+  assign input_drop   = record.valid && !reset_held && !fifo_in_ready;
   assign input_beam   = beam_t'(record.record.beam);
 
   // Occupancies read only by the checker
@@ -85,7 +93,7 @@ module pmt_dma
   ) u_records (
       .clk      (clk),
       .reset    (reset),
-      .in_valid (record.valid && !reset),
+      .in_valid (record.valid && !reset_held),
       .in_ready (fifo_in_ready),
       .in_data  (record.record),
       .out_valid(queued_valid),

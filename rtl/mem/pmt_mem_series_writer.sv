@@ -71,6 +71,14 @@ module pmt_mem_series_writer
     output logic data_uncorrectable
 );
 
+  // Ports closed by reset follow it one cycle later from this flop, so that
+  // no output depends on the reset input through logic
+  logic reset_held;
+
+  always_ff @(posedge clk) begin
+    reset_held <= reset;
+  end
+
   typedef enum logic [1:0] {
     COMMAND_WRITE,
     COMMAND_REJECT,
@@ -223,7 +231,7 @@ module pmt_mem_series_writer
 
   always_comb begin
     series_write.ready = 1'b0;
-    if (!reset && data_in_ready && last_in_ready) begin
+    if (!reset_held && data_in_ready && last_in_ready) begin
       series_write.ready = first_beat ? header_ready && !marker_held && (fatal || !quarantined) :
                                         1'b1;
     end
@@ -241,7 +249,7 @@ module pmt_mem_series_writer
   end
 
   // Marker holding register
-  assign marker_ready = !marker_held && !reset;
+  assign marker_ready = !marker_held && !reset_held;
 
   always_ff @(posedge clk) begin
     if (reset) begin

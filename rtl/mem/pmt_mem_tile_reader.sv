@@ -43,6 +43,14 @@ module pmt_mem_tile_reader
     output mem_event_t event_data
 );
 
+  // Ports closed by reset follow it one cycle later from this flop, so that
+  // no output depends on the reset input through logic
+  logic reset_held;
+
+  always_ff @(posedge clk) begin
+    reset_held <= reset;
+  end
+
   localparam int OFFSET_W = BEAM_W + INPUT_SLOT_W + SAMPLE_INDEX_W + CHANNEL_W;
 
   // Stage 1: request
@@ -88,7 +96,7 @@ module pmt_mem_tile_reader
 
   assign need_event = valid4 && kind4 != KIND_DRAM;
   assign advance = !valid4 || (entry_ready && (event_in_ready || !need_event));
-  assign req_ready = advance && !reset;
+  assign req_ready = advance && !reset_held;
   assign entry_valid = valid4 && (event_in_ready || !need_event);
 
   // ---------------------------------------------------------------------------
@@ -105,7 +113,7 @@ module pmt_mem_tile_reader
       valid3 <= 1'b0;
       valid4 <= 1'b0;
     end else if (advance) begin
-      valid1 <= req_valid;
+      valid1 <= req_valid && req_ready;
       valid2 <= valid1;
       valid3 <= valid2;
       valid4 <= valid3;

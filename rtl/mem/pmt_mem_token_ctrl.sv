@@ -66,6 +66,14 @@ module pmt_mem_token_ctrl
     output mem_event_t event2_data
 );
 
+  // Ports closed by reset follow it one cycle later from this flop, so that
+  // no output depends on the reset input through logic
+  logic reset_held;
+
+  always_ff @(posedge clk) begin
+    reset_held <= reset;
+  end
+
   typedef struct packed {
     block_token_t            token;
     logic [INPUT_SLOT_W-1:0] slot;
@@ -236,8 +244,8 @@ module pmt_mem_token_ctrl
   // ---------------------------------------------------------------------------
   // Done tokens
   // ---------------------------------------------------------------------------
-  assign sb1_done.ready = !reset && event1_in_ready && marker_ready;
-  assign sb2_done.ready = !reset && event2_in_ready;
+  assign sb1_done.ready = !reset_held && event1_in_ready && marker_ready;
+  assign sb2_done.ready = !reset_held && event2_in_ready;
   assign done1_take = sb1_done.valid && sb1_done.ready;
   assign done2_take = sb2_done.valid && sb2_done.ready;
   assign done1_beam = sb1_done.token.beam;

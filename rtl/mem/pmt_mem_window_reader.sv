@@ -52,6 +52,14 @@ module pmt_mem_window_reader
     output mem_event_t event_data
 );
 
+  // Ports closed by reset follow it one cycle later from this flop, so that
+  // no output depends on the reset input through logic
+  logic reset_held;
+
+  always_ff @(posedge clk) begin
+    reset_held <= reset;
+  end
+
   localparam int SEGMENTS = 3;
   localparam int PRODUCT_W = SERIES_INDEX_W + RING_SLOT_W;
   localparam int SIGNED_W = 10;
@@ -161,7 +169,7 @@ module pmt_mem_window_reader
   assign finishing = busy5 && (entries_done5 || (emit && entry_ready && next_pointer >= segments5)) &&
                      ((event_mask5 & ~event_clear) == 3'd0);
   assign advance = !busy5 || finishing;
-  assign req_ready = advance && !reset;
+  assign req_ready = advance && !reset_held;
 
   always_ff @(posedge clk) begin
     if (reset) begin
@@ -170,7 +178,7 @@ module pmt_mem_window_reader
       valid3 <= 1'b0;
       valid4 <= 1'b0;
     end else if (advance) begin
-      valid1 <= req_valid;
+      valid1 <= req_valid && req_ready;
       valid2 <= valid1;
       valid3 <= valid2;
       valid4 <= valid3;

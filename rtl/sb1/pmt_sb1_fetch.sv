@@ -39,6 +39,14 @@ module pmt_sb1_fetch (
   import pmt_pkg::*;
   import pmt_sb_pkg::*;
 
+  // Ports closed by reset follow it one cycle later from this flop, so that
+  // no output depends on the reset input through logic
+  logic reset_held;
+
+  always_ff @(posedge clk) begin
+    reset_held <= reset;
+  end
+
   typedef enum logic [1:0] {
     SLOT_FREE,
     SLOT_LOADING,
@@ -61,7 +69,7 @@ module pmt_sb1_fetch (
   logic                      request_done;
   logic         [       7:0] history;
 
-  assign token.ready = !reset && enable && !has_token;
+  assign token.ready = !reset_held && enable && !has_token;
   assign accept_valid = token.valid && token.ready;
   assign accept_bank = token.token.bank;
 
@@ -69,7 +77,7 @@ module pmt_sb1_fetch (
                       8'(MAX_TILE_HISTORY) : tile_history[current.bank][tile];
   assign start_tile = has_token && !issuing && state[request_slot] == SLOT_FREE;
 
-  assign tile_read.req_valid = !reset && issuing;
+  assign tile_read.req_valid = !reset_held && issuing;
   assign tile_read.req_beam = current.beam;
   assign tile_read.req_tile = tile;
   assign tile_read.req_seq   = {current.block, 5'd0} - seq_t'(slot_history[request_slot])

@@ -21,6 +21,14 @@ module pmt_sb1_writer (
   import pmt_pkg::*;
   import pmt_sb_pkg::*;
 
+  // Ports closed by reset follow it one cycle later from this flop, so that
+  // no output depends on the reset input through logic
+  logic reset_held;
+
+  always_ff @(posedge clk) begin
+    reset_held <= reset;
+  end
+
   localparam int DEPTH = 16;
 
   // The entry is padded to whole granules, because its width depends on the size
@@ -84,7 +92,7 @@ module pmt_sb1_writer (
   assign queue_error_pulse = entry_pop && entry_error;
   assign queue_error_token = entry.token;
 
-  assign series_write.valid   = !reset && entry_valid && entry.beat && !beat_sent;
+  assign series_write.valid   = !reset_held && entry_valid && entry.beat && !beat_sent;
   assign series_write.beam    = entry.token.beam;
   assign series_write.block   = entry.token.block;
   assign series_write.subband = entry.subband;
@@ -117,12 +125,12 @@ module pmt_sb1_writer (
       .in_ready (done_room),
       .in_data  (entry.token),
       .out_valid(done_valid),
-      .out_ready(done.ready && !reset),
+      .out_ready(done.ready && !reset_held),
       .out_data (done.token),
       .count    (done_count)
   );
 
-  assign done.valid = !reset && done_valid;
+  assign done.valid = !reset_held && done_valid;
 
   logic unused_status;
   assign unused_status = push_ready ^ (|done_count) ^ queue_uncorrectable;

@@ -24,6 +24,14 @@ module pmt_sb_events #(
 );
   import pmt_pkg::*;
 
+  // Ports closed by reset follow it one cycle later from this flop, so that
+  // no output depends on the reset input through logic
+  logic reset_held;
+
+  always_ff @(posedge clk) begin
+    reset_held <= reset;
+  end
+
   localparam int PENDING_W = 4;
   localparam int COUNTER_INDEX_W = (COUNTERS > 1) ? $clog2(COUNTERS) : 1;
   localparam int CODE_INDEX_W = (CODES > 1) ? $clog2(CODES) : 1;
@@ -57,8 +65,8 @@ module pmt_sb_events #(
   logic count_valid;
   logic log_valid;
 
-  assign count.valid = !reset && count_valid;
-  assign log.valid   = !reset && log_valid;
+  assign count.valid = !reset_held && count_valid;
+  assign log.valid   = !reset_held && log_valid;
 
   always_ff @(posedge clk) begin
     if (reset) begin

@@ -57,6 +57,14 @@ module pmt_sb2_issue (
   import pmt_pkg::*;
   import pmt_sb_pkg::*;
 
+  // Ports closed by reset follow it one cycle later from this flop, so that
+  // no output depends on the reset input through logic
+  logic reset_held;
+
+  always_ff @(posedge clk) begin
+    reset_held <= reset;
+  end
+
   localparam int REQUESTS_W = $clog2(NUM_GROUPS * NUM_SUBBANDS + 1);
 
   typedef enum logic [1:0] {
@@ -83,7 +91,7 @@ module pmt_sb2_issue (
   // ---------------------------------------------------------------------------
   // Token intake
   // ---------------------------------------------------------------------------
-  assign token.ready = !reset && enable && !has_token;
+  assign token.ready = !reset_held && enable && !has_token;
   assign accept_valid = token.valid && token.ready;
   assign accept_bank = token.token.bank;
 
@@ -194,7 +202,7 @@ module pmt_sb2_issue (
     end
   end
 
-  assign window_read.req_valid = !reset && request_valid;
+  assign window_read.req_valid = !reset_held && request_valid;
 
   // ---------------------------------------------------------------------------
   // Slot state
@@ -325,12 +333,12 @@ module pmt_sb2_issue (
       .in_ready (done_room),
       .in_data  (head.token),
       .out_valid(done_valid),
-      .out_ready(done.ready && !reset),
+      .out_ready(done.ready && !reset_held),
       .out_data (done.token),
       .count    (done_count)
   );
 
-  assign done.valid = !reset && done_valid;
+  assign done.valid = !reset_held && done_valid;
 
   logic unused_issue;
   assign unused_issue = response_first ^ (|block_count) ^ (|done_count) ^ window_read.rsp_tag[7];

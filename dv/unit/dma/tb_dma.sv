@@ -544,13 +544,18 @@ module tb_dma;
     aw_ready_percent = 100;
     b_latency_max = 0;
 
-    // A record in the first cycle after reset goes to entry 0 without drops
+    // A record offered in the first cycle after reset waits one cycle, because
+    // the unit's reset follows the reset input by one cycle, and then goes to
+    // entry 0 without drops
     record_port.valid = 1'b1;
     record_port.record = random_record(3);
     offered.push_back(record_port.record);
     offered_per_beam[3]++;
     #1;
-    if (record_port.ready !== 1'b1) fail("record.ready low after reset");
+    if (record_port.ready !== 1'b0) fail("record.ready high in the first cycle after reset");
+    @(negedge clk);
+    #1;
+    if (record_port.ready !== 1'b1) fail("record.ready low in the second cycle after reset");
     @(negedge clk);
     record_port.valid = 1'b0;
     drain(30);
