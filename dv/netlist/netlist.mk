@@ -91,6 +91,9 @@ netlist-reset-%: $(BUILD)/netlist/%/netlist.v $(BUILD)/netlist/%/rams.v
 # -----------------------------------------------------------------------------
 # top_pulses with one unit as its netlist
 # -----------------------------------------------------------------------------
+# Gates run far slower than the RTL, so the wall-clock limit is raised
+NETLIST_TIMEOUT ?= 7200
+
 define netlist_test
 NETLIST_TESTS       += netlist_$(1)
 netlist_$(1)_TOP    := $$(top_pulses_TOP)
@@ -101,6 +104,7 @@ netlist_$(1)_PARAMS := $$(top_pulses_PARAMS) +define+PMT_TB_NETLIST
 netlist_$(1)_PRE    := $$(subst $$(call TB_DIR,top_pulses),$$(call TB_DIR,netlist_$(1)),$$(top_pulses_PRE))
 netlist_$(1)_ARGS   := $$(subst $$(call TB_DIR,top_pulses),$$(call TB_DIR,netlist_$(1)),$$(top_pulses_ARGS))
 $$(eval $$(call test_build,netlist_$(1)))
+test-netlist_$(1): export TEST_TIMEOUT := $(NETLIST_TIMEOUT)
 build-$$(netlist_$(1)_KEY): $(BUILD)/netlist/$(1)/files.f
 endef
 $(foreach unit,$(NETLIST_UNITS),$(eval $(call netlist_test,$(unit))))
