@@ -15,7 +15,7 @@
 # (the default) the first of the two that exists. RAM wrappers that synthesis
 # leaves as black boxes are simulated as their RTL.
 
-NETLIST_UNITS ?= pmt_dma
+NETLIST_UNITS ?= pmt_ing pmt_rob pmt_nrm pmt_mem pmt_sb1 pmt_sb2 pmt_box pmt_cnd pmt_coi pmt_dma pmt_csr
 NETLIST_FROM  ?= auto
 NETLIST_DIR    = $(BUILD)/netlist/$(1)
 NETLIST_FINAL  = $(BUILD)/pnr/results/asap7/$(1)/base/6_final.v
