@@ -251,10 +251,12 @@ clean:
 # -----------------------------------------------------------------------------
 # synth: pmt_top at full and reduced size with the RAM wrappers as black boxes.
 # synth-unit: one unit on its own (UNIT=pmt_box SIZE=reduced), timed against
-# the unit boundary budget of syn/unit.sdc.
+# the unit boundary budget of syn/unit.sdc. UNIT may also name a layout
+# partition of syn/partitions.tsv (UNIT=pmt_box.core).
 # pnr: the OpenROAD flow on the reduced size, RAM wrappers tiled onto macros.
 SYNTH_SIZES := full reduced
 UNITS       := pmt_sb1 pmt_sb2 pmt_box pmt_mem pmt_rob pmt_nrm pmt_cnd pmt_coi pmt_ing pmt_dma pmt_csr
+PARTITIONS  := $(shell awk '!/^\#/ { print $$1 }' syn/partitions.tsv)
 SIZE        ?= reduced
 
 .PHONY: synth synth-unit pnr
@@ -268,9 +270,10 @@ synth:
 
 # The summary is printed even when the unit misses its budget or timing
 synth-unit:
-	@$(if $(filter $(UNIT),$(UNITS)),,$(error UNIT must be one of: $(UNITS)))
+	@$(if $(filter $(UNIT),$(UNITS) $(PARTITIONS)),,$(error UNIT must be one of: $(UNITS) $(PARTITIONS)))
 	@$(if $(filter $(SIZE),$(SYNTH_SIZES)),,$(error SIZE must be full or reduced))
-	@JOBS=$(JOBS) syn/synth.sh $(SIZE) $(BUILD)/synth/$(UNIT)_$(SIZE) $(UNIT); status=$$?; \
+	@JOBS=$(JOBS) PMT_PARTITION=$(filter $(UNIT),$(PARTITIONS)) \
+	  syn/synth.sh $(SIZE) $(BUILD)/synth/$(UNIT)_$(SIZE) $(firstword $(subst ., ,$(UNIT))); status=$$?; \
 	  sed -n '/^10\. Cells after buffering/,$$p' $(BUILD)/synth/$(UNIT)_$(SIZE)/report.txt; \
 	  echo "report: $(BUILD)/synth/$(UNIT)_$(SIZE)/report.txt"; exit $$status
 
@@ -282,7 +285,8 @@ synth-%:
 	syn/synth.sh $* $(BUILD)/synth/$*
 
 # pnr lays out the units one after another, smallest first, each in its own
-# run. PNR_UNITS picks one unit or a group, and PNR_TARGETS the flow stages
+# run. PNR_UNITS picks one unit or a group, or layout partitions of the units
+# over the cell budget (pmt_box.core), and PNR_TARGETS the flow stages
 # (synth floorplan for a quick check). A unit that fails does not stop the
 # ones after it, and the target fails at the end. The flow's own makefile runs
 # with -j1, because under the job pool of this one it asks for the floorplan

@@ -1,15 +1,23 @@
 # =============================================================================
 # config.mk : OpenROAD flow settings for one unit at the reduced size
 # =============================================================================
-# Run from the repository with: make pnr PNR_UNITS=pmt_csr
+# Run from the repository with: make pnr PNR_UNITS=pmt_csr (or a partition of
+# syn/partitions.tsv, PNR_UNITS=pmt_box.core)
 # (make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk PMT_UNIT=pmt_csr)
 
 PMT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 PMT_UNIT ?= pmt_csr
 
 export PLATFORM        = asap7
-export DESIGN_NAME     = $(PMT_UNIT)
+export DESIGN_NAME     = $(firstword $(subst ., ,$(PMT_UNIT)))
 export DESIGN_NICKNAME = $(PMT_UNIT)
+
+# A layout partition (pmt_box.core) is cut out of its unit after elaboration
+# and keeps the unit's module name, so the same SDC applies to its ports
+ifneq ($(DESIGN_NAME),$(PMT_UNIT))
+export PMT_PARTITION          = $(PMT_UNIT)
+export SYNTH_CANONICALIZE_TCL = $(PMT_ROOT)/syn/partition.tcl
+endif
 
 # -----------------------------------------------------------------------------
 # Sources

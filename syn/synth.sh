@@ -3,6 +3,7 @@
 # synth.sh : Yosys synthesis with the RAM wrappers as black boxes
 # =============================================================================
 # Usage: synth.sh full|reduced OUTPUT_DIR [TOP]
+# PMT_PARTITION (pmt_box.core) synthesizes one layout partition of TOP
 set -euo pipefail
 size=$1
 out=$2
@@ -42,9 +43,14 @@ dont_use="-dont_use ${dont_use_cells// / -dont_use }"
 # -----------------------------------------------------------------------------
 # The top module's connections and every array are recorded. synth_split.py
 # turns the RAM wrappers that the layout places on macros into black boxes.
+partition_step=""
+if [ -n "${PMT_PARTITION:-}" ]; then
+  partition_step="tcl syn/partition.tcl"
+fi
 cat > "$out/elaborate.ys" <<YS
 read_slang -f $out/design.f --top $top --allow-toplevel-iface-ports --keep-hierarchy -j $jobs
 hierarchy -check -top $top
+$partition_step
 select $top
 write_json -selected $out/top.json
 select -clear

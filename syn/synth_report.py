@@ -5,6 +5,7 @@
 """Usage: synth_report.py SIZE TOP MEMORIES_JSON ALIAS_JSON TIMING_LOG CELLS_JSON... > report.txt"""
 
 import json
+import os
 import re
 import sys
 from collections import defaultdict
@@ -69,6 +70,8 @@ def tiling(width, depth, macros):
 
 def main():
     size, top, memories_path, alias_path, timing_path = sys.argv[1:6]
+    # A layout partition keeps its unit's module name
+    title = os.environ.get("PMT_PARTITION") or top
     memories = json.load(open(memories_path))["modules"]
     alias = {clean(k): clean(v) for k, v in json.load(open(alias_path)).items()}
 
@@ -108,7 +111,7 @@ def main():
         lines.append(title)
         lines.append("-" * len(title))
 
-    lines.append(f"Synthesis of {top}, {size} size, Yosys with ASAP7 RVT cells at the slow corner.")
+    lines.append(f"Synthesis of {title}, {size} size, Yosys with ASAP7 RVT cells at the slow corner.")
     lines.append("Cells from the SIMPLE, INVBUF, AO, OA and SEQ Liberty groups, without the x1p and xp drive")
     lines.append("strengths, scan flops and clock gates. RAM wrappers (pmt_ram_1r1w, pmt_ram_sp) over 4,096")
     lines.append("bits, or over the smaller size that an instance sets, are black boxes and are not counted as")
@@ -362,15 +365,15 @@ def main():
         if size == "reduced":
             budget = "within" if cells <= CELL_BUDGET else "OVER"
             if budget == "OVER":
-                over.append(top)
+                over.append(title)
         needed = MARGIN * 2500
-        lines.append(f"Leaf cells of {top} after repair_design, RAM wrappers left out, against the budget of")
+        lines.append(f"Leaf cells of {title} after repair_design, RAM wrappers left out, against the budget of")
         lines.append(f"{CELL_BUDGET:,} cells at the reduced size. Memory bits are those in RAM wrappers, check bits")
         lines.append(f"included. The worst slack is that of every path in the unit, with {needed:.0f} ps needed.")
-        lines.append(f"{'unit':<12}{'size':<9}{'cells':>10}{'budget':>8}{'flops':>9}{'memory bits':>13}"
+        lines.append(f"{'unit':<18}{'size':<9}{'cells':>10}{'budget':>8}{'flops':>9}{'memory bits':>13}"
                      f"{'worst slack ps':>16}")
         slack_text = f"{worst:.0f}" if worst is not None else "-"
-        lines.append(f"{top:<12}{size:<9}{cells:>10,}{budget:>8}{flops:>9,}{total_bits:>13,}{slack_text:>16}")
+        lines.append(f"{title:<18}{size:<9}{cells:>10,}{budget:>8}{flops:>9,}{total_bits:>13,}{slack_text:>16}")
 
     section(SECTIONS[10])
     if top == "pmt_top":
