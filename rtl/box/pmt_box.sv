@@ -360,7 +360,10 @@ module pmt_box
       .copy_read_lost   (copy_read_lost)
   );
 
-  // Sample stage, aligned with the running sums
+  // Sample stage, aligned with the running sums. The detection fraction is
+  // taken here so that the S/N lanes see only registered inputs.
+  logic [FRACTION_W-1:0] sample_min_fraction;
+
   always_ff @(posedge clk) begin
     if (reset) begin
       sample_valid <= 1'b0;
@@ -380,6 +383,7 @@ module pmt_box
       sample_variance <= trial_start ? loaded_variance : active_variance;
       sample_hold <= trial_start ? loaded_hold : active_hold;
       sample_half <= trial_start ? !ready_newer : !active_newer;
+      sample_min_fraction <= cfg_search[head.bank].detect.min_valid_fraction;
     end
   end
 
@@ -436,7 +440,7 @@ module pmt_box
         .box_bad      (box_bad[i]),
         .mean         (sample_mean),
         .variance     (sample_variance),
-        .min_fraction (cfg_search[sample_bank].detect.min_valid_fraction),
+        .min_fraction (sample_min_fraction),
         .out_valid    (snr_valid[i]),
         .out_box_valid(snr_box_valid[i]),
         .out_snr      (snr_value[i]),

@@ -47,23 +47,26 @@ module pmt_box_select
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 1: widths 1-8 and 16-64
+  // Stage 1: neighbouring widths in pairs
   // ---------------------------------------------------------------------------
-  logic    low_valid;
-  choice_t low_best;
-  choice_t high_best;
+  // One comparison per stage-1 path, because the S/N lanes can be laid out in
+  // another partition whose outputs arrive late in the cycle
+  logic    pair_valid;
+  choice_t pair_best[4];
 
   always_ff @(posedge clk) begin
     if (reset) begin
-      low_valid <= 1'b0;
+      pair_valid <= 1'b0;
     end else begin
-      low_valid <= in_valid;
+      pair_valid <= in_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    low_best  <= better(better(candidate[0], candidate[1]), better(candidate[2], candidate[3]));
-    high_best <= better(better(candidate[4], candidate[5]), candidate[6]);
+    pair_best[0] <= better(candidate[0], candidate[1]);
+    pair_best[1] <= better(candidate[2], candidate[3]);
+    pair_best[2] <= better(candidate[4], candidate[5]);
+    pair_best[3] <= candidate[6];
   end
 
   // ---------------------------------------------------------------------------
@@ -71,13 +74,13 @@ module pmt_box_select
   // ---------------------------------------------------------------------------
   choice_t best;
 
-  assign best = better(low_best, high_best);
+  assign best = better(better(pair_best[0], pair_best[1]), better(pair_best[2], pair_best[3]));
 
   always_ff @(posedge clk) begin
     if (reset) begin
       out_valid <= 1'b0;
     end else begin
-      out_valid <= low_valid;
+      out_valid <= pair_valid;
     end
   end
 
