@@ -215,13 +215,33 @@ proc reaches_port {objects} {
   return 0
 }
 
+# A port that the netlist assigns from another net (a slice of a wider bus)
+# is found by that net's name only, so it is reached through its pins
+proc port_net {port name} {
+  set net [get_nets -quiet $name]
+  if {[llength $net] > 0} {
+    return $net
+  }
+  if {[get_property $port direction] == "input"} {
+    set pins [get_fanout -from $port -flat -pin_levels 1]
+  } else {
+    set pins [get_fanin -to $port -flat -pin_levels 1]
+  }
+  foreach pin $pins {
+    if {![get_property $pin is_port]} {
+      return [get_nets -of_objects $pin]
+    }
+  }
+  return {}
+}
+
 if {$::env(PMT_TOP) != "pmt_top"} {
   foreach port [get_ports *] {
     set name [get_full_name $port]
     if {[lsearch -exact {clk mac_clk reset mac_reset} $name] >= 0} {
       continue
     }
-    set net [get_nets -quiet $name]
+    set net [port_net $port $name]
     if {[llength $net] == 0} {
       puts "PORT $name [get_property $port direction] unconnected"
     } elseif {[get_property $port direction] == "input"} {
