@@ -82,6 +82,98 @@ A unit passes when every net is routed, the router reports no DRC violation, and
 setup or hold slack. syn/pnr_check.sh prints, for each unit, the cells, area, utilization, power, DRC count
 and the setup and hold WNS and TNS of each corner, and fails on a missing figure or a failed rule.
 
+Layout partitions
+-----------------
+
+A unit over the cell budget is laid out as two or three partitions cut at its submodule boundaries. Each
+partition is named after its unit (pmt_box.core) and is given in syn/partitions.tsv by its root instance
+(the unit itself, or one of its submodules), the member instances that form it alone, or the instances cut
+away from it. syn/partition.tcl cuts the partition out of the elaborated unit in Yosys, in both
+``make synth-unit`` and the layout flow:
+
+- A cut instance is removed and its pins become ports named after the instance and the pin
+  (g_width_4.u_snr.out_snr). A unit port wired straight to a cut instance is left to that instance's
+  partition, so that it does not feed through.
+- Member instances move into a module of their own, whose ports take the names of the unit's signals
+  (sample_mean, box_count). Bits of a port wire that the rest of the unit drives are tied low.
+
+The partition keeps the unit's module name, so syn/config.mk and syn/unit.sdc apply unchanged and every cut
+port gets the boundary budget of section 1. ``make synth-unit UNIT=pmt_box.core`` measures a partition as
+it measures a unit, and ``make pnr PNR_UNITS="pmt_box.snr_low pmt_box.snr_high pmt_box.core"`` lays the
+partitions out one by one. A signal across a cut must be registered in one of its two partitions, as
+between units. The partitions are listed in the following table with the figures of ``make synth-unit``.
+
+.. list-table:: Layout partitions at the reduced size (``make synth-unit``)
+   :header-rows: 1
+
+   * - Partition
+     - Contents
+     - Cells
+     - Flops
+     - Worst slack
+     - Signals across the cut
+   * - pmt_box.core
+     - pmt_box without the S/N lanes
+     - 35,043
+     - 4,666
+     - 314 ps
+     - registered on one side: the sample stage and running sums towards the lanes are flops of this
+       partition, and every lane output is a flop of the lane partitions
+   * - pmt_box.snr_low
+     - S/N lanes of widths 1 to 8 (g_width[0] to g_width[3])
+     - 31,719
+     - 2,160
+     - 545 ps
+     - as pmt_box.core
+   * - pmt_box.snr_high
+     - S/N lanes of widths 16 to 64 (g_width[4] to g_width[6])
+     - 27,215
+     - 1,725
+     - 413 ps
+     - as pmt_box.core
+   * - pmt_sb1.core
+     - pmt_sb1 without u_lanes
+     - 22,396
+     - 2,897
+     - 0 ps
+     - not registered on either side: the result entries towards the writer, the read error and scrub
+       reports, and the tile write bus, which passes from the tile read port through u_fetch as wires
+   * - pmt_sb1.lanes
+     - u_lanes without its 32 tile buffer copies
+     - 26,036
+     - 1,951
+     - -1,035 ps
+     - not registered on either side: the row command from pmt_sb1.core reaches the tile read enables
+       and addresses through this partition in the same cycle, and the decoded tile read data returns
+       through the lane multiplexers before its first flop
+   * - pmt_sb1.tiles
+     - the 32 tile buffer copies of u_lanes (pmt_ecc_ram_granule)
+     - 30,594
+     - 128
+     - 64 ps
+     - as pmt_sb1.lanes
+   * - pmt_mem.core
+     - pmt_mem without the two ring writers
+     - 38,608
+     - 6,919
+     - -381 ps
+     - not registered on either side: the burst request and grant, the write data handshake, the write
+       responses, the readable, marker and subband token handshakes and the event queue handshakes
+   * - pmt_mem.writers
+     - u_input_writer and u_series_writer
+     - 27,665
+     - 5,121
+     - -373 ps
+     - as pmt_mem.core
+
+Only the cut of pmt_box meets the rule. Its core partition keeps the unit's own path from the output queue to
+the box port, which has 314 ps of slack against the 375 ps required (338 ps in the synthesis of the whole
+unit). The cuts of pmt_sb1 and pmt_mem leave the signals listed above combinational in both partitions, so
+those partitions miss the boundary budget, and the signals must be registered in the RTL before the partitions
+are laid out. In the runs of pmt_sb1.lanes and pmt_sb1.tiles the port classing (several thousand port bits)
+was stopped before it finished, and their figures are taken from the timing step before it. Each partition is
+laid out on its own, and joining the partitions of a unit in one floorplan is not done.
+
 4. Netlist runs
 ===============
 
