@@ -123,15 +123,17 @@ module pmt_box_window
   end
 
   // A double-bit error in a copy word spoils its box until the trial ends
+  logic poisoned_next[2];
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      poisoned_next[k] = word_start ? (poisoned[k] && !load) || next_lost[k] : poisoned[k];
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (reset) begin
-      for (int k = 0; k < 2; k++) begin
-        poisoned[k] <= 1'b0;
-      end
-    end else if (word_start) begin
-      for (int k = 0; k < 2; k++) begin
-        poisoned[k] <= (poisoned[k] && !load) || next_lost[k];
-      end
+    for (int k = 0; k < 2; k++) begin
+      poisoned[k] <= !reset && poisoned_next[k];
     end
   end
 
@@ -169,6 +171,14 @@ module pmt_box_window
   // Running sums: add the new sample, drop the one leaving each box
   // ---------------------------------------------------------------------------
   box_bad_t bad_total[NUM_BOX_WIDTHS];
+  box_bad_t bad_next [NUM_BOX_WIDTHS];
+
+  always_comb begin
+    for (int i = 0; i < NUM_BOX_WIDTHS; i++) begin
+      bad_next[i] = advance ? (load ? load_bad[i] : bad_total[i]) + box_bad_t'(sample.invalid) -
+          box_bad_t'(leaving[i].invalid) : bad_total[i];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (advance) begin
@@ -177,18 +187,23 @@ module pmt_box_window
             box_sum_t'(leaving[i].sum);
         box_count[i] <= (load ? load_count[i] : box_count[i]) + box_count_t'(sample.count) -
             box_count_t'(leaving[i].count);
-        bad_total[i] <= (load ? load_bad[i] : bad_total[i]) + box_bad_t'(sample.invalid) -
-            box_bad_t'(leaving[i].invalid);
       end
     end
   end
 
-  always_comb begin
+  // The bad counts leave from flops with the poisoned boxes already forced,
+  // because the S/N lanes may be laid out in another partition
+  always_ff @(posedge clk) begin
     for (int i = 0; i < NUM_BOX_WIDTHS; i++) begin
-      box_bad[i] = bad_total[i];
+      bad_total[i] <= bad_next[i];
+      box_bad[i]   <= bad_next[i];
     end
-    box_bad[OLDER] = poisoned[0] ? '1 : bad_total[OLDER];
-    box_bad[NEWER] = poisoned[1] ? '1 : bad_total[NEWER];
+    if (!reset && poisoned_next[0]) begin
+      box_bad[OLDER] <= '1;
+    end
+    if (!reset && poisoned_next[1]) begin
+      box_bad[NEWER] <= '1;
+    end
   end
 
   // ---------------------------------------------------------------------------
