@@ -174,6 +174,11 @@ are laid out. In the runs of pmt_sb1.lanes and pmt_sb1.tiles the port classing (
 was stopped before it finished, and their figures are taken from the timing step before it. Each partition is
 laid out on its own, and joining the partitions of a unit in one floorplan is not done.
 
+The flow's synthesis and floorplan stages were run on pmt_box.snr_high (``make pnr PNR_UNITS=pmt_box.snr_high
+PNR_TARGETS="synth floorplan"``): 28,068 instances and 3,546 um2 at 40 % utilization, with 102 ps of setup
+slack and -82 ps of hold slack before placement. The floorplan reports 182 input port bits without an input
+delay and 104 unconstrained endpoints, which were not traced. No partition was placed or routed.
+
 4. Netlist runs
 ===============
 
