@@ -32,4 +32,4 @@ $(addprefix model-,$(MODEL_RUNS)): model-%: model-tools
 	timeout $(MODEL_TIME) $(MODEL_BUILD)/$* > $(MODEL_BUILD)/$*.log 2>&1 \
 	  || { tail -n 40 $(MODEL_BUILD)/$*.log; exit 1; }
 	@grep -q "No error found" $(MODEL_BUILD)/$*.log || { tail -n 40 $(MODEL_BUILD)/$*.log; exit 1; }
-	@grep -A1 "State Space Explored" $(MODEL_BUILD)/$*.log | tail -n 1
+	@grep -A2 "State Space Explored" $(MODEL_BUILD)/$*.log | tail -n 1 | sed "s/^\s*/$*: /"
