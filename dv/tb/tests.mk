@@ -304,6 +304,7 @@ latency_PRE   := $(TB_CASES) dv/tests/cases/latency/case.json $(call TB_DIR,late
 latency_ARGS  := +test=latency +case=$(call TB_DIR,latency) +truncated_count=0 +trigger_ready=100 +seed=51 \
                  +lpddr5_seed=51 +lpddr5_stall=20 +max_cycles=4000000 +latency_start_frame=1536 \
                  +latency_block_frame=2547 +input_ring_base=0 +subband_ring_base=100000 +ring_blocks=72
+test-latency: export TEST_TIMEOUT := 7200
 
 # -----------------------------------------------------------------------------
 # DRAM error responses
