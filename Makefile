@@ -95,7 +95,6 @@ export RUN_ID
 test_size   = $(SIZE_$(or $($(1)_SIZE),reduced))
 test_rtl    = $(or $($(1)_RTL),rtl/pmt_common.f rtl/pmt_common_checkers.f)
 test_opt    = $(or $($(1)_OPT),$(if $(filter $(OPTIMIZED_TOPS),$($(1)_TOP)),-O1,-O0))
-test_pch    = $(if $(filter $(PCH_TOPS),$($(1)_TOP)),1,0)
 test_cover  = $(if $(filter $(1),$(UNCOVERED_TESTS)),0,$(COVERAGE))
 test_inputs = "$($(1)_TOP)" "$(call test_size,$(1))" "$(call test_rtl,$(1))" "$($(1)_FILES)" "$($(1)_PARAMS)" \
               "$(call test_opt,$(1))" "$(call test_cover,$(1))"
@@ -109,12 +108,6 @@ test_inputs = "$($(1)_TOP)" "$(call test_size,$(1))" "$(call test_rtl,$(1))" "$(
 # four times. At -Os the pmt_top build takes 40 % more CPU than at -O1, and its
 # runs are no shorter.
 OPTIMIZED_TOPS := tb_pmt_top tb_throughput tb_sb1 tb_coi_chain
-
-# Only the pmt_top testbenches compile with Verilator's precompiled header.
-# Its bytes differ from build to build, so ccache never serves a file that
-# includes it. Without it a unit build costs a fifth more, but a mutant build
-# finds every unchanged file of its testbench in the cache.
-PCH_TOPS := tb_pmt_top tb_throughput
 
 # COVERAGE=1 builds every test with line, branch and covergroup coverage. The
 # coverage target sets it, so that one instrumented run of the list gives both
@@ -142,14 +135,13 @@ $(foreach test,$(TOP_TESTS) $(UNIT_TESTS),$(eval $(call test_build,$(test))))
 -include dv/netlist/netlist.mk
 
 build-%:
-	@SIM_OPT=$(call test_opt,$(BUILD_TEST)) SIM_PCH=$(call test_pch,$(BUILD_TEST)) \
-	  COVERAGE=$(call test_cover,$(BUILD_TEST)) \
+	@SIM_OPT=$(call test_opt,$(BUILD_TEST)) COVERAGE=$(call test_cover,$(BUILD_TEST)) \
 	  dv/run_test.sh --build $(BUILD_TEST) $* "$($(BUILD_TEST)_TOP)" "$(call test_size,$(BUILD_TEST))" \
 	  "$(call test_rtl,$(BUILD_TEST))" "$($(BUILD_TEST)_FILES)" "" "" "$($(BUILD_TEST)_PARAMS)"
 
 test-%:
 	@BUILD=$(BUILD)/test/$*; export BUILD; \
-	  SIM_OPT=$(call test_opt,$*) SIM_PCH=$(call test_pch,$*) COVERAGE=$(call test_cover,$*) \
+	  SIM_OPT=$(call test_opt,$*) COVERAGE=$(call test_cover,$*) \
 	  dv/run_test.sh $* "$($*_KEY)" "$($*_TOP)" "$(call test_size,$*)" \
 	  "$(call test_rtl,$*)" "$($*_FILES)" "$($*_PRE)" "$($*_ARGS)" "$($*_PARAMS)"
 
@@ -192,7 +184,7 @@ MUTANTS := $(strip \
 mutants: $(addprefix mutant-,$(MUTANTS))
 	@dv/mutants/summarize.sh $(MUTANT_TABLE) "$(KNOWN_ISSUES)"
 
-# Mutants are built without coverage, which only the test list measures
+# Mutants are built at -O0 without coverage, which only the test list measures
 mutant-%:
 	@dv/mutants/run_mutant.sh $*
 

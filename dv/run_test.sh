@@ -10,9 +10,8 @@
 # and run seconds in time. The build leaves its CPU time in build/obj/KEY/cpu
 # and the run its own in build/test/NAME/cpu (second line, user and system).
 # TEST_TIMEOUT sets the wall-clock limit of a run, SIM_OPT the optimization of
-# the model's C++ (-O1 unless given), SIM_PCH=0 builds without the precompiled
-# header, and COVERAGE=1 builds with line, branch and covergroup coverage,
-# which the run writes to build/test/NAME/coverage.dat.
+# the model's C++ (-O1 unless given), and COVERAGE=1 builds with line, branch
+# and covergroup coverage, which the run writes to build/test/NAME/coverage.dat.
 set -u
 build_only=0
 if [ "$1" = --build ]; then
@@ -38,14 +37,15 @@ obj=build/obj/$key
 # -----------------------------------------------------------------------------
 # The C++ compile joins the jobserver of the calling make when there is one.
 # ccache, where it is installed, serves the Verilator runtime objects that every
-# build compiles alike. It serves a model file only in a build without the
-# precompiled header, whose bytes differ from build to build.
+# build compiles alike. It never serves a model file, because each includes the
+# precompiled header, whose bytes differ from build to build. The header still
+# halves the CPU of a unit build, and a mutated line changes the shared class
+# header often enough that the model files would miss the cache anyway.
 build() {
   local flist=() options=(OPT_FAST="$opt")
   for list in $lists; do flist+=(-f "$list"); done
   [[ "${MAKEFLAGS:-}" == *jobserver* ]] || options+=(-j "${BUILD_JOBS:-2}")
   command -v ccache > /dev/null && options+=(OBJCACHE=ccache)
-  [ "${SIM_PCH:-1}" = 0 ] && options+=(VK_PCH_I_FAST= VK_PCH_I_SLOW=)
   mkdir -p "$obj"
   (
     flock 9

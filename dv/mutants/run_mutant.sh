@@ -24,8 +24,11 @@ tar -C . --exclude=./build --exclude=./.git -cf - . | tar -C "$work/tree" -xf -
 python3 dv/mutants/mutate.py "$work/tree" "$file" "$line" "$old" "$new" > "$work/apply.log" 2>&1 ||
   outcome "line gone"
 
-(cd "$work/tree" && TEST_TIMEOUT=${MUTANT_TIMEOUT:-600} make --no-print-directory COVERAGE=0 "test-$test") \
-  > "$work/test.log" 2>&1
+# Every mutant builds at -O0 without coverage. The pmt_sb1 tests that the
+# list runs at -O1 take under a minute each at -O0, which is less CPU than the
+# optimized compile of their testbench.
+(cd "$work/tree" && TEST_TIMEOUT=${MUTANT_TIMEOUT:-600} make --no-print-directory COVERAGE=0 "${test}_OPT=-O0" \
+  "test-$test") > "$work/test.log" 2>&1
 result=$(cat "$work/tree/build/test/$test/result" 2>/dev/null || echo MISSING)
 reason=$(cat "$work/tree/build/test/$test/reason" 2>/dev/null || echo missing)
 cp "$work/tree/build/test/$test/time" "$work/time" 2>/dev/null
