@@ -33,6 +33,7 @@ DEFAULT_TEST = {
     "coi": "coi_decide",
     "dma": "dma_ring",
     "csr": "csr_regs",
+    "common": "common_ecc_ram",
 }
 
 SKIP_LINE = re.compile(
