@@ -37,10 +37,10 @@ obj=build/obj/$key
 # -----------------------------------------------------------------------------
 # The C++ compile joins the jobserver of the calling make when there is one.
 # ccache, where it is installed, serves the Verilator runtime objects that every
-# build compiles alike. It never serves a model file, because each includes the
-# precompiled header, whose bytes differ from build to build. The header still
-# halves the CPU of a unit build, and a mutated line changes the shared class
-# header often enough that the model files would miss the cache anyway.
+# build compiles alike. A model file is served only when the precompiled header
+# came from the cache too, which needs every header of the model unchanged, and
+# a mutated line often changes the class header. The precompiled header halves
+# the C++ CPU of a unit testbench, so every build uses it.
 build() {
   local flist=() options=(OPT_FAST="$opt")
   for list in $lists; do flist+=(-f "$list"); done
