@@ -363,7 +363,9 @@ four RAMs. Each lane decodes the granule of its bank from the half it needs.
 A scrub step uses the same 32 decoders in a cycle without an operation or a
 cache write, with every lane set to half h, and so checks the whole word of
 RAMs 2h and 2h + 1. A word with a corrected granule and no double-bit error is
-written back through the response beat encoders, one RAM per cycle.
+written back through the response beat encoders, one RAM per cycle. A step
+writes each RAM back at most once and then moves on, so that a stuck bit does
+not hold the scrubber on one word.
 
 5.3 Output order
 ~~~~~~~~~~~~~~~~

@@ -380,15 +380,31 @@ module tb_sb2;
   // ---------------------------------------------------------------------------
   // Single-bit errors in the unused cache slot 3 of all four cache RAMs
   // ---------------------------------------------------------------------------
+  // Each RAM first gets its own coded word, so that a write-back that takes the
+  // half of the other RAM shows in the restored word
   localparam int CACHE_SCRUB_WORD = 3 * NUM_SUBBANDS;
+  localparam int CACHE_SAMPLE_W = $bits(coarse_sample_t);
+  localparam int CACHE_PIECE_W = pmt_secded_pkg::code_width(CACHE_SAMPLE_W);
+  localparam int CACHE_PIECES = LANES2 / 2;
 
-  bit cache_scrub_placed = 1'b0;
-  int cache_scrub_reports = 0;
-  int cache_scrub_left;
+  bit                                    cache_scrub_placed = 1'b0;
+  int                                    cache_scrub_reports = 0;
+  int                                    cache_scrub_left;
+  logic [CACHE_PIECES*CACHE_PIECE_W-1:0] cache_scrub_word          [4];
 
   for (genvar ram = 0; ram < 4; ram++) begin : g_cache_scrub
+    for (genvar piece = 0; piece < CACHE_PIECES; piece++) begin : g_piece
+      pmt_secded_enc #(
+          .DATA_W(CACHE_SAMPLE_W)
+      ) u_encoder (
+          .data    (CACHE_SAMPLE_W'(32'h9e37 * (CACHE_PIECES * ram + piece + 1))),
+          .codeword(cache_scrub_word[ram][CACHE_PIECE_W*piece+:CACHE_PIECE_W])
+      );
+    end
+
     always @(negedge clk) begin
       if (scenario == "cache_scrub" && !cache_scrub_placed && !reset && cleared) begin
+        dut.u_sum.g_cache[ram].u_ram.storage[CACHE_SCRUB_WORD] = cache_scrub_word[ram];
         dut.u_sum.g_cache[ram].u_ram.storage[CACHE_SCRUB_WORD][22*(4*ram+1)+3] ^= 1'b1;
       end
     end
@@ -403,10 +419,29 @@ module tb_sb2;
   end
 
   assign cache_scrub_left =
-      int'(dut.u_sum.g_cache[0].u_ram.storage[CACHE_SCRUB_WORD] != '0)
-      + int'(dut.u_sum.g_cache[1].u_ram.storage[CACHE_SCRUB_WORD] != '0)
-      + int'(dut.u_sum.g_cache[2].u_ram.storage[CACHE_SCRUB_WORD] != '0)
-      + int'(dut.u_sum.g_cache[3].u_ram.storage[CACHE_SCRUB_WORD] != '0);
+      int'(dut.u_sum.g_cache[0].u_ram.storage[CACHE_SCRUB_WORD] != cache_scrub_word[0])
+      + int'(dut.u_sum.g_cache[1].u_ram.storage[CACHE_SCRUB_WORD] != cache_scrub_word[1])
+      + int'(dut.u_sum.g_cache[2].u_ram.storage[CACHE_SCRUB_WORD] != cache_scrub_word[2])
+      + int'(dut.u_sum.g_cache[3].u_ram.storage[CACHE_SCRUB_WORD] != cache_scrub_word[3]);
+
+  // ---------------------------------------------------------------------------
+  // Stuck bit in the unused cache slot 3 of RAM 0
+  // ---------------------------------------------------------------------------
+  // A step writes each RAM back at most once, so the scrub must go past the
+  // stuck word and restore the single-bit error of the next address
+  bit cache_stuck_placed = 1'b0;
+
+  always @(negedge clk) begin
+    if (scenario == "cache_stuck" && !reset && cleared) begin
+      dut.u_sum.g_cache[0].u_ram.storage[CACHE_SCRUB_WORD][22+3] = 1'b1;
+      if (!cache_stuck_placed) begin
+        dut.u_sum.g_cache[0].u_ram.storage[CACHE_SCRUB_WORD+1] = cache_scrub_word[0];
+        dut.u_sum.g_cache[0].u_ram.storage[CACHE_SCRUB_WORD+1][22+3] ^= 1'b1;
+        cache_stuck_placed = 1'b1;
+        $display("stuck bit placed in cache RAM 0, single-bit error in the next address");
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Fine sample and done checks
@@ -429,7 +464,8 @@ module tb_sb2;
     done_out.ready = !reset && ($urandom_range(99) >= 30);
     log.ready = !reset && ($urandom_range(99) >= 50);
     scrub.tick = !reset &&
-        ($urandom_range(99) < (scenario inside {"accumulator_scrub", "cache_scrub"} ? 50 : 2));
+        ($urandom_range(99) <
+         (scenario inside {"accumulator_scrub", "cache_scrub", "cache_stuck"} ? 50 : 2));
   end
 
   always @(posedge clk) begin
@@ -632,10 +668,14 @@ module tb_sb2;
     end
     if (scenario == "cache_scrub" && (cache_scrub_reports != 4 || cache_scrub_left != 0)) begin
       fail($sformatf(
-           "%0d cache scrub corrections counted, expected 4, %0d words left",
+           "%0d cache scrub corrections counted, expected 4, %0d words not restored",
            cache_scrub_reports,
            cache_scrub_left
            ));
+    end
+    if (scenario == "cache_stuck"
+        && dut.u_sum.g_cache[0].u_ram.storage[CACHE_SCRUB_WORD+1] != cache_scrub_word[0]) begin
+      fail("single-bit error behind the stuck word not restored");
     end
     if (scenario == "accumulator_scrub" && accumulator_scrub_reports != TRIALS_PER_GROUP) begin
       fail($sformatf(

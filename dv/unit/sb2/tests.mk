@@ -90,3 +90,12 @@ sb2_cache_scrub_FILES := $(SB2_FILES)
 sb2_cache_scrub_RTL   := $(SB2_RTL)
 sb2_cache_scrub_PRE   := python3 dv/unit/sb2/sb2_cases.py basic $(BUILD)/test/sb2_cache_scrub
 sb2_cache_scrub_ARGS  := +dir=build/test/sb2_cache_scrub +scenario=cache_scrub
+
+# Stuck bit in one cache word, which the scrub must step past
+UNIT_TESTS += sb2_cache_stuck
+
+sb2_cache_stuck_TOP   := tb_sb2
+sb2_cache_stuck_FILES := $(SB2_FILES)
+sb2_cache_stuck_RTL   := $(SB2_RTL)
+sb2_cache_stuck_PRE   := python3 dv/unit/sb2/sb2_cases.py basic $(BUILD)/test/sb2_cache_stuck
+sb2_cache_stuck_ARGS  := +dir=build/test/sb2_cache_stuck +scenario=cache_stuck
