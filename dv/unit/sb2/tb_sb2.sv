@@ -427,18 +427,22 @@ module tb_sb2;
   // ---------------------------------------------------------------------------
   // Stuck bit in the unused cache slot 3 of RAM 0
   // ---------------------------------------------------------------------------
-  // A step writes each RAM back at most once, so the scrub must go past the
-  // stuck word and restore the single-bit error of the next address
+  // The word of RAM 1 beside the stuck one has a single-bit error, so that the
+  // step writes both RAMs. A step writes each RAM back at most once, so the
+  // scrub must restore RAM 1, go past the stuck word and restore the
+  // single-bit error of the next address.
   bit cache_stuck_placed = 1'b0;
 
   always @(negedge clk) begin
     if (scenario == "cache_stuck" && !reset && cleared) begin
       dut.u_sum.g_cache[0].u_ram.storage[CACHE_SCRUB_WORD][22+3] = 1'b1;
       if (!cache_stuck_placed) begin
+        dut.u_sum.g_cache[1].u_ram.storage[CACHE_SCRUB_WORD] = cache_scrub_word[1];
+        dut.u_sum.g_cache[1].u_ram.storage[CACHE_SCRUB_WORD][22*5+3] ^= 1'b1;
         dut.u_sum.g_cache[0].u_ram.storage[CACHE_SCRUB_WORD+1] = cache_scrub_word[0];
         dut.u_sum.g_cache[0].u_ram.storage[CACHE_SCRUB_WORD+1][22+3] ^= 1'b1;
         cache_stuck_placed = 1'b1;
-        $display("stuck bit placed in cache RAM 0, single-bit error in the next address");
+        $display("stuck bit placed in cache RAM 0, single-bit errors beside it and behind it");
       end
     end
   end
@@ -674,8 +678,9 @@ module tb_sb2;
            ));
     end
     if (scenario == "cache_stuck"
-        && dut.u_sum.g_cache[0].u_ram.storage[CACHE_SCRUB_WORD+1] != cache_scrub_word[0]) begin
-      fail("single-bit error behind the stuck word not restored");
+        && (dut.u_sum.g_cache[1].u_ram.storage[CACHE_SCRUB_WORD] != cache_scrub_word[1]
+            || dut.u_sum.g_cache[0].u_ram.storage[CACHE_SCRUB_WORD+1] != cache_scrub_word[0])) begin
+      fail("single-bit error beside or behind the stuck word not restored");
     end
     if (scenario == "accumulator_scrub" && accumulator_scrub_reports != TRIALS_PER_GROUP) begin
       fail($sformatf(
