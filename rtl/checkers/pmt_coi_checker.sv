@@ -42,7 +42,7 @@ module pmt_coi_checker
   // ---------------------------------------------------------------------------
   // ready follows reset one cycle later, and the clear always outlasts that
   ready_closed_in_reset :
-  assert property (@(posedge clk) reset && $past(reset) |-> !record_ready && !offer_ready);
+  assert property (@(posedge clk) reset |=> !record_ready && !offer_ready);
 
   ready_outside_reset_and_clear :
   assert property (@(posedge clk) disable iff (reset)

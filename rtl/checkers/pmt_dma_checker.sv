@@ -42,7 +42,7 @@ module pmt_dma_checker #(
   // ---------------------------------------------------------------------------
   // ready follows reset one cycle later
   ready_closed_in_reset :
-  assert property (@(posedge clk) reset && $past(reset) |-> !record_ready);
+  assert property (@(posedge clk) reset |=> !record_ready);
 
   ready_outside_reset :
   assert property (@(posedge clk) disable iff (reset) !$past(reset) |-> record_ready);
