@@ -278,7 +278,8 @@ After the beam-block is decided, its item takes one cycle and its records follow
 Each record is read from the record queue, its cell is read from the map in a cycle in which no mark
 takes the map's read port, and it is judged four cycles later. Its record then goes to pmt_dma and
 its message into the message queue in the same cycle, and TVALID rises in the next cycle when the
-queue was empty. The first record's message therefore shows TVALID 10 cycles after the block_done
+queue was empty. Because pmt_coi registers records, offers, marks and block_done as they arrive, the
+first record's message shows TVALID 11 cycles after the block_done
 that completes rule 1 for its block, plus one cycle for each earlier record of its beam-block and
 for each cycle in which a mark holds the read port.
 

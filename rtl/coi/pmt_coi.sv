@@ -27,14 +27,6 @@ module pmt_coi
            pmt_scrub_if.responder                 scrub
 );
 
-  // Ports closed by reset follow it one cycle later from this flop, so that
-  // no output depends on the reset input through logic
-  logic reset_held;
-
-  always_ff @(posedge clk) begin
-    reset_held <= reset;
-  end
-
   // ---------------------------------------------------------------------------
   // Clear after reset
   // ---------------------------------------------------------------------------
@@ -54,9 +46,48 @@ module pmt_coi
     end
   end
 
-  assign accept            = !reset_held && !clearing;
+  // ---------------------------------------------------------------------------
+  // Input registers
+  // ---------------------------------------------------------------------------
+  // Records, marks and beam-block ends are registered as they arrive, so no
+  // path runs from pmt_cnd into the coincidence logic. accept is a flop that
+  // is low from the second cycle of reset until the clear has ended, so that
+  // ready depends on no input through logic.
+  logic        record_held_valid;
+  record_t     record_held;
+  chain_t      chain_held;
+  logic        mark_held_valid;
+  event_mark_t mark_held;
+  logic        done_held;
+  beam_t       done_beam_held;
+  block_t      done_block_held;
+
+  always_ff @(posedge clk) begin
+    accept <= !reset && !(clearing && clear_address != MAP_ADDRESS_W'(MAP_WORDS - 1));
+  end
+
   assign record_in.ready   = accept;
   assign offer.offer_ready = accept;
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      record_held_valid <= 1'b0;
+      mark_held_valid   <= 1'b0;
+      done_held         <= 1'b0;
+    end else begin
+      record_held_valid <= record_in.valid && accept;
+      mark_held_valid   <= offer.mark_valid && accept;
+      done_held         <= offer.block_done && accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    record_held     <= record_in.record;
+    chain_held      <= record_in.chain;
+    mark_held       <= offer.mark;
+    done_beam_held  <= offer.done_beam;
+    done_block_held <= offer.done_block;
+  end
 
   // ---------------------------------------------------------------------------
   // Event marks
@@ -70,19 +101,19 @@ module pmt_coi
     if (reset) begin
       mark_valid <= 1'b0;
     end else begin
-      mark_valid <= offer.mark_valid && accept;
+      mark_valid <= mark_held_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     mark_address <= cell_address(
-        offer.mark.seq[SAMPLE_INDEX_W+1:2],
-        offer.mark.trial,
+        mark_held.seq[SAMPLE_INDEX_W+1:2],
+        mark_held.trial,
         cfg_output.time_shift,
         cfg_output.trial_shift
     );
-    mark_beam <= offer.mark.beam;
-    mark_block <= offer.mark.seq[SEQ_W-1:SAMPLE_INDEX_W];
+    mark_beam <= mark_held.beam;
+    mark_block <= mark_held.seq[SEQ_W-1:SAMPLE_INDEX_W];
   end
 
   // ---------------------------------------------------------------------------
@@ -98,8 +129,8 @@ module pmt_coi
   logic [2:0] decide_corrected;
   logic [2:0] decide_uncorrectable;
 
-  assign record_take = record_in.valid && accept;
-  assign done_take   = offer.block_done && accept;
+  assign record_take = record_held_valid;
+  assign done_take   = done_held;
 
   pmt_coi_decide u_decide (
       .clk              (clk),
@@ -112,11 +143,11 @@ module pmt_coi
       .beam_lost        (beam_lost),
       .beam_ahead       (beam_ahead),
       .record_take      (record_take),
-      .record           (record_in.record),
-      .record_chain     (record_in.chain),
+      .record           (record_held),
+      .record_chain     (chain_held),
       .done_take        (done_take),
-      .done_beam        (offer.done_beam),
-      .done_block       (offer.done_block),
+      .done_beam        (done_beam_held),
+      .done_block       (done_block_held),
       .item_valid       (item_valid),
       .item             (item),
       .item_lookup      (item_lookup),

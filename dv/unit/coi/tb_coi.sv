@@ -429,7 +429,7 @@ module tb_coi;
     foreach (decided[i]) model_decide(decided[i]);
     settle();
     $display("block_done to TVALID: %0d cycles", tvalid_cycle - last_done_cycle);
-    if (tvalid_cycle - last_done_cycle != 10) fail("block_done to TVALID is not 10 cycles");
+    if (tvalid_cycle - last_done_cycle != 11) fail("block_done to TVALID is not 11 cycles");
     compare_outputs("pulse and veto");
   endtask
 
