@@ -65,6 +65,7 @@ module pmt_sb1_fetch (
   logic                      issuing;
   logic         [       8:0] request_count;
   logic         [       8:0] request_last;
+  seq_t                      request_seq;
   logic                      start_tile;
   logic                      request_done;
   logic         [       7:0] history;
@@ -80,8 +81,7 @@ module pmt_sb1_fetch (
   assign tile_read.req_valid = !reset_held && issuing;
   assign tile_read.req_beam = current.beam;
   assign tile_read.req_tile = tile;
-  assign tile_read.req_seq   = {current.block, 5'd0} - seq_t'(slot_history[request_slot])
-                               + seq_t'(request_count);
+  assign tile_read.req_seq = request_seq;
   assign request_done = issuing && tile_read.req_ready && request_count == request_last;
 
   always_ff @(posedge clk) begin
@@ -94,6 +94,7 @@ module pmt_sb1_fetch (
       issuing         <= 1'b0;
       request_count   <= '0;
       request_last    <= '0;
+      request_seq     <= '0;
     end else begin
       if (accept_valid) begin
         has_token       <= 1'b1;
@@ -106,10 +107,12 @@ module pmt_sb1_fetch (
         issuing       <= 1'b1;
         request_count <= '0;
         request_last  <= 9'(history) + 9'(BLOCK_SPECTRA - 1);
+        request_seq   <= {current.block, 5'd0} - seq_t'(history);
       end else if (request_done) begin
         issuing <= 1'b0;
       end else if (issuing && tile_read.req_ready) begin
         request_count <= request_count + 1'b1;
+        request_seq   <= request_seq + 1'b1;
       end
 
       if ((start_tile && current_no_plan) || request_done) begin
