@@ -127,6 +127,8 @@ module pmt_dma
   // ---------------------------------------------------------------------------
   logic  [31:0] issue_index;
   logic  [31:0] issue_next;
+  logic  [31:0] issue_step;
+  logic         issue_wrap;
   logic         ring_on;
   logic         ring_full;
   logic         issue_ready;
@@ -138,8 +140,14 @@ module pmt_dma
   logic         outstanding_empty;
 
   assign ring_on = cfg_output.ring_entries != 32'h0;
-  assign issue_next = (issue_index + 1'b1 == cfg_output.ring_entries) ? 32'h0 : issue_index + 1'b1;
-  assign ring_full = issue_next == ring_consumer;
+  assign issue_step = issue_index + 1'b1;
+  assign issue_wrap = issue_step == cfg_output.ring_entries;
+  assign issue_next = issue_wrap ? 32'h0 : issue_step;
+
+  // Both outcomes of the wrap are compared with the consumer index at once, so
+  // the compares with ring_entries and ring_consumer are not in series
+  assign ring_full = issue_wrap ? ring_consumer == 32'h0 : issue_step == ring_consumer;
+
   assign head_beam = beam_t'(head.beam);
 
   assign head_drop = head_valid && (!ring_on || ring_full);
