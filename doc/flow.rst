@@ -114,9 +114,9 @@ between units. The partitions are listed in the following table with the figures
      - Signals across the cut
    * - pmt_box.core
      - pmt_box without the S/N lanes
-     - 35,043
-     - 4,666
-     - 314 ps
+     - 35,205
+     - 4,702
+     - 592 ps
      - registered on one side: the sample stage and running sums towards the lanes are flops of this
        partition, and every lane output is a flop of the lane partitions
    * - pmt_box.snr_low
@@ -166,9 +166,8 @@ between units. The partitions are listed in the following table with the figures
      - -373 ps
      - as pmt_mem.core
 
-Only the cut of pmt_box meets the rule. Its core partition keeps the unit's own path from the output queue to
-the box port, which has 314 ps of slack against the 375 ps required (338 ps in the synthesis of the whole
-unit). The cuts of pmt_sb1 and pmt_mem leave the signals listed above combinational in both partitions, so
+Only the cut of pmt_box meets the rule, and each of its three partitions keeps the 375 ps of slack required.
+The cuts of pmt_sb1 and pmt_mem leave the signals listed above combinational in both partitions, so
 those partitions miss the boundary budget, and the signals must be registered in the RTL before the partitions
 are laid out. In the runs of pmt_sb1.lanes and pmt_sb1.tiles the port classing (several thousand port bits)
 was stopped before it finished, and their figures are taken from the timing step before it. Each partition is

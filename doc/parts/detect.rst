@@ -240,7 +240,10 @@ Word p of a trial copy holds history samples 4p to 4p + 3 (x(4p - 64) to x(4p - 
 from a 16-sample register loaded at the trial start with the newest 16 history samples, which the
 prefetch also keeps in flops. The sample fields of each queued result (sample, first, last) stay
 in flops, and the fields that are fixed for a trial (beam, block, bank, epoch_start and trial) are
-kept once per trial in a table of four entries.
+kept once per trial in a table of four entries. The sample fields of the oldest result and its trial
+fields are copied into the output register as it reaches the head of the queue, so every field of the
+box port is driven from a flop. The copy is made at least a cycle before the outcome of the result
+reaches the output register, so it adds no latency.
 
 The arrays of pmt_box that remain in flops are listed in the next table at the full size.
 
@@ -252,8 +255,9 @@ prefetched tail        16 samples  432    filled four samples per cycle during t
 newest samples         16 samples  432    loaded whole at a trial start and read at five
                                           taps in every cycle
 copy words             4 words     432    the current and next word of each stream
-sample fields          24 entries  240    written and read beside the result queue
+sample fields          23 entries  230    written and read beside the result queue
 trial contexts         4 entries   176    read by every queued result
+box port fields        1 entry     54     sample and trial fields of the oldest result
 =====================  ==========  =====  ===============================================
 
 4. Clustering (pmt_cnd)

@@ -133,9 +133,18 @@ module pmt_box_output
   // ---------------------------------------------------------------------------
   // Sample fields in flops
   // ---------------------------------------------------------------------------
+  // The head entry and its trial context wait in the output register, so the
+  // box port is driven from flops. The queue holds one entry fewer, and
+  // together they hold OUTPUT_DEPTH entries.
+  logic                             queued_valid;
+  logic                             queued_pop;
+  meta_t                            queued_meta;
+  logic  [$clog2(OUTPUT_DEPTH)-1:0] queued_count;
+  logic                             meta_valid;
+
   pmt_sync_fifo #(
       .WIDTH($bits(meta_t)),
-      .DEPTH(OUTPUT_DEPTH)
+      .DEPTH(OUTPUT_DEPTH - 1)
   ) u_meta_queue (
       .clk      (clk),
       .reset    (reset),
@@ -145,14 +154,34 @@ module pmt_box_output
       .in_ready (),
       /* verilator lint_on PINCONNECTEMPTY */
       .in_data  ({result_tag, result_sample, result_first, result_last}),
-      // The head is read only beside a valid output register
-      /* verilator lint_off PINCONNECTEMPTY */
-      .out_valid(),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .out_ready(output_pop),
-      .out_data (output_meta),
-      .count    (queued)
+      .out_valid(queued_valid),
+      .out_ready(queued_pop),
+      .out_data (queued_meta),
+      .count    (queued_count)
   );
+
+  // The fields of a result reach the head at least a cycle before its outcome
+  // reaches the output register
+  assign queued_pop = queued_valid && (!meta_valid || output_pop);
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      meta_valid <= 1'b0;
+    end else if (queued_pop) begin
+      meta_valid <= 1'b1;
+    end else if (output_pop) begin
+      meta_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (queued_pop) begin
+      output_meta    <= queued_meta;
+      output_context <= contexts[queued_meta.tag[SLOT_W-1:0]];
+    end
+  end
+
+  assign queued = QUEUED_W'(queued_count) + QUEUED_W'(meta_valid);
 
   // ---------------------------------------------------------------------------
   // Outcomes in an ECC register file
@@ -266,8 +295,6 @@ module pmt_box_output
   // ---------------------------------------------------------------------------
   // Box port
   // ---------------------------------------------------------------------------
-  assign output_context     = contexts[output_meta.tag[SLOT_W-1:0]];
-
   assign box.valid          = output_valid;
   assign box.beam           = output_context.beam;
   assign box.block          = output_context.block;
