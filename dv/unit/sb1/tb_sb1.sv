@@ -292,10 +292,15 @@ module tb_sb1;
         ($urandom_range(99) < ((scenario == "tile_scrub" || scenario == "work_scrub") ? 50 : 2));
   end
 
+  // Ports close from the second cycle of reset (Interface Specification, section 2)
+  bit reset_before = 1'b0;
+
   always @(posedge clk) begin
-    if (reset && (token_in.ready || series_write.valid || done_out.valid || tile_read.req_valid)) begin
+    if (reset && reset_before &&
+        (token_in.ready || series_write.valid || done_out.valid || tile_read.req_valid)) begin
       fail("port active during reset");
     end
+    reset_before <= reset;
     if (!reset && series_write.valid && series_write.ready) raw_beats++;
     if (!reset && series_write.valid && series_write.ready && checking) begin
       if (received >= expected_data.size()) begin

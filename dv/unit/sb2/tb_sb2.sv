@@ -472,11 +472,15 @@ module tb_sb2;
          (scenario inside {"accumulator_scrub", "cache_scrub", "cache_stuck"} ? 50 : 2));
   end
 
+  // Ports close from the second cycle of reset (Interface Specification, section 2)
+  bit reset_before = 1'b0;
+
   always @(posedge clk) begin
     if (busy) busy_cycles++;
-    if (reset && (token_in.ready || fine.valid || done_out.valid || window_read.req_valid)) begin
+    if (reset && reset_before && (token_in.ready || fine.valid || done_out.valid || window_read.req_valid)) begin
       fail("port active during reset");
     end
+    reset_before <= reset;
     if (!reset && fine.valid && fine.ready) raw_samples++;
     if (!reset && fine.valid && fine.ready && fine.last) block_end_cycle.push_back(cycle);
     if (!reset && fine.valid && fine.ready && checking) begin
