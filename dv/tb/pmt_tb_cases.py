@@ -156,7 +156,12 @@ def main(argv=None) -> int:
     parser.add_argument("--no-records", action="store_true",
                         help="fail unless the model gives no record and no trigger message")
     parser.add_argument("--no-coincidence", action="store_true", help="build without the coincidence unit")
+    parser.add_argument("--mac-at-core-rate", action="store_true",
+                        help="MAC clock on the core clock's edges (+mac_at_core_rate)")
     args = parser.parse_args(argv)
+
+    if args.mac_at_core_rate:
+        pmt_model.CORE_PER_MAC_CYCLE = 1.0
 
     with open(args.case) as handle:
         case = json.load(handle)

@@ -19,7 +19,16 @@ module tb_pmt_top #(
   logic mac_clk = 1'b0;
 
   always #(CORE_HALF_PERIOD) clk = ~clk;
-  always #(MAC_HALF_PERIOD) mac_clk = ~mac_clk;
+
+  // +mac_at_core_rate runs the MAC clock on the core clock's edges, which saves
+  // about a fifth of a run's CPU. The case generator then paces the frames at
+  // that rate, and the MAC reset cases keep the real ratio.
+  int mac_half_period = MAC_HALF_PERIOD;
+
+  initial begin
+    if ($test$plusargs("mac_at_core_rate")) mac_half_period = CORE_HALF_PERIOD;
+    forever #(mac_half_period) mac_clk = ~mac_clk;
+  end
 
   // ---------------------------------------------------------------------------
   // Buses

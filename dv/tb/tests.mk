@@ -796,3 +796,13 @@ top_coi_chain_read_PRE   := $(TB_CASES) dv/tests/cases/top_coi_chain_read/case.j
                             $(call TB_DIR,top_coi_chain_read)
 top_coi_chain_read_ARGS  := +test=stream +case=$(call TB_DIR,top_coi_chain_read) +truncated_count=0 \
                             +descriptor_block=9 +seed=74 +lpddr5_seed=74 +lpddr5_stall=20
+
+# -----------------------------------------------------------------------------
+# MAC clock rate
+# -----------------------------------------------------------------------------
+# Most cases run the MAC clock on the core clock's edges, which saves about a
+# fifth of their CPU. The flagship stream, the reset cases and the long runs
+# keep the real 390.625 MHz, so that the crossing runs at an uneven ratio.
+REAL_MAC_TESTS := top_pulses top_reset_mac top_reset_core top_reset_mac_twice top_coi_reset top_full_load
+$(foreach test,$(filter-out $(REAL_MAC_TESTS),$(TOP_TESTS)), \
+  $(eval $(test)_ARGS += +mac_at_core_rate) $(eval $(test)_PRE := $$($(test)_PRE) --mac-at-core-rate))
