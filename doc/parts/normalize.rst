@@ -232,8 +232,8 @@ after its write.
 
 Reset returns every control register to its reset value. Spectra, reads and
 buffers in flight are abandoned without a return, because pmt_rob shares the
-reset, and the statistics are initialized again. During reset no port is
-active (ready, read_valid, free_valid and the spectrum valid are low), and a
+reset, and the statistics are initialized again. From the second cycle of
+reset no port is active (ready, read_valid, free_valid and the spectrum valid are low), and a
 token offered from the first cycle after reset is taken when the
 initialization ends.
 

@@ -539,7 +539,7 @@ The outcomes where two requests meet on one slot or buffer are listed below.
 Reset empties the window and the queue, forgets the time base and every
 epoch, and clears every held bit, including those of buffers lost in both
 queue copies. The RAMs are then cleared (section 10.2). Tokens, reads and returns in flight are
-abandoned, because pmt_nrm shares the reset. During reset no token is offered
+abandoned, because pmt_nrm shares the reset. From the second cycle of reset no token is offered
 and the packet interface is ignored. A packet whose ``start`` comes in the
 first cycle after reset is handled normally.
 
