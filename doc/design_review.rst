@@ -268,10 +268,41 @@ finding, as run on the design in this repository. A finding whose covering test 
    * - DR-47
      - The pmt_dma layout misses setup by 50.8 ps at WC and 26.1 ps at BC on reset to record.ready: the unit drives ready as !reset, and the boundary budget gives the reset port 40 % of the period and the ready port 60 %, which leaves nothing for the gate. The same pattern (a port valid or ready gated by !reset) stands in pmt_cnd, pmt_box, pmt_sb1, pmt_sb2, pmt_mem, pmt_csr and pmt_coi.
      - serious
-     - None yet. Either the gating comes from a flop that follows reset, with the specification of each port's first cycles in reset changed to match, or the boundary budget gives the reset ports, which a synchronizer flop drives, their own input delay.
-     - make pnr PNR_UNITS=pmt_dma
+     - Each output between units that reset closed through logic, and each take behind it, is gated by a flop of reset instead. A cone search from every unit's reset port found them in pmt_cnd, pmt_box, pmt_sb1, pmt_sb2, pmt_mem, pmt_csr and pmt_coi besides pmt_dma; pmt_rob and pmt_nrm had none. The output closes from the second cycle of reset and opens in the second cycle after it (Interface Specification, section 2). Chip ports keep their gate on the reset input, which is their ARESETn, within the chip share of the period. pmt_dma was not laid out again.
+     - dma_ring (a record offered in the first cycle after reset is taken one cycle later), formal dma, top_reset_core, top_reset_mac, top_reset_mac_twice, top_coi_reset, top_pulses
    * - DR-48
      - The simulation twin of the asynchronous FIFO proof took the tag of the first word after a read-side hold from the write count at the write side's release. A MAC reset right after a handshake, with the first new word not yet read, moved that count, so a correct read failed read_written in top_reset_mac_twice.
      - minor (checker)
      - The twin takes the write count in the last cycle of the read-side hold, because the write side stops within a few cycles of the hold and runs again only after the read side has left it. The proof, which carries a tag in every word, was not affected.
      - top_reset_mac_twice, top_reset_mac, top_reset_core, common_async_fifo
+   * - DR-49
+     - The read-port proof (mem_read_port, abc pdr) passed in 25 s on one machine and ran past its 2,400 s limit in a CI run, after the read port's queues moved into the SECDED queue wrapper. Its only assertion, the burst limit, is not inductive over the queues' data bits, and how long pdr takes to find the missing invariant varies from run to run.
+     - serious (CI)
+     - The harness also asserts that its own burst count equals the port's (count_matches_port), which makes the limit inductive. The proof now passes in about 5 s, and a deliberately wrong form of the strengthening fails.
+     - make formal
+   * - DR-50
+     - make synth-unit of the merged tree left pmt_sb1 with 101 ps of slack against the 375 ps required, on the path from u_fetch to tile_read.req_seq: a subtract and an add on the slot history in the output cone (26 levels).
+     - serious
+     - req_seq comes from its own counter flop, loaded when the reads of a block start and counted up with each accepted request, with the same values in the same cycles.
+     - make synth-unit UNIT=pmt_sb1 (511 ps), sb1 unit tests, top_pulses, perf_throughput
+   * - DR-51
+     - make synth-unit left pmt_box with 314 ps, from the read of the result meta queue through the trial-context lookup to the box port (16 levels), in the whole unit and in its partition pmt_box.core.
+     - serious
+     - The oldest result's sample and trial fields wait in an output register, so every field of the box port comes from a flop. The queue is one entry shorter, so the depth and the latency stay as specified.
+     - make synth-unit UNIT=pmt_box and UNIT=pmt_box.core (592 ps), box unit tests, top_pulses
+   * - DR-52
+     - make synth-unit left pmt_dma with 374 ps, from cfg_output.ring_entries through the wrap compare and then the consumer compare into the record FIFO (28 levels).
+     - minor
+     - The ring-full check compares both wrap outcomes with the consumer index in parallel. Logic only, the behaviour is unchanged.
+     - make synth-unit UNIT=pmt_dma (452 ps), dma_ring
+   * - DR-53
+     - The buffered netlist that OpenROAD writes after repair_design left constant assignments out, so nets tied to a constant were undriven in the gate-level runs (pmt_rob scrub.corrected[6:4] read Z).
+     - minor (flow)
+     - Synthesis maps constants onto the ASAP7 tie cells, as the layout flow does. Tying undriven bits to zero instead was tried and dropped, because it gave an unused port of pmt_nrm a second driver.
+     - make netlist-reset on every unit
+   * - DR-54
+     - pmt_coi took record_in, offers, marks and block_done from pmt_cnd without a register, while pmt_cnd drives some of them from logic, so the boundary had signals combinational on both sides.
+     - moderate
+     - pmt_coi registers these inputs and drives its ready from its own flop. The trigger message leaves one cycle later (11 cycles after block_done instead of 10), which the Coincidence specification and coi_decide state.
+     - make synth-unit UNIT=pmt_coi (763 ps, no record_in or offer port left unregistered), coi unit tests, top_coi_backpressure, top_coi_deadline, top_pulses
+
