@@ -81,7 +81,7 @@ $(BUILD)/netlist/%/files.f: $(BUILD)/netlist/%/netlist.v $(BUILD)/netlist/%/rams
 # Reset from X in Icarus
 # -----------------------------------------------------------------------------
 netlist-reset-%: $(BUILD)/netlist/%/netlist.v $(BUILD)/netlist/%/rams.v
-	iverilog -g2012 -o $(call NETLIST_DIR,$*)/reset.vvp -s tb_$*_reset $(CELL_MODELS) $(RAM_RTL) \
+	iverilog -g2012 -I dv/netlist -o $(call NETLIST_DIR,$*)/reset.vvp -s tb_$*_reset $(CELL_MODELS) $(RAM_RTL) \
 	  $(call NETLIST_DIR,$*)/netlist.v $(call NETLIST_DIR,$*)/rams.v dv/netlist/tb_$*_reset.sv \
 	  2> $(call NETLIST_DIR,$*)/iverilog.log || { tail -20 $(call NETLIST_DIR,$*)/iverilog.log; exit 1; }
 	vvp -n $(call NETLIST_DIR,$*)/reset.vvp | tee $(call NETLIST_DIR,$*)/reset.log

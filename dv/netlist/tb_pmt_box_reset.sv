@@ -83,8 +83,6 @@ module tb_pmt_box_reset;
     fine_ready, box_valid, count_valid, log_valid, scrub_corrected, scrub_uncorrectable, cleared
   };
 
-  int unknown_cycles = 0;
-
   task automatic show_unknown();
     if ((^fine_ready) === 1'bx) $display("  fine.ready unknown: %b", fine_ready);
     if ((^box_valid) === 1'bx) $display("  box.valid unknown: %b", box_valid);
@@ -96,28 +94,10 @@ module tb_pmt_box_reset;
     if ((^cleared) === 1'bx) $display("  cleared unknown: %b", cleared);
   endtask
 
-  initial begin
-    repeat (RESET_CYCLES) @(posedge clk);
+  task automatic release_reset();
     reset <= 1'b0;
+  endtask
 
-    // The last reset edge must already leave them known
-    @(negedge clk);
-    repeat (WATCH_CYCLES) begin
-      if ((^control) === 1'bx) begin
-        unknown_cycles++;
-        if (unknown_cycles == 1) begin
-          $display("unknown control output at %0t", $time);
-          show_unknown();
-        end
-      end
-      @(negedge clk);
-    end
-
-    if (unknown_cycles == 0)
-      $display("NETLIST RESET PASSED: every control output known for %0d cycles", WATCH_CYCLES);
-    else
-      $display("NETLIST RESET FAILED: %0d cycles with an unknown control output", unknown_cycles);
-    $finish;
-  end
+  `include "pmt_reset_watch.svh"
 
 endmodule

@@ -97,8 +97,6 @@ module tb_pmt_cnd_reset;
     block_retired
   };
 
-  int unknown_cycles = 0;
-
   task automatic show_unknown();
     if ((^box_ready) === 1'bx) $display("  box.ready unknown: %b", box_ready);
     if ((^record_valid) === 1'bx) $display("  record.valid unknown: %b", record_valid);
@@ -115,28 +113,10 @@ module tb_pmt_cnd_reset;
     if ((^block_retired) === 1'bx) $display("  block_retired unknown: %b", block_retired);
   endtask
 
-  initial begin
-    repeat (RESET_CYCLES) @(posedge clk);
+  task automatic release_reset();
     reset <= 1'b0;
+  endtask
 
-    // The last reset edge must already leave them known
-    @(negedge clk);
-    repeat (WATCH_CYCLES) begin
-      if ((^control) === 1'bx) begin
-        unknown_cycles++;
-        if (unknown_cycles == 1) begin
-          $display("unknown control output at %0t", $time);
-          show_unknown();
-        end
-      end
-      @(negedge clk);
-    end
-
-    if (unknown_cycles == 0)
-      $display("NETLIST RESET PASSED: every control output known for %0d cycles", WATCH_CYCLES);
-    else
-      $display("NETLIST RESET FAILED: %0d cycles with an unknown control output", unknown_cycles);
-    $finish;
-  end
+  `include "pmt_reset_watch.svh"
 
 endmodule

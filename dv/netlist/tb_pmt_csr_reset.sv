@@ -253,8 +253,6 @@ module tb_pmt_csr_reset;
     ring_consumer
   };
 
-  int unknown_cycles = 0;
-
   task automatic show_unknown();
     if ((^s_axil_awready) === 1'bx) $display("  s_axil_awready unknown: %b", s_axil_awready);
     if ((^s_axil_wready) === 1'bx) $display("  s_axil_wready unknown: %b", s_axil_wready);
@@ -298,28 +296,10 @@ module tb_pmt_csr_reset;
     if ((^ring_consumer) === 1'bx) $display("  ring_consumer unknown: %b", ring_consumer);
   endtask
 
-  initial begin
-    repeat (RESET_CYCLES) @(posedge clk);
+  task automatic release_reset();
     reset <= 1'b0;
+  endtask
 
-    // The last reset edge must already leave them known
-    @(negedge clk);
-    repeat (WATCH_CYCLES) begin
-      if ((^control) === 1'bx) begin
-        unknown_cycles++;
-        if (unknown_cycles == 1) begin
-          $display("unknown control output at %0t", $time);
-          show_unknown();
-        end
-      end
-      @(negedge clk);
-    end
-
-    if (unknown_cycles == 0)
-      $display("NETLIST RESET PASSED: every control output known for %0d cycles", WATCH_CYCLES);
-    else
-      $display("NETLIST RESET FAILED: %0d cycles with an unknown control output", unknown_cycles);
-    $finish;
-  end
+  `include "pmt_reset_watch.svh"
 
 endmodule

@@ -66,8 +66,6 @@ module tb_pmt_ing_reset;
     s_axis_mac_tready, pkt_done, pkt_good, pkt_start, pkt_word_valid, count_valid, log_valid
   };
 
-  int unknown_cycles = 0;
-
   task automatic show_unknown();
     if ((^s_axis_mac_tready) === 1'bx)
       $display("  s_axis_mac_tready unknown: %b", s_axis_mac_tready);
@@ -79,29 +77,11 @@ module tb_pmt_ing_reset;
     if ((^log_valid) === 1'bx) $display("  log.valid unknown: %b", log_valid);
   endtask
 
-  initial begin
-    repeat (RESET_CYCLES) @(posedge clk);
+  task automatic release_reset();
     reset <= 1'b0;
     mac_reset <= 1'b0;
+  endtask
 
-    // The last reset edge must already leave them known
-    @(negedge clk);
-    repeat (WATCH_CYCLES) begin
-      if ((^control) === 1'bx) begin
-        unknown_cycles++;
-        if (unknown_cycles == 1) begin
-          $display("unknown control output at %0t", $time);
-          show_unknown();
-        end
-      end
-      @(negedge clk);
-    end
-
-    if (unknown_cycles == 0)
-      $display("NETLIST RESET PASSED: every control output known for %0d cycles", WATCH_CYCLES);
-    else
-      $display("NETLIST RESET FAILED: %0d cycles with an unknown control output", unknown_cycles);
-    $finish;
-  end
+  `include "pmt_reset_watch.svh"
 
 endmodule

@@ -86,8 +86,6 @@ module tb_pmt_nrm_reset;
     cleared
   };
 
-  int unknown_cycles = 0;
-
   task automatic show_unknown();
     if ((^slot_free_valid) === 1'bx) $display("  slot.free_valid unknown: %b", slot_free_valid);
     if ((^slot_read_valid) === 1'bx) $display("  slot.read_valid unknown: %b", slot_read_valid);
@@ -101,28 +99,10 @@ module tb_pmt_nrm_reset;
     if ((^cleared) === 1'bx) $display("  cleared unknown: %b", cleared);
   endtask
 
-  initial begin
-    repeat (RESET_CYCLES) @(posedge clk);
+  task automatic release_reset();
     reset <= 1'b0;
+  endtask
 
-    // The last reset edge must already leave them known
-    @(negedge clk);
-    repeat (WATCH_CYCLES) begin
-      if ((^control) === 1'bx) begin
-        unknown_cycles++;
-        if (unknown_cycles == 1) begin
-          $display("unknown control output at %0t", $time);
-          show_unknown();
-        end
-      end
-      @(negedge clk);
-    end
-
-    if (unknown_cycles == 0)
-      $display("NETLIST RESET PASSED: every control output known for %0d cycles", WATCH_CYCLES);
-    else
-      $display("NETLIST RESET FAILED: %0d cycles with an unknown control output", unknown_cycles);
-    $finish;
-  end
+  `include "pmt_reset_watch.svh"
 
 endmodule

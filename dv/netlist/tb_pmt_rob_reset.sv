@@ -85,8 +85,6 @@ module tb_pmt_rob_reset;
     scrub_uncorrectable
   };
 
-  int unknown_cycles = 0;
-
   task automatic show_unknown();
     if ((^commit_passed) === 1'bx) $display("  commit_passed unknown: %b", commit_passed);
     if ((^beam_lost) === 1'bx) $display("  beam_lost unknown: %b", beam_lost);
@@ -102,28 +100,10 @@ module tb_pmt_rob_reset;
       $display("  scrub.uncorrectable unknown: %b", scrub_uncorrectable);
   endtask
 
-  initial begin
-    repeat (RESET_CYCLES) @(posedge clk);
+  task automatic release_reset();
     reset <= 1'b0;
+  endtask
 
-    // The last reset edge must already leave them known
-    @(negedge clk);
-    repeat (WATCH_CYCLES) begin
-      if ((^control) === 1'bx) begin
-        unknown_cycles++;
-        if (unknown_cycles == 1) begin
-          $display("unknown control output at %0t", $time);
-          show_unknown();
-        end
-      end
-      @(negedge clk);
-    end
-
-    if (unknown_cycles == 0)
-      $display("NETLIST RESET PASSED: every control output known for %0d cycles", WATCH_CYCLES);
-    else
-      $display("NETLIST RESET FAILED: %0d cycles with an unknown control output", unknown_cycles);
-    $finish;
-  end
+  `include "pmt_reset_watch.svh"
 
 endmodule

@@ -119,8 +119,6 @@ module tb_pmt_sb2_reset;
     cleared
   };
 
-  int unknown_cycles = 0;
-
   task automatic show_unknown();
     if ((^token_ready) === 1'bx) $display("  token.ready unknown: %b", token_ready);
     if ((^window_read_req_valid) === 1'bx)
@@ -142,28 +140,10 @@ module tb_pmt_sb2_reset;
     if ((^cleared) === 1'bx) $display("  cleared unknown: %b", cleared);
   endtask
 
-  initial begin
-    repeat (RESET_CYCLES) @(posedge clk);
+  task automatic release_reset();
     reset <= 1'b0;
+  endtask
 
-    // The last reset edge must already leave them known
-    @(negedge clk);
-    repeat (WATCH_CYCLES) begin
-      if ((^control) === 1'bx) begin
-        unknown_cycles++;
-        if (unknown_cycles == 1) begin
-          $display("unknown control output at %0t", $time);
-          show_unknown();
-        end
-      end
-      @(negedge clk);
-    end
-
-    if (unknown_cycles == 0)
-      $display("NETLIST RESET PASSED: every control output known for %0d cycles", WATCH_CYCLES);
-    else
-      $display("NETLIST RESET FAILED: %0d cycles with an unknown control output", unknown_cycles);
-    $finish;
-  end
+  `include "pmt_reset_watch.svh"
 
 endmodule
