@@ -59,7 +59,7 @@ top_no_zero_dm).
 | dv/mutants | Mutant table (deliberate one-line RTL faults), its draw script and runner |
 | dv/murphi | Murphi models of the reorder protocol and pipeline |
 | dv/coverage | Coverage report per unit and its exclusions, each with a reason |
-| dv/netlist | Netlist runs of laid-out units: reset from X in Icarus, top_pulses with the unit's netlist |
+| dv/netlist | Netlist runs of every unit: reset from X in Icarus, top_pulses with the unit's netlist |
 | doc | Interface and datapath specifications, synthesis and layout flow, design review |
 | syn | Synthesis per unit and of pmt_top, unit SDC with the boundary budget, layout configuration and report check |
 | include/pmt_regs.h | Register header for software |
@@ -79,9 +79,10 @@ make formal                  # SymbiYosys proofs of dv/formal
 make mutants                 # the mutant table against its tests, each on a copy of the tree
 make model                   # Murphi models (installs rumur), outside CI
 make synth-unit UNIT=pmt_box # one unit at the reduced size against the boundary budget, outside CI
+make synth-unit UNIT=pmt_box.core  # one layout partition of syn/partitions.tsv, outside CI
 make synth                   # every unit, then pmt_top at reduced and full size, outside CI
 make pnr PNR_UNITS=pmt_ing   # OpenROAD flow on ASAP7, unit by unit at the reduced size, outside CI
-make netlist-reset netlist-test NETLIST_UNITS=pmt_dma  # laid-out netlist from X, and in top_pulses, outside CI
+make netlist-reset netlist-test NETLIST_UNITS=pmt_dma  # unit netlist from X, and in top_pulses, outside CI
 make sensitivity robustness  # search targets on the reference model, outside CI
 make latency                 # trigger latency on pmt_top at the throughput size, outside CI
 make test-top_full_load robustness-rtl  # long runs of pmt_top, outside CI
@@ -107,8 +108,11 @@ issues.
 
 The tests, the mutants and the proofs run in one job graph. The longest proofs and builds start first
 (pmt_top, the throughput testbench, stage 1, registers, memory). Unit testbenches compile at -O0, except those
-of pmt_sb1 and of the chain of pmt_cnd and pmt_coi, whose runs need -O1. Mutants are built without coverage.
-ccache, which .ci/run installs, serves the Verilator runtime objects.
+of pmt_sb1 and of the chain of pmt_cnd and pmt_coi, whose runs need -O1. Every testbench compiles with
+Verilator's precompiled header. Mutants build at -O0 without coverage. ccache, which .ci/run installs, serves
+the Verilator runtime objects, and the unchanged files of a mutant whose headers match an earlier build. Most
+top-level cases run the MAC clock on the core clock's edges (+mac_at_core_rate, with the frames paced to
+match), which saves about a fifth of their CPU; top_pulses and the reset cases keep the real 390.625 MHz.
 
 `make synth-unit` synthesizes one unit as its own top onto the ASAP7 RVT cells, maps RAM wrappers of 4,096 bits
 or less to flops as the layout flow does (unless the instance places its array on register-file macros), buffers the netlist with OpenROAD (`repair_design` before placement,
@@ -119,9 +123,11 @@ of 50,000, flops, memory bits, worst slack and the unit's port bits that are not
 every unit and then pmt_top at both sizes, and lists every unit-to-unit signal that is combinational in both
 units. `make pnr` runs the stock OpenROAD flow for each unit in PNR_UNITS from one config.mk and the same SDC,
 and syn/pnr_check.sh reads each run's reports and fails on a missing section or a failed run. `make
-netlist-reset` starts the final netlist of a laid-out unit from X in every flop in Icarus and requires every
-control output to be known after reset, and `make netlist-test` runs top_pulses with that netlist in place of
-the unit's RTL (Synthesis and Layout Flow, section 4).
+netlist-reset` starts a unit's netlist from X in every flop in Icarus and requires every control output to
+be known after reset, and `make netlist-test` runs top_pulses with that netlist in place of the unit's RTL
+(Synthesis and Layout Flow, section 4). They read the final netlist of make pnr where the unit is laid out and
+the buffered netlist of make synth-unit otherwise (NETLIST_FROM). syn/partitions.tsv cuts pmt_box, pmt_sb1 and
+pmt_mem into layout partitions at submodule boundaries, which synth-unit and pnr take by name (pmt_box.core).
 `make sensitivity` places its 200 pulses 3,072 samples apart (SENSITIVITY_GUARD), because at the earlier
 spacing of 448 to 511 one pulse's tail in the running channel mean and trial variance reached the next pulse.
 
@@ -133,44 +139,59 @@ after this integration.
 
 | Target (requirements) | Required | Measured | Command |
 |---|---|---|---|
-| Throughput at full load through pmt_top: LPDDR5 model with 200 ns latency and random stalls, random host backpressure, no testbench write into design state | no spectrum dropped, stage 2 under 70 % busy | PASS at commit 31eeec2 (before the restructuring of this integration): stage 2 busy 64.0 % (815,258 of 1,273,639 cycles of the MEASURE registers), 0 spectra dropped (OVERRUN), 82 of 82 records and 13 of 13 trigger messages matched to the model, 80 counters equal; 1,474,560 MAC beats, 46 minutes of simulation | `make test-top_full_load` |
+| Throughput at full load through pmt_top: LPDDR5 model with 200 ns latency and random stalls, random host backpressure, no testbench write into design state | no spectrum dropped, stage 2 under 70 % busy | PASS at commit bbba0d2 (the RTL before the reset-gate flops, which change only the cycles around a core reset): stage 2 busy 64.2 % (817,528 of 1,274,246 cycles of the MEASURE registers), 0 spectra dropped (OVERRUN), 82 of 82 records and 15 of 15 trigger messages matched to the model, 88 counters equal; 1,474,560 MAC beats, 44 minutes of simulation | `make test-top_full_load` |
 | Stage 2 busy at full load, throughput testbench | under 70 % | 66.1 % (token to last fine sample, 4 beam-blocks at the throughput size, warm DRAM start), no spectrum dropped, pool peak 3 of 68, measured on the restructuring branches of pmt_mem, pmt_sb1 and pmt_sb2 (commits 9e70033, efcf49b and 724a1c2) and not again on the merged tree | `make test-perf_throughput` |
 | Stage 1 time per beam-block at the widest band (885-1,500 MHz) | within the block period | 39,499 cycles mean of 52,428.8 (75 %), longest 40,437, no overrun, at commit efcf49b | `make test-perf_throughput` |
 | Sensitivity: pulses reaching 90 % of the brute-force S/N | at least 90 % of 200 | 92.5 % (185 of 200) at the full per-beam size on the reference model at its default spacing, hold_limit 2, commit 31eeec2 (the detection arithmetic is unchanged since). 15 misses printed: 12 width-1 or width-2 pulses that lose up to 22 % in the dedispersion tree, 3 whose brute-force S/N is below the candidate threshold | `make sensitivity` |
-| Robustness: extra candidates above 7 sigma, 1 % loss plus bursts up to 64 | at most 2 over 20 seeds | earlier state: 0, untouched beams identical in every field but the coincidence count and the vetoed, triggered and unknown-count flags (reduced size, 40 blocks per seed, records from 5 sigma). Not run again after the trigger rule and reorder changes | `make robustness` |
-| Robustness seeds 1 and 2 through the RTL | record for record against the model | earlier state: both matched at the full-load pace, 5 and 6 records, 84 and 81 counters equal. Not run again | `make robustness-rtl` |
+| Robustness: extra candidates above 7 sigma, 1 % loss plus bursts up to 64 | at most 2 over 20 seeds | 0 over 20 seeds, untouched beams identical in every field but the coincidence count and the vetoed, triggered and unknown-count flags (reduced size, 40 blocks per seed, records from 5 sigma), at commit a7f9160 | `make robustness` |
+| Robustness seeds 1 and 2 through the RTL | record for record against the model | both matched at the full-load pace: 5 of 5 and 6 of 6 records, 92 and 89 counters equal, at commit a7f9160 | `make robustness-rtl` |
 | Latency of the trigger | within 20 ms | 11.36 ms at the worst position: fill 8.43 ms (simulated input scaled to the full chip's per-beam rate), processing 0.44 ms (simulated at the throughput size and full-load pace), 2.49 ms computed for the beam-blocks of the other 28 beams at the measured stage-2 spacing of 35,498 cycles (cold start) | `make latency` |
 | Delay tables against the cold-plasma law | (no target) | mean error 0.240 samples, 76.0 % of channels exact, worst 1 sample at full size; 0.272 samples, 72.8 %, worst 2 at the reduced size | `make test-tables_selftest` |
-| Coverage of lines and branches per unit, cover points | 90 % in every unit, every cover point | every unit over 90 %: lines 99.0 % and branches 98.0 % over the design, lowest pmt_dma with 94.4 % of lines and 93.0 % of branches; 127 of 135 cover points hit, the other 8 excluded with their reasons; the two build-option tests are built without coverage | `make coverage` |
-| Formal proofs | proved at small sizes | 10 proofs, all unbounded (abc pdr, induction), all passed: SECDED at 13, 32 and 64 data bits with zero, one and two flipped bits, the FIFO at depths 2 and 3, the round-robin arbiter, pmt_dma's record input never stalled, the outstanding-read limit of a read port, reorder buffer ownership, and the asynchronous FIFO with both clocks and both resets free at every step (no entry read that was not written since the last reset of both sides, order kept, nothing read twice) | `make formal` |
-| Mutants (one-line RTL faults, half in control logic) | all killed, at most two waived | 33 rows: 31 killed, 2 waived with written reasons (M15, M35), none open. Rows whose lines moved were re-pointed; no rows were drawn on the files changed since the table was drawn | `make mutants` |
+| Coverage of lines and branches per unit, cover points | 90 % in every unit, every cover point | every unit over 90 %: lines 98.9 % and branches 98.0 % over the design, lowest pmt_dma with 94.5 % of lines and 93.2 % of branches; 127 of 135 cover points hit, the other 8 excluded with their reasons; the two build-option tests are built without coverage (commit c48b906) | `make coverage` |
+| Formal proofs | proved at small sizes | 10 proofs, all unbounded (abc pdr, induction), all passed at commit c48b906: SECDED at 13, 32 and 64 data bits with zero, one and two flipped bits, the FIFO at depths 2 and 3, the round-robin arbiter, pmt_dma's record input never stalled, the outstanding-read limit of a read port (with its burst count stated as the port's own, design review DR-49), reorder buffer ownership, and the asynchronous FIFO with both clocks and both resets free at every step (no entry read that was not written since the last reset of both sides, order kept, nothing read twice) | `make formal` |
+| Mutants (one-line RTL faults, half in control logic) | all killed, at most two waived | 43 rows at commit c48b906: 41 killed, 2 waived with written reasons (M15, M35), none open. M37 to M46 were drawn with the same script on the units restructured since the first draw (seed 37); M44 and M46 survived their first tests and are killed by the new sb2_cache_scrub and sb2_cache_stuck cases. Rows whose lines moved were re-pointed | `make mutants` |
 | CI time (.ci/run) | half an hour on eight cores, within 80 minutes on two | 29.1 minutes on eight cores from a clean clone with an empty HOME: 156 passed, 0 failed, coverage met, 10 proofs passed, 31 mutants killed and 2 waived; 227.9 CPU-minutes, so at least 114 minutes on two cores (computed, not timed). Two cores, measured at commit cdda543 before this integration's ten new tests: 101.4 minutes and 193.6 CPU-minutes (taskset -c 0,1, JOBS=2) | `.ci/run` |
-| Cells per unit at the reduced size, after buffering | at most 50,000 per unit | 8 of 11 units within. pmt_mem (66,628), pmt_sb1 (79,848) and pmt_box (94,714) stay over after two attempts each (table below) | `make synth-unit` |
+| Cells per unit at the reduced size, after buffering | at most 50,000 per unit | 8 of 11 units within, every unit meets its 375 ps of slack. pmt_mem (66,282), pmt_sb1 (80,092) and pmt_box (94,466) stay over after two attempts each; pmt_box is cut into three partitions within the budget, pmt_sb1 and pmt_mem into partitions that fit the cells but not yet the boundary rule (tables below) | `make synth-unit` |
 | Static timing of pmt_top at the reduced size, slow corner, 15 % margin | every path meets 400 MHz | every unit meets inside pmt_top, worst u_csr 537 ps and u_rob 548 ps, 114,727 buffers, at commit 31eeec2 with the synthesis scripts of this repository | `make synth-reduced` |
 | Static timing at full size, slow corner, 15 % margin | every path meets 400 MHz | earlier state: every unit met, worst slack 416 ps (pmt_rob). A later run mapped and buffered the full size (144,604 buffers) but did not complete its timing step, and the merged tree was not synthesized at full size | `make synth-full` |
 | On-chip memory at full size, with check bits | about 75 Mbit (plan) | earlier state: 75.77 Mbit in RAM wrappers (boxcar history 60.82, reorder pool 5.01) | `make synth` |
-| Layout, unit by unit at the reduced size | routed, no DRC, no negative setup or hold slack at WC and BC | pmt_ing: every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC, 18,156 cells, 2,576 um2, 43 % utilization, 4.0 mW, in 65 minutes and 7.7 GB, at commit 66e9894 (its reset handshake changed since and was not laid out again). pmt_dma, at commit 9940a2e (unchanged since): every net routed, 0 router DRC violations, no negative hold slack, but setup misses by 50.8 ps at WC and 26.1 ps at BC on one path, reset to record.ready (design review DR-47); 27,946 cells, 3,903 um2, 42 % utilization, 9.6 mW, in 2.9 hours and 9.4 GB on a loaded machine. No other unit was laid out | `make pnr` |
-| Netlist runs of laid-out units | every control output known after reset from X; one top-level test passes | pmt_dma's final netlist: every control output known for 512 cycles after reset from X in Icarus with the ASAP7 cell models; top_pulses passes against the model with that netlist in place of pmt_dma's RTL inside pmt_top (Verilator, cell models written by Yosys from the Liberty functions), at commit 2e8e203. No other unit's netlist was run, and pmt_top was not run as a whole netlist | `make netlist-reset netlist-test` |
+| Layout, unit by unit at the reduced size | routed, no DRC, no negative setup or hold slack at WC and BC | pmt_ing: every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC, 18,156 cells, 2,576 um2, 43 % utilization, 4.0 mW, in 65 minutes and 7.7 GB, at commit 66e9894 (its reset handshake changed since and was not laid out again). pmt_dma, at commit 9940a2e: every net routed, 0 router DRC violations, no negative hold slack, but setup misses by 50.8 ps at WC and 26.1 ps at BC on one path, reset to record.ready (design review DR-47); 27,946 cells, 3,903 um2, 42 % utilization, 9.6 mW, in 2.9 hours and 9.4 GB on a loaded machine. Its reset gate and ring-full compare changed since, and it was not laid out again. pmt_box.snr_high went through synthesis and floorplan only (28,068 instances, 3,546 um2 at 40 % utilization). No other unit or partition was laid out | `make pnr` |
+| Netlist runs of every unit | every control output known after reset from X; one top-level test passes | Reset from X (Icarus, ASAP7 cell models, 512 cycles): every control output known for ten of the eleven units, on the buffered netlists of make synth-unit at commit a7f9160 and, for the eight units whose reset gates changed, again at ffa92ea. The later changes of pmt_sb1, pmt_box, pmt_dma and pmt_coi (the commits of the cells table) were not run from X. pmt_ing fails: s_axis_mac_tready turns X two MAC cycles after reset and stays X (known issue). top_pulses passes against the model with the netlist of pmt_rob (11 of 11 records, 89 counters) and of pmt_nrm (11 of 11 records) in place of its RTL inside pmt_top, at commit 8703874, and earlier with pmt_dma's layout netlist at commit 2e8e203. The other units' netlists were not run in pmt_top (about 40 minutes each), and pmt_top was not run as a whole netlist | `make netlist-reset netlist-test` |
 
 The cells of each unit at the reduced size, after buffering, are listed in the following table (`make
-synth-unit`, RAM wrappers over 4,096 bits and arrays that their instance places on register-file macros are
-macros, the rest in cells, 375 ps of slack required). Each figure was measured on the branch of that unit's
-restructuring at the commit named, with the synthesis scripts of that branch, and was not measured again on
-the merged tree.
+synth-unit UNIT=<unit>`, RAM wrappers over 4,096 bits and arrays that their instance places on register-file
+macros are macros, the rest in cells, constants on tie cells, 375 ps of slack required). Each figure was
+measured on the commit named, which holds the unit's final RTL, with the synthesis scripts of the final tree.
 
-| Unit | Cells | Flops | Worst slack | Budget | Where measured |
+| Unit | Cells | Flops | Worst slack | Budget | Commit |
 |---|---|---|---|---|---|
-| pmt_ing | 19,063 | 3,292 | 713 ps | within | commit 31eeec2, before the new reset handshake (not synthesized since) |
-| pmt_rob | 46,170 | 3,554 | 547 ps | within | commit 49e94d2 (72,370 at 9940a2e) |
-| pmt_nrm | 48,869 | 4,828 | 499 ps | within | commit 9e70033 (52,417 at 9940a2e) |
-| pmt_mem | 66,628 | 12,040 | 516 ps | over | commit 9e70033 (103,723 at 9940a2e) |
-| pmt_sb1 | 79,848 | 4,975 | -38 ps | over | commit edc9181 (112,103 at 9940a2e); the failing path, plan_table.active_bank to bank_busy port to port, was registered afterwards and not synthesized again |
-| pmt_sb2 | 47,848 | 2,816 | 519 ps | within | commit 724a1c2 (69,034 at 710f5bb) |
-| pmt_box | 94,714 | 8,436 | 475 ps | over | commit e46f16a (109,382 at 9940a2e) |
-| pmt_cnd | 47,398 | 5,502 | 620 ps | within | commit 7ac8323 (66,903 at 9940a2e) |
-| pmt_coi | 35,860 | 6,675 | 683 ps | within | commit 9940a2e (unchanged since) |
-| pmt_dma | 31,096 | 5,260 | 416 ps | within | commit 9940a2e (unchanged since) |
-| pmt_csr | 44,621 | 6,464 | 566 ps | within | commit e1e0e89 (62,277 at 9940a2e) |
+| pmt_ing | 18,690 | 3,294 | 763 ps | within | a7f9160 |
+| pmt_rob | 45,864 | 3,558 | 548 ps | within | a7f9160 |
+| pmt_nrm | 48,880 | 4,828 | 499 ps | within | a7f9160 |
+| pmt_mem | 66,282 | 12,044 | 516 ps | over | ffa92ea |
+| pmt_sb1 | 80,092 | 5,011 | 511 ps | over | 4ae54c7 |
+| pmt_sb2 | 47,804 | 2,823 | 519 ps | within | ffa92ea |
+| pmt_box | 94,466 | 8,587 | 592 ps | over | a566f96 |
+| pmt_cnd | 44,635 | 5,517 | 620 ps | within | ffa92ea |
+| pmt_coi | 33,531 | 7,069 | 763 ps | within | 727382c |
+| pmt_dma | 24,156 | 5,462 | 452 ps | within | 9672b20 |
+| pmt_csr | 44,799 | 6,465 | 616 ps | within | ffa92ea |
+
+The three units over the budget are cut into layout partitions at submodule boundaries (syn/partitions.tsv,
+Synthesis and Layout Flow, section 3). The partitions, measured the same way, are listed below. Those of
+pmt_box have every signal across a cut registered on one side. Those of pmt_sb1 and pmt_mem fit the cell
+budget, but signals cross their cuts unregistered on both sides, so they miss the boundary budget.
+
+| Partition | Contents | Cells | Flops | Worst slack | Commit |
+|---|---|---|---|---|---|
+| pmt_box.core | pmt_box without the S/N lanes | 35,205 | 4,702 | 592 ps | a566f96 |
+| pmt_box.snr_low | S/N lanes 0 to 3 | 31,719 | 2,160 | 545 ps | 02ef86b |
+| pmt_box.snr_high | S/N lanes 4 to 6 | 27,215 | 1,725 | 413 ps | 02ef86b |
+| pmt_sb1.core | pmt_sb1 without its lanes | 22,396 | 2,897 | 0 ps | between 99494cb and 02ef86b, before 4ae54c7 |
+| pmt_sb1.lanes | the lanes without their 32 tile copies | 26,036 | 1,951 | -1,035 ps | between 99494cb and 02ef86b, before 4ae54c7 |
+| pmt_sb1.tiles | the 32 tile copies | 30,594 | 128 | 64 ps | between 99494cb and 02ef86b, before 4ae54c7 |
+| pmt_mem.core | pmt_mem without its two writers | 38,608 | 6,919 | -381 ps | between 99494cb and 02ef86b |
+| pmt_mem.writers | the input and series writers | 27,665 | 5,121 | -373 ps | between 99494cb and 02ef86b |
 
 The end-to-end tests (tests named top_*) replay frames written by scapy through pmt_top at the reduced size,
 with the LPDDR5 model, random host backpressure, random trigger backpressure and random register timing, and
@@ -208,25 +229,31 @@ Each line gives the issue and its reason.
   to the two-hour limit of a CI run. pmt_top's three builds and 61 top-level runs take about 92 CPU-minutes of it and
   run instrumented once, as the coverage target requires. Unit testbenches now compile at -O0 and mutants
   build without coverage, which did not offset the new tests.
-- pmt_mem (66,628 cells), pmt_sb1 (79,848) and pmt_box (94,714) are over the 50,000-cell budget of one layout
+- pmt_mem (66,282 cells), pmt_sb1 (80,092) and pmt_box (94,466) are over the 50,000-cell budget of one layout
   run after two attempts each. In pmt_mem the series writer (17,300), the input writer (9,900) and the token
   queues (8,400) remain in cells, and the tracking and token queues stay in flops on purpose, because a
   double-bit error there would release a wrong block to stage 2 that nothing downstream could catch. In pmt_sb1
   each of the 32 tile copies needs its own read multiplexer and decoder (about 27,000 together), because a row
   reads both operands in one cycle. In pmt_box the seven S/N lanes take 57,148 cells while bit-exact to the
   present detection arithmetic, and the budget needs an S/N computed once per sample for a width chosen by a
-  cheaper score, which changes the specification, the model and the sensitivity figure. Laying these three
-  out as partitions cut at their submodule boundaries is not done.
-- Only pmt_ing and pmt_dma are laid out. pmt_dma misses setup by 50.8 ps at WC and 26.1 ps at BC on one path,
-  from the reset port to record.ready, which the unit drives as !reset while the boundary budget gives the
-  two ports the whole period (design review DR-47). The same pattern stands at ports of pmt_cnd, pmt_box,
-  pmt_sb1, pmt_sb2, pmt_mem, pmt_csr and pmt_coi, so their layouts will show it too. pmt_rob, pmt_nrm,
+  cheaper score, which changes the specification, the model and the sensitivity figure. pmt_box is cut into
+  three partitions that meet the cell budget and the registered-boundary rule. The partitions of pmt_sb1
+  (core, lanes, tiles) and pmt_mem (core, writers) fit the cell budget, but their cuts leave signals
+  unregistered on both sides (the row command, tile read data, result entries, scrub reports and the tile
+  write bus of pmt_sb1, which passes through its core as wires; the burst, write-data, response, token and
+  event handshakes of pmt_mem), so they miss the boundary budget by up to 1,035 and 381 ps until those signals
+  are registered. No partition was placed or routed, and a partition's netlist keeps its unit's module name.
+- Only pmt_ing and pmt_dma are laid out. pmt_dma's layout missed setup by 50.8 ps at WC on reset to
+  record.ready (design review DR-47). The outputs that reset closed through logic, in pmt_dma and six other
+  units, are now closed by a flop of reset, but no unit was laid out again to show it. pmt_rob, pmt_nrm,
   pmt_sb2, pmt_cnd, pmt_coi and pmt_csr are within the budget but were not laid out. Joining the laid-out
   units in one floorplan of pmt_top is not done, and neither is a netlist run of pmt_top as a whole.
 - pmt_async_fifo leaves reset_request and reset_ack alone on either reset, so that no reset withdraws half of a
   handshake that the other side has answered. Any power-up value is a valid phase of the handshake (the proof
   starts from any value), but a gate-level run of pmt_ing started from X keeps both unknown and TREADY never
-  rises, and the two flops break the house rule that control state is reset. The proof async_fifo.unbounded
+  rises (netlist_reset_pmt_ing, listed as a known issue of the netlist runs), and the two flops break the house
+  rule that control state is reset. Resetting each flop with its own side's reset was tried and fails both the
+  bounded and the unbounded proof. The proof async_fifo.unbounded
   took 889 s of wall time (587 s of CPU) on a loaded machine, and its synchronizers are modelled as exactly
   two flops.
 - A double-bit error in the last granule of an entry of the pmt_sb1 beat queue, which holds the header fields,
@@ -245,13 +272,17 @@ Each line gives the issue and its reason.
   tree.
 - Unit-to-unit signals that are combinational in both units remain (`make synth` lists them, last run before
   the restructuring): valid and ready between pmt_mem and pmt_sb1 and pmt_sb2, spectrum.ready of pmt_mem into
-  pmt_nrm and pmt_nrm's spectrum and slot outputs, the ready chain from pmt_coi's offer port through pmt_cnd
-  and pmt_box into pmt_sb2, and record_in, offers and marks into pmt_coi. bank_busy of the plan and delay-table
-  ports is now registered in pmt_sb1 and pmt_sb2.
-- The search targets were not measured again on the merged tree: the full-load run, make sensitivity, make
-  robustness, make robustness-rtl and make latency give the figures of earlier commits named in the table. The
-  sensitivity figure rests on the reference model, which is bit-exact to the specification, and the 200-pulse
-  set was not run through the RTL.
+  pmt_nrm and pmt_nrm's spectrum and slot outputs, and the ready chain from pmt_cnd through pmt_box into
+  pmt_sb2 (box.ready and fine.ready are decoded from flops). pmt_coi now registers record_in, offers, marks and
+  block_done, every field of pmt_box's output port comes from a flop, and bank_busy of the plan and
+  delay-table ports is registered in pmt_sb1 and pmt_sb2.
+- make sensitivity and make latency were not completed on the final tree, so their figures are those of the
+  earlier commits named in the table. The full-load run, make robustness and make robustness-rtl ran on commits
+  bbba0d2 and a7f9160, before the reset-gate flops, the pmt_coi input registers and the timing fixes of
+  pmt_sb1, pmt_box and pmt_dma. The sensitivity figure rests on the reference model, which is bit-exact to the
+  specification, and the 200-pulse set was not run through the RTL.
+- A transfer between units in the first cycle of a core reset is lost on both sides, and outputs that come
+  straight from flops cleared by reset keep their value in that cycle (Interface Specification, section 2).
 - In top_pulses the record of beam 0 at spectrum 275 (peak 288) gets no trigger message. Under the chain rule
   it is judged on its own and vetoed on its own count, because that case places pulses in all four beams in the
   same cells. The model and the design agree.
@@ -260,7 +291,8 @@ Each line gives the issue and its reason.
 - A queue entry lost in both copies is repaired once the reorder queue has drained past it, not through the
   lost-beam timeout, because a beam that keeps receiving packets never times out. Only its slot is lost. The
   formal proof of buffer ownership assumes no entry lost in both copies; the bound assertions and the Murphi
-  model cover the repair. make model was not run again after the reorder queue moved to register-file macros.
+  model cover the repair. make model found no error at commit a7f9160: the protocol model explored 621,328
+  states (depth bound 12) and the pipeline model 581,621.
 - Formal proofs not written: every spectrum slot leaving pmt_rob exactly once, the ring guards of pmt_mem (a read
   never passes its writer nor falls more than the maximum delay behind it) and one AXI ID per client at the
   pmt_mem level. Their bound SVA checkers run in simulation. A buffer left free being offered within three
@@ -307,4 +339,4 @@ Each line gives the issue and its reason.
   a packet applies from the next packet.
 - slang runs with its default and extra warning groups as errors; -Weverything still reports sign-compare,
   arithmetic-width and unused-variable warnings that are not waived.
-- pmt_mem.sv and pmt_mem_series_writer.sv have 654 lines each, past the 600-line guide.
+- pmt_mem.sv (654 lines) and pmt_mem_series_writer.sv (662 lines) are past the 600-line guide.
