@@ -145,7 +145,7 @@ after this integration.
 | Sensitivity: pulses reaching 90 % of the brute-force S/N | at least 90 % of 200 | 92.5 % (185 of 200) at the full per-beam size on the reference model at its default spacing, hold_limit 2, commit 31eeec2 (the detection arithmetic is unchanged since). 15 misses printed: 12 width-1 or width-2 pulses that lose up to 22 % in the dedispersion tree, 3 whose brute-force S/N is below the candidate threshold | `make sensitivity` |
 | Robustness: extra candidates above 7 sigma, 1 % loss plus bursts up to 64 | at most 2 over 20 seeds | 0 over 20 seeds, untouched beams identical in every field but the coincidence count and the vetoed, triggered and unknown-count flags (reduced size, 40 blocks per seed, records from 5 sigma), at commit a7f9160 | `make robustness` |
 | Robustness seeds 1 and 2 through the RTL | record for record against the model | both matched at the full-load pace: 5 of 5 and 6 of 6 records, 92 and 89 counters equal, at commit a7f9160 | `make robustness-rtl` |
-| Latency of the trigger | within 20 ms | 11.36 ms at the worst position: fill 8.43 ms (simulated input scaled to the full chip's per-beam rate), processing 0.44 ms (simulated at the throughput size and full-load pace), 2.49 ms computed for the beam-blocks of the other 28 beams at the measured stage-2 spacing of 35,498 cycles (cold start) | `make latency` |
+| Latency of the trigger | within 20 ms | 11.36 ms at the worst position at commit cd5333a: fill 8.43 ms (simulated input scaled to the full chip's per-beam rate), processing 0.44 ms (simulated at the throughput size and full-load pace), 2.49 ms computed for the beam-blocks of the other 28 beams at the measured stage-2 spacing of 35,517 cycles (cold start) | `make latency` |
 | Delay tables against the cold-plasma law | (no target) | mean error 0.240 samples, 76.0 % of channels exact, worst 1 sample at full size; 0.272 samples, 72.8 %, worst 2 at the reduced size | `make test-tables_selftest` |
 | Coverage of lines and branches per unit, cover points | 90 % in every unit, every cover point | every unit over 90 %: lines 98.9 % and branches 98.0 % over the design, lowest pmt_dma with 94.5 % of lines and 93.2 % of branches; 127 of 135 cover points hit, the other 8 excluded with their reasons; the two build-option tests are built without coverage (commit c48b906) | `make coverage` |
 | Formal proofs | proved at small sizes | 10 proofs, all unbounded (abc pdr, induction), all passed at commit c48b906: SECDED at 13, 32 and 64 data bits with zero, one and two flipped bits, the FIFO at depths 2 and 3, the round-robin arbiter, pmt_dma's record input never stalled, the outstanding-read limit of a read port (with its burst count stated as the port's own, design review DR-49), reorder buffer ownership, and the asynchronous FIFO with both clocks and both resets free at every step (no entry read that was not written since the last reset of both sides, order kept, nothing read twice) | `make formal` |
@@ -155,7 +155,7 @@ after this integration.
 | Static timing of pmt_top at the reduced size, slow corner, 15 % margin | every path meets 400 MHz | every unit meets inside pmt_top, worst u_csr 537 ps and u_rob 548 ps, 114,727 buffers, at commit 31eeec2 with the synthesis scripts of this repository | `make synth-reduced` |
 | Static timing at full size, slow corner, 15 % margin | every path meets 400 MHz | earlier state: every unit met, worst slack 416 ps (pmt_rob). A later run mapped and buffered the full size (144,604 buffers) but did not complete its timing step, and the merged tree was not synthesized at full size | `make synth-full` |
 | On-chip memory at full size, with check bits | about 75 Mbit (plan) | earlier state: 75.77 Mbit in RAM wrappers (boxcar history 60.82, reorder pool 5.01) | `make synth` |
-| Layout, unit by unit at the reduced size | routed, no DRC, no negative setup or hold slack at WC and BC | pmt_ing: every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC, 18,156 cells, 2,576 um2, 43 % utilization, 4.0 mW, in 65 minutes and 7.7 GB, at commit 66e9894 (its reset handshake changed since and was not laid out again). pmt_dma, at commit 9940a2e: every net routed, 0 router DRC violations, no negative hold slack, but setup misses by 50.8 ps at WC and 26.1 ps at BC on one path, reset to record.ready (design review DR-47); 27,946 cells, 3,903 um2, 42 % utilization, 9.6 mW, in 2.9 hours and 9.4 GB on a loaded machine. Its reset gate and ring-full compare changed since, and it was not laid out again. pmt_box.snr_high went through synthesis and floorplan only (28,068 instances, 3,546 um2 at 40 % utilization). No other unit or partition was laid out | `make pnr` |
+| Layout, unit by unit at the reduced size | routed, no DRC, no negative setup or hold slack at WC and BC | pmt_ing, at commit a7f9160 (its RTL is unchanged since): every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC, 18,038 cells, 2,574 um2, 43 % utilization, 4.0 mW, in 2.4 hours on one core with at most 5.8 GB. pmt_dma, at commit 9940a2e: every net routed, 0 router DRC violations, no negative hold slack, but setup misses by 50.8 ps at WC and 26.1 ps at BC on one path, reset to record.ready (design review DR-47); 27,946 cells, 3,903 um2, 42 % utilization, 9.6 mW, in 2.9 hours and 9.4 GB on a loaded machine. Its reset gate and ring-full compare changed since, and it was not laid out again. pmt_box.snr_high went through synthesis and floorplan only (28,068 instances, 3,546 um2 at 40 % utilization). No other unit or partition was laid out | `make pnr` |
 | Netlist runs of every unit | every control output known after reset from X; one top-level test passes | Reset from X (Icarus, ASAP7 cell models, 512 cycles): every control output known for ten of the eleven units, on the buffered netlists of make synth-unit at commit a7f9160 and, for the eight units whose reset gates changed, again at ffa92ea. The later changes of pmt_sb1, pmt_box, pmt_dma and pmt_coi (the commits of the cells table) were not run from X. pmt_ing fails: s_axis_mac_tready turns X two MAC cycles after reset and stays X (known issue). top_pulses passes against the model with the netlist of pmt_rob (11 of 11 records, 89 counters) and of pmt_nrm (11 of 11 records) in place of its RTL inside pmt_top, at commit 8703874, and earlier with pmt_dma's layout netlist at commit 2e8e203. The other units' netlists were not run in pmt_top (about 40 minutes each), and pmt_top was not run as a whole netlist | `make netlist-reset netlist-test` |
 
 The cells of each unit at the reduced size, after buffering, are listed in the following table (`make
@@ -243,7 +243,7 @@ Each line gives the issue and its reason.
   write bus of pmt_sb1, which passes through its core as wires; the burst, write-data, response, token and
   event handshakes of pmt_mem), so they miss the boundary budget by up to 1,035 and 381 ps until those signals
   are registered. No partition was placed or routed, and a partition's netlist keeps its unit's module name.
-- Only pmt_ing and pmt_dma are laid out. pmt_dma's layout missed setup by 50.8 ps at WC on reset to
+- Only pmt_ing and pmt_dma are laid out, and only pmt_ing on its final RTL. pmt_dma's layout missed setup by 50.8 ps at WC on reset to
   record.ready (design review DR-47). The outputs that reset closed through logic, in pmt_dma and six other
   units, are now closed by a flop of reset, but no unit was laid out again to show it. pmt_rob, pmt_nrm,
   pmt_sb2, pmt_cnd, pmt_coi and pmt_csr are within the budget but were not laid out. Joining the laid-out
@@ -276,8 +276,8 @@ Each line gives the issue and its reason.
   pmt_sb2 (box.ready and fine.ready are decoded from flops). pmt_coi now registers record_in, offers, marks and
   block_done, every field of pmt_box's output port comes from a flop, and bank_busy of the plan and
   delay-table ports is registered in pmt_sb1 and pmt_sb2.
-- make sensitivity and make latency were not completed on the final tree, so their figures are those of the
-  earlier commits named in the table. The full-load run, make robustness and make robustness-rtl ran on commits
+- make sensitivity was not completed on the final tree, so its figure is that of the earlier commit named in
+  the table. The full-load run, make robustness and make robustness-rtl ran on commits
   bbba0d2 and a7f9160, before the reset-gate flops, the pmt_coi input registers and the timing fixes of
   pmt_sb1, pmt_box and pmt_dma. The sensitivity figure rests on the reference model, which is bit-exact to the
   specification, and the 200-pulse set was not run through the RTL.
