@@ -142,7 +142,7 @@ after this integration.
 | Throughput at full load through pmt_top: LPDDR5 model with 200 ns latency and random stalls, random host backpressure, no testbench write into design state | no spectrum dropped, stage 2 under 70 % busy | PASS at commit bbba0d2 (the RTL before the reset-gate flops, which change only the cycles around a core reset): stage 2 busy 64.2 % (817,528 of 1,274,246 cycles of the MEASURE registers), 0 spectra dropped (OVERRUN), 82 of 82 records and 15 of 15 trigger messages matched to the model, 88 counters equal; 1,474,560 MAC beats, 44 minutes of simulation | `make test-top_full_load` |
 | Stage 2 busy at full load, throughput testbench | under 70 % | 66.1 % (token to last fine sample, 4 beam-blocks at the throughput size, warm DRAM start), no spectrum dropped, pool peak 3 of 68, measured on the restructuring branches of pmt_mem, pmt_sb1 and pmt_sb2 (commits 9e70033, efcf49b and 724a1c2) and not again on the merged tree | `make test-perf_throughput` |
 | Stage 1 time per beam-block at the widest band (885-1,500 MHz) | within the block period | 39,499 cycles mean of 52,428.8 (75 %), longest 40,437, no overrun, at commit efcf49b | `make test-perf_throughput` |
-| Sensitivity: pulses reaching 90 % of the brute-force S/N | at least 90 % of 200 | 92.5 % (185 of 200) at the full per-beam size on the reference model at its default spacing, hold_limit 2, commit 31eeec2 (the detection arithmetic is unchanged since). 15 misses printed: 12 width-1 or width-2 pulses that lose up to 22 % in the dedispersion tree, 3 whose brute-force S/N is below the candidate threshold | `make sensitivity` |
+| Sensitivity: pulses reaching 90 % of the brute-force S/N | at least 90 % of 200 | 92.5 % (185 of 200) at the full per-beam size on the reference model at its default spacing, hold_limit 2, commit cd5333a. The 15 that miss are 13 width-1 and 2 width-2 pulses; 12 of them fall below 0.9 from the dedispersion tree alone (median tree loss 8.1 % at width 1) | `make sensitivity` |
 | Robustness: extra candidates above 7 sigma, 1 % loss plus bursts up to 64 | at most 2 over 20 seeds | 0 over 20 seeds, untouched beams identical in every field but the coincidence count and the vetoed, triggered and unknown-count flags (reduced size, 40 blocks per seed, records from 5 sigma), at commit a7f9160 | `make robustness` |
 | Robustness seeds 1 and 2 through the RTL | record for record against the model | both matched at the full-load pace: 5 of 5 and 6 of 6 records, 92 and 89 counters equal, at commit a7f9160 | `make robustness-rtl` |
 | Latency of the trigger | within 20 ms | 11.36 ms at the worst position at commit cd5333a: fill 8.43 ms (simulated input scaled to the full chip's per-beam rate), processing 0.44 ms (simulated at the throughput size and full-load pace), 2.49 ms computed for the beam-blocks of the other 28 beams at the measured stage-2 spacing of 35,517 cycles (cold start) | `make latency` |
@@ -150,7 +150,7 @@ after this integration.
 | Coverage of lines and branches per unit, cover points | 90 % in every unit, every cover point | every unit over 90 %: lines 98.9 % and branches 98.0 % over the design, lowest pmt_dma with 94.5 % of lines and 93.2 % of branches; 127 of 135 cover points hit, the other 8 excluded with their reasons; the two build-option tests are built without coverage (commit c48b906) | `make coverage` |
 | Formal proofs | proved at small sizes | 10 proofs, all unbounded (abc pdr, induction), all passed at commit c48b906: SECDED at 13, 32 and 64 data bits with zero, one and two flipped bits, the FIFO at depths 2 and 3, the round-robin arbiter, pmt_dma's record input never stalled, the outstanding-read limit of a read port (with its burst count stated as the port's own, design review DR-49), reorder buffer ownership, and the asynchronous FIFO with both clocks and both resets free at every step (no entry read that was not written since the last reset of both sides, order kept, nothing read twice) | `make formal` |
 | Mutants (one-line RTL faults, half in control logic) | all killed, at most two waived | 43 rows at commit c48b906: 41 killed, 2 waived with written reasons (M15, M35), none open. M37 to M46 were drawn with the same script on the units restructured since the first draw (seed 37); M44 and M46 survived their first tests and are killed by the new sb2_cache_scrub and sb2_cache_stuck cases. Rows whose lines moved were re-pointed | `make mutants` |
-| CI time (.ci/run) | half an hour on eight cores, within 80 minutes on two | 29.1 minutes on eight cores from a clean clone with an empty HOME: 156 passed, 0 failed, coverage met, 10 proofs passed, 31 mutants killed and 2 waived; 227.9 CPU-minutes, so at least 114 minutes on two cores (computed, not timed). Two cores, measured at commit cdda543 before this integration's ten new tests: 101.4 minutes and 193.6 CPU-minutes (taskset -c 0,1, JOBS=2) | `.ci/run` |
+| CI time (.ci/run) | half an hour on eight cores, within 80 minutes on two | two cores (taskset -c 0,1, JOBS=2, clean clone, empty HOME, commit c48b906): 88.1 minutes, 157 passed, 0 failed, coverage met, 10 proofs passed, 41 mutants killed and 2 waived; about 175 CPU-minutes (builds 48, test runs 71, mutants 31, the rest formal, lint and elab). Five cores on the same commit: 34.4 minutes. Both beside other jobs on the same machine | `.ci/run` |
 | Cells per unit at the reduced size, after buffering | at most 50,000 per unit | 8 of 11 units within, every unit meets its 375 ps of slack. pmt_mem (66,282), pmt_sb1 (80,092) and pmt_box (94,466) stay over after two attempts each; pmt_box is cut into three partitions within the budget, pmt_sb1 and pmt_mem into partitions that fit the cells but not yet the boundary rule (tables below) | `make synth-unit` |
 | Static timing of pmt_top at the reduced size, slow corner, 15 % margin | every path meets 400 MHz | every unit meets inside pmt_top, worst u_csr 537 ps and u_rob 548 ps, 114,727 buffers, at commit 31eeec2 with the synthesis scripts of this repository | `make synth-reduced` |
 | Static timing at full size, slow corner, 15 % margin | every path meets 400 MHz | earlier state: every unit met, worst slack 416 ps (pmt_rob). A later run mapped and buffered the full size (144,604 buffers) but did not complete its timing step, and the merged tree was not synthesized at full size | `make synth-full` |
@@ -224,11 +224,11 @@ core reset inside a MAC reset.
 
 Each line gives the issue and its reason.
 
-- CI takes longer than 80 minutes on two cores: 101.4 minutes measured before this integration's ten new
-  tests, and at least 114 minutes computed for the final tree from its 227.9 CPU-minutes on eight cores, close
-  to the two-hour limit of a CI run. pmt_top's three builds and 61 top-level runs take about 92 CPU-minutes of it and
-  run instrumented once, as the coverage target requires. Unit testbenches now compile at -O0 and mutants
-  build without coverage, which did not offset the new tests.
+- CI takes 88.1 minutes on two cores, past the 80 aimed at (101.4 minutes measured earlier, before ten more
+  tests). Most top-level cases now run the MAC clock on the core clock's edges, every testbench compiles with
+  the precompiled header and mutants build at -O0, but ten mutant rows and one test were added. pmt_top's
+  builds and 61 instrumented top-level runs take about 80 of the 175 CPU-minutes, and a profile of one run
+  puts 88 % of its CPU in the design's own generated code, so the testbench offers little more to cut.
 - pmt_mem (66,282 cells), pmt_sb1 (80,092) and pmt_box (94,466) are over the 50,000-cell budget of one layout
   run after two attempts each. In pmt_mem the series writer (17,300), the input writer (9,900) and the token
   queues (8,400) remain in cells, and the tracking and token queues stay in flops on purpose, because a
@@ -276,8 +276,7 @@ Each line gives the issue and its reason.
   pmt_sb2 (box.ready and fine.ready are decoded from flops). pmt_coi now registers record_in, offers, marks and
   block_done, every field of pmt_box's output port comes from a flop, and bank_busy of the plan and
   delay-table ports is registered in pmt_sb1 and pmt_sb2.
-- make sensitivity was not completed on the final tree, so its figure is that of the earlier commit named in
-  the table. The full-load run, make robustness and make robustness-rtl ran on commits
+- The full-load run, make robustness and make robustness-rtl ran on commits
   bbba0d2 and a7f9160, before the reset-gate flops, the pmt_coi input registers and the timing fixes of
   pmt_sb1, pmt_box and pmt_dma. The sensitivity figure rests on the reference model, which is bit-exact to the
   specification, and the 200-pulse set was not run through the RTL.
