@@ -227,7 +227,7 @@ Each line gives the issue and its reason.
 - CI takes 88.1 minutes on two cores, past the 80 aimed at (101.4 minutes measured earlier, before ten more
   tests). Most top-level cases now run the MAC clock on the core clock's edges, every testbench compiles with
   the precompiled header and mutants build at -O0, but ten mutant rows and one test were added. pmt_top's
-  builds and 61 instrumented top-level runs take about 80 of the 175 CPU-minutes, and a profile of one run
+  builds and 61 instrumented top-level runs take about 83 of the 175 CPU-minutes, and a profile of one run
   puts 88 % of its CPU in the design's own generated code, so the testbench offers little more to cut.
 - pmt_mem (66,282 cells), pmt_sb1 (80,092) and pmt_box (94,466) are over the 50,000-cell budget of one layout
   run after two attempts each. In pmt_mem the series writer (17,300), the input writer (9,900) and the token
