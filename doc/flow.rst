@@ -78,6 +78,11 @@ models are in rtl/common/macros. A smaller 1R1W wrapper is tiled onto fakeregfil
 instance sets MACRO_MIN_BITS below its size, and synthesis then leaves it as a black box too. Setup and
 hold are checked at the WC and BC corners.
 
+The wrappers rely on a macro keeping its read data while its read enable is low, as the models in
+rtl/common/macros do. The platform's own Verilog models of fakeram7 and fakeregfile drive the output
+unknown when not read, so the memories that replace the platform macros on a chip must hold their read
+data until the next read.
+
 A unit passes when every net is routed, the router reports no DRC violation, and neither corner has negative
 setup or hold slack. syn/pnr_check.sh prints, for each unit, the cells, area, utilization, power, DRC count
 and the setup and hold WNS and TNS of each corner, and fails on a missing figure or a failed rule.

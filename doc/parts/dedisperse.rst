@@ -446,20 +446,20 @@ cleared         out        the RAM sweep after reset has finished
 The counters of both units are listed below. Counters marked per beam count
 for the beam of the token concerned, and the others count on beam 0.
 
-==  ==========================  ===================================================  ========
-Id  Name                        pmt_sb1 / pmt_sb2 counts                             Per beam
-==  ==========================  ===================================================  ========
-0   BLOCKS                      beam-blocks completed                                yes
-1   INVALID_UNITS               invalid tiles / invalid trial groups                 yes
-2   OVERRUNS                    overruns (pmt_sb1) / unused (pmt_sb2)                yes
-3   TABLE_REJECTS               rejected table writes                                no
-4   LOAD_ERRORS                 failed seals                                         no
-5   ECC_CORRECTED               cycles with a single-bit correction                  no
-6   ECC_UNCORRECTABLE           cycles with a double-bit detection                   no
-7   NO_TABLE                    beam-blocks processed without a valid table          yes
-8   INVALID_READS               read responses with rsp_invalid                      yes
-9   TABLE_REPAIRS               reads and scrub steps that repaired a table word     no
-==  ==========================  ===================================================  ========
+==  ==========================  =========================================================  ========
+Id  Name                        pmt_sb1 / pmt_sb2 counts                                   Per beam
+==  ==========================  =========================================================  ========
+0   BLOCKS                      beam-blocks completed                                      yes
+1   INVALID_UNITS               invalid tiles / invalid trial groups                       yes
+2   OVERRUNS                    overruns (pmt_sb1) / unused (pmt_sb2)                      yes
+3   TABLE_REJECTS               rejected table writes                                      no
+4   LOAD_ERRORS                 failed seals, and words or seals written outside a load    no
+5   ECC_CORRECTED               cycles with a single-bit correction                        no
+6   ECC_UNCORRECTABLE           cycles with a double-bit detection                         no
+7   NO_TABLE                    beam-blocks processed without a valid table                yes
+8   INVALID_READS               response beats with rsp_invalid                            yes
+9   TABLE_REPAIRS               reads and scrub steps that repaired a table word           no
+==  ==========================  =========================================================  ========
 
 The log codes of both units are listed below. The info field is 32 bits.
 

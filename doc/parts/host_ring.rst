@@ -139,12 +139,12 @@ each other before the entry is queued).
 The log codes are given below. Log entries wait in a queue of four, and an entry that finds the queue
 full is not logged, although its event is still counted.
 
-==== ================== ======================================================================
-Code Name               Info word
-==== ================== ======================================================================
-0x01 WRITE_ERROR        bits 31:30 ``bresp``, bits 29:0 ring index of the record
-0x02 COUNT_LOST         counter id of the lost increment
-==== ================== ======================================================================
+==== ================== ============ ======================================================================
+Code Name               Beam         Info word
+==== ================== ============ ======================================================================
+0x01 WRITE_ERROR        the record's bits 31:30 ``bresp``, bits 29:0 ring index of the record
+0x02 COUNT_LOST         0            counter id of the lost increment
+==== ================== ============ ======================================================================
 
 6. Ports
 --------

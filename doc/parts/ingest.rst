@@ -15,7 +15,8 @@ available, because the core clock (400 MHz) is faster than the MAC clock
 Every frame ends in exactly one outcome: it is accepted, or it is dropped
 for the first reason of section 4 that applies, or it is truncated. Each
 outcome increments one counter. Drops and faults are also written to the error
-log.
+log. The one exception is a frame that a reset removes from the FIFO before any
+of its words has reached the parser (section 7).
 
 The admission decision is made when the header is complete (frame word 7), so
 pmt_rob learns beam, channel block and sequence before the first payload word.
@@ -215,7 +216,8 @@ TREADY is low in every cycle of mac_reset. It is low from the fifth mac_clk
 cycle of a core reset at the latest, because the core reset crosses a
 synchronizer (make test-ing_frames checks it). Beats accepted before then are
 lost with the FIFO contents, and the frame they belong to is counted as
-truncated.
+truncated. A frame of which no word has reached the parser when a reset empties
+the FIFO is lost without a count.
 
 Counting the first cycle after the last reset of either domain has ended as
 cycle 1, TREADY is high again no later than mac_clk cycle 14, which is also no

@@ -8,7 +8,9 @@ error placed in one word of one beam has a known effect.
 
 Every RAM sits behind a wrapper (pmt_ram_1r1w with one read and one write
 port, pmt_ram_sp with one port). Read data appears in the cycle after the read
-and holds until the next read. A read of the word being written in the same
+and holds until the next read, which stage 2 relies on while pmt_box stalls it.
+A macro that holds an array must therefore keep its output while its read
+enable is low (Synthesis and Layout Flow, section 3). A read of the word being written in the same
 cycle returns the old word. An array over 4,096 bits is tiled onto the
 platform macros in the layout, and so is a smaller 1R1W array whose instance
 sets MACRO_MIN_BITS below its size. The queue wrapper and the queue and queue

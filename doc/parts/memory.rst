@@ -54,7 +54,8 @@ fatal_error         out        high from a fatal timeout (section 7.3) until res
 The AXI signals are the m_axi_dram_* ports of pmt_top with the same names and
 widths. Every burst is INCR (burst 1) of 32-byte beats (size 5) with full write
 strobes. A write address is presented at the earliest in the cycle after the
-last W beat of the burst before it, together with its own first W beat. bready
+last W beat of the burst before it. Its first W beat comes in the same cycle or
+later. bready
 and rready are high outside reset except for short waits, while a read beat
 waits for its client to reach it in request order (section 5.5) or an internal
 event queue is full.
@@ -394,7 +395,9 @@ the ID times out. TIMEOUT_ID0 to TIMEOUT_ID3 is counted and logged. Then:
   answered invalid in request order, including the rest of a burst cut midway,
   and counted as read errors. Failed writes mark their slots bad and are counted
   as write errors, and their blocks still become readable.
-* the ID is quarantined. Nothing new is issued on it. Read requests keep being
+* the ID is quarantined. Nothing new is issued on it. A request granted in the
+  cycle in which the timeout is reached is still presented in the next cycle.
+  It is not one of the failed bursts and completes as usual. Read requests keep being
   accepted and classified while the client's queue has room, and substituted
   answers still flow in order behind the failed bursts. A writer holds its next
   burst (spectrum.ready, or series_write.ready for a first beat, stays low).
@@ -410,10 +413,18 @@ the ID times out. TIMEOUT_ID0 to TIMEOUT_ID3 is counted and logged. Then:
 If the timer of a quarantined ID reaches response_timeout again, the second
 timeout is fatal: FATAL is counted and logged (TIMEOUT is not counted again),
 and fatal_error is set and stays set until reset. pmt_mem then issues no new AXI
-request on any ID and answers every request without DRAM. Reads not answered
-yet become invalid and are counted as read errors. Spectra and series writes
+request on any ID and answers every request without DRAM. A request granted in
+the cycle of the fatal timeout is still presented, and it is answered and
+counted like every other request of the fatal state. Reads not answered yet
+become invalid and are counted as read errors. A request classified for DRAM is
+answered invalid and counts and logs as a read error with response code 0. The
+other classes of section 6.3 are answered as there. Spectra and series writes
 are accepted and dropped, their slots are marked bad and each burst is counted
-as a write error. Quarantine no longer holds any client, and tokens keep
+as a write error. Every write burst still waiting for its B response fails. Its
+slot is marked bad, and it counts and logs as a write error. B responses that
+arrive later are dropped. Late responses of a quarantined ID are still counted
+in, and the last one logs RECOVERED, although nothing is issued again until
+reset. Quarantine no longer holds any client, and tokens keep
 flowing. An address already presented stays valid until it is accepted, and a
 burst whose W beats had begun is completed first. If the subordinate never
 takes the rest of that burst, its writer stays stalled, because AXI gives no

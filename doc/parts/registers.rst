@@ -34,8 +34,8 @@ value. For write-1-to-clear, write-only and command bits, a lane with a zero str
 all zeros. A write into a table window needs all four strobes, otherwise it is rejected. Reads of
 write-only registers return 0.
 
-While the core reset is asserted, ``awready``, ``wready`` and ``arready`` are low and ``bvalid`` and
-``rvalid`` are low. Reset ends any access in progress without a response. An access presented in
+While the core reset is asserted, ``awready``, ``wready`` and ``arready`` are low in every cycle of
+reset, and ``bvalid`` and ``rvalid`` are low from its second cycle. Reset ends any access in progress without a response. An access presented in
 the first cycle after reset is accepted normally.
 
 2. Register map
@@ -43,7 +43,8 @@ the first cycle after reset is accepted normally.
 
 Every register of the block is listed below. Access types: RO read only, RW read-write, W1C write 1
 to clear, WO write only, WC any write clears, WO/RO a command register whose reads show state. Reset values marked "size" depend on the build size
-and are given in section 2.1.
+and are given in section 2.1. A register whose content gives no bit range (SCRUB_INTERVAL,
+RING_ENTRIES, OUT_DECIDE_DEADLINE, RING_COALESCE_CYCLES) holds 32 bits. Bits outside the fields listed read 0 and ignore writes.
 
 ====== ========================== ====== ============ ==================================================
 Offset Name                       Access Reset        Content
@@ -60,7 +61,7 @@ Offset Name                       Access Reset        Content
 0x002C IRQ_FORCE                  WO     --           a 1 sets the IRQ_STATUS bit
 0x0030 COMMIT_CONTROL             WO/RO  0x00000000   commit command and state (table 2.4)
 0x0034 COMMIT_BLOCK               RW     0x00000000   bits 26:0: block number at which a commit applies
-0x0040 MEASURE_CONTROL            RW     0x00000001   bit 0 RUN, bit 1 CLEAR (WO)
+0x0040 MEASURE_CONTROL            RW     0x00000001   bit 0 RUN, bit 1 CLEAR (WO, reads 0)
 0x0044 MEASURE_CYCLES             RO     0x00000000   core cycles counted while RUN is 1
 0x0048 MEASURE_BUSY               RO     0x00000000   of those, cycles in which stage 2 was busy
 0x0080 NET_MAC_LOW                RW     0x00000000   station MAC bits 31:0

@@ -261,7 +261,7 @@ rises.
 -----------------------
 
 A live beam with no accepted packet for beam_timeout core cycles is lost.
-The timeout is checked for one beam per cycle in turn, so the declaration
+Beams are timed only after the first resynchronization. The timeout is checked for one beam per cycle in turn, so the declaration
 comes up to NUM_BEAMS cycles after the limit. It is counted (BEAM_LOST) and
 logged. A lost beam keeps leaving flagged slots at the pace of the time base
 through the rule of section 7.1.
