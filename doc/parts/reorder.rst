@@ -103,9 +103,9 @@ resync_beams   4      quorum Q; 0 counts as 1, values above NUM_BEAMS count as N
 =============  =====  ===================================================================
 
 The quorum is 2 by default at the reduced size. max_jump must cover the
-longest loss burst to be bridged without a new epoch (64 spectra). It is
-compared with q - T at the header lookup, so a new value applies from the
-next packet's lookup on.
+longest loss burst to be bridged without a new epoch (64 spectra). max_jump
+and resync_beams are read at the header lookup (sections 5 and 9), so a new
+value applies from the next packet on.
 
 4. Packet interface
 -------------------
@@ -126,14 +126,26 @@ nothing but the ABORTED counter.
 
 Before the first resynchronization (section 9) there is no time base, and
 every packet is an outside packet. Afterwards the time base T is the newest
-sequence reached by at least Q beams. Each beam b keeps reach(b), the newest
-sequence of a good packet of b that was not an outside packet. When a good
-packet of sequence q on beam b is not outside, reach(b) becomes q if q is
-after it, and then T becomes q if q is after T and at least Q beams (b
-included) have a reach at or after q. T therefore moves only to the sequence
-of an arriving packet, so a beam that jumps over the others is counted once
-the Q-th beam's next packet arrives. The step is at most max_jump, because a
-larger one is an outside packet.
+sequence reached by at least Qe beams, the quorum in force:
+
+    Qe = max(1, min(Q, L))
+
+L is the number of beams whose beam_lost bit (section 8) is clear. Q and L
+are taken in the cycle of the header lookup of each packet, so a loss
+declared during a packet counts from the next packet on.
+
+Each beam b keeps reach(b), the newest sequence of a good packet of b that
+was not an outside packet. When a good packet of sequence q on beam b is not
+outside, reach(b) becomes q if q is after it, and then T becomes q if q is
+after T and at least Qe beams (b included) have a reach at or after q. T
+therefore moves only to the sequence of an arriving packet, so a beam that
+jumps over the others is counted once the Qe-th beam's next packet arrives.
+The step is at most max_jump, because a larger one is an outside packet.
+
+Beams that send nothing therefore hold the time base only until they are
+declared lost, and a single live beam then moves it alone. While at least Q
+beams are live, Qe equals Q, and a beam that jumps ahead moves T only
+together with Q - 1 other beams.
 
 A beam whose head has been pushed by the time base has reach raised to
 head - 1, so that a silent beam's reach never ages past half the sequence
@@ -149,10 +161,10 @@ pmt_coi does not wait for a beam while its bit is set.
 
 T, the beam counts and the newest consistent outside sequence are computed
 during the payload of the packet. Every beam is compared with the packet at
-the header lookup, and a tree with one level per clock cycle sums and selects
-over the beams in log2(NUM_BEAMS) further cycles. A good packet has
-PACKET_WORDS payload words, so the results are ready well before its ``done``.
-The bound checker asserts this.
+the header lookup, a tree with one level per clock cycle sums and selects
+over the beams in log2(NUM_BEAMS) further cycles, and one more cycle compares
+the counts with Qe. A good packet has PACKET_WORDS payload words, so the
+results are ready well before its ``done``. The bound checker asserts this.
 
 6. Packet cases
 ---------------
@@ -274,7 +286,8 @@ flagged slots, and becomes live when its head passes R.
 
 beam_lost(b) is set in the cycle after the declaration and stays set while
 the beam is lost or rejoining. It falls in the cycle after the beam is live
-again.
+again. While it is set, the beam does not count in the quorum in force
+(section 5).
 
 The first packet of a lost beam that reaches case 4 of section 6 starts the
 rejoin. R is the first block boundary (sequence with the five low bits zero)
@@ -289,8 +302,8 @@ not affected.
 A good packet of sequence q is outside when there is no time base or when
 q - T is beyond max_jump in either direction. Its beam records q as its
 outside sequence. The beams whose outside record lies within max_jump of q
-(b included) are consistent with it. When at least Q beams are consistent
-and no beam is still finishing an earlier epoch, the stream is
+(b included) are consistent with it. When at least Qe beams (section 5) are
+consistent and no beam is still finishing an earlier epoch, the stream is
 resynchronized at N, the first block boundary at or after the newest
 consistent outside sequence. The outside packet itself is dropped.
 
@@ -303,6 +316,11 @@ base and ends no epoch. A beam that stays silent after a resynchronization is
 declared lost by its timeout, so one dead beam never prevents it. The event
 is counted (STREAM_RESYNC, on the beam of the packet that completed the
 quorum) and logged with N.
+
+Because every lost state is cleared, L is NUM_BEAMS again after a
+resynchronization. When fewer than Q beams send, T therefore stays at N - 1
+until the timeout declares the silent beams lost again, and packets more than
+ROB_WINDOW after T are dropped as AHEAD until then.
 
 10. Buffer pool
 ---------------
@@ -549,7 +567,8 @@ first cycle after reset is handled normally.
 Two Murphi models are run by ``make model`` with rumur.
 
 The protocol model (pmt_rob_protocol.m) has three beams, a window of two
-slots, blocks of two spectra, max_jump of 3, quorum 2, a sequence modulus of
+slots, blocks of two spectra, max_jump of 3, quorum 2 in the form of
+section 5, a sequence modulus of
 16 and a pool of two buffers. Packets are committed in one step. It checks
 exactly-once order per beam with epoch starts, buffer ownership and data
 (the consumer checks that a buffer holds the slot it is sent for), and that a
@@ -625,26 +644,28 @@ specification. The scenarios are listed in the next table. Each runs at the
 reduced size, and those marked T also at the throughput size, which has four
 channel blocks per spectrum.
 
-=========  ===================================================================================
-Scenario   Content
-=========  ===================================================================================
-basic      sync, swaps inside the window, duplicates (T)
-dr1        one lost packet of spectrum 100, then spectra 116 and 132 intact, slow consumer (T)
-burst      bursts of 17, 64 and 65 spectra on one beam and on every beam, across a block boundary (T)
-silent     a beam silent past its timeout, lost, rejoining at a block boundary
-jump       every beam jumps by 90 (slide) and by 500 (resynchronization)
-wrap       sequence wrap inside a 30-spectrum burst and a 70-spectrum jump
-overrun    pool exhausted by a stalled consumer, overruns, recovery (T)
-hijack     one beam 64 ahead of the others (review case 1)
-outage     outage with a dead beam, then a restart at sequence 0 (review case 2)
-model      M1 and M3, and a slide past slots that still hold buffers (T)
-commit     bank switch at a block with a new epoch, one commit_passed pulse
-reset      reset in the middle of a packet, a packet in the first cycle after it
-ecc        double-bit errors in five queue entries in turn and in the queue copy alone, then a
-           pool exhausted by a stalled consumer
-ecc_both   double-bit errors in both copies of a queue entry, then its beam silent
-log_stall  the outage scenario with the log port stalled until its end
-=========  ===================================================================================
+=============  ===================================================================================
+Scenario       Content
+=============  ===================================================================================
+basic          sync, swaps inside the window, duplicates (T)
+dr1            one lost packet of spectrum 100, then spectra 116 and 132 intact, slow consumer (T)
+burst          bursts of 17, 64 and 65 spectra on one beam and on every beam, across a block boundary (T)
+silent         a beam silent past its timeout, lost, rejoining at a block boundary
+jump           every beam jumps by 90 (slide) and by 500 (resynchronization)
+wrap           sequence wrap inside a 30-spectrum burst and a 70-spectrum jump
+overrun        pool exhausted by a stalled consumer, overruns, recovery (T)
+hijack         one beam 64 ahead of the others (review case 1)
+outage         outage with a dead beam, then a restart at sequence 0 (review case 2)
+model          M1 and M3, and a slide past slots that still hold buffers (T)
+commit         bank switch at a block with a new epoch, one commit_passed pulse
+reset          reset in the middle of a packet, a packet in the first cycle after it
+ecc            double-bit errors in five queue entries in turn and in the queue copy alone, then a
+               pool exhausted by a stalled consumer
+ecc_both       double-bit errors in both copies of a queue entry, then its beam silent
+log_stall      the outage scenario with the log port stalled until its end
+quorum         quorum 2, 3 and 4 with all but quorum - 1 beams silent past a timeout of 3,000 cycles,
+               then a jump of the live beams to a new epoch and a rejoin of the silent beams
+=============  ===================================================================================
 
 The ecc scenario flips two bits of a queue RAM word while the consumer is
 stalled, by hierarchical writes into the RAM wrappers. It checks that the
@@ -667,4 +688,5 @@ handshake, the packet order from pmt_ing, that the data queue is never pushed
 while full, that the log FIFO refuses only FREE_ERROR and BEAM_LOST events,
 and buffer ownership: a buffer is taken only while free, every release clears
 a set held bit, and every held buffer is in exactly one of the places of
-section 10.1.
+section 10.1. It also asserts that T moves exactly when the quorum in force
+has reached the packet.

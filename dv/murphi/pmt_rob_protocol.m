@@ -222,6 +222,24 @@ begin
   return false;
 end;
 
+-- Quorum in force: the quorum limited to the beams that are not lost, and at least one
+function quorum_in_force() : int_t;
+var live : int_t;
+begin
+  live := 0;
+  for c : beam_t do
+    if beams[c].mode = LIVE then
+      live := live + 1;
+    end;
+  end;
+  if live = 0 then
+    return 1;
+  elsif live < QUORUM then
+    return live;
+  end;
+  return QUORUM;
+end;
+
 procedure record_outside(b : beam_t; q : seq_t);
 var consistent : 0..NUM_BEAMS; newest : int_t; offset : int_t;
 begin
@@ -240,7 +258,7 @@ begin
       end;
     end;
   end;
-  if consistent >= QUORUM & !jump_in_progress() then
+  if consistent >= quorum_in_force() & !jump_in_progress() then
     resync(block_ceiling(wrap(q + newest)));
   end;
 end;
@@ -249,8 +267,9 @@ end;
 -- Packet classification, in order of precedence
 -- -----------------------------------------------------------------------------
 procedure accept_packet(b : beam_t; q : seq_t);
-var d : int_t; count : 0..NUM_BEAMS; slot : slot_t; found : boolean;
+var d : int_t; count : 0..NUM_BEAMS; slot : slot_t; found : boolean; in_force : int_t;
 begin
+  in_force := quorum_in_force();
   if !synced then
     record_outside(b, q);
     return;
@@ -272,7 +291,7 @@ begin
         count := count + 1;
       end;
     end;
-    if count >= QUORUM then
+    if count >= in_force then
       time_base := q;
       for c : beam_t do
         beams[c].outside_valid := false;

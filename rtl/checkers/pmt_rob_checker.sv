@@ -26,6 +26,15 @@ module pmt_rob_checker
     input logic                           place_now,
     input logic                           base_settled,
     input logic                           good_packet,
+    input logic                           lookup,
+    input beam_t                          packet_beam,
+    input seq_t                           packet_seq,
+    input seq_t                           reach                [NUM_BEAMS],
+    input logic        [   NUM_BEAMS-1:0] beam_lost,
+    input logic        [             3:0] resync_beams,
+    input logic                           is_outside,
+    input logic                           base_ahead,
+    input logic                           advance,
     input logic                           queue_valid,
     input logic                           tag_valid,
     input logic                           tag_head_error,
@@ -187,5 +196,33 @@ module pmt_rob_checker
   // ---------------------------------------------------------------------------
   quorum_settled_before_decision :
   assert property (@(posedge clk) disable iff (reset) finish && good_packet |-> base_settled);
+
+  // Reaching beams and the quorum in force, both as at the header lookup
+  int reaching;
+  int in_force;
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      reaching <= 0;
+      in_force <= 1;
+    end else if (lookup) begin
+      int hits;
+      int live;
+      int configured;
+      hits = 0;
+      for (int b = 0; b < NUM_BEAMS; b++) begin
+        hits += int'(beam_t'(b) == packet_beam || signed'(reach[b] - packet_seq) >= 0);
+      end
+      live = $countones(~beam_lost);
+      configured = (resync_beams == 4'd0) ? 1
+          : (int'(resync_beams) > NUM_BEAMS) ? NUM_BEAMS : int'(resync_beams);
+      reaching <= hits;
+      in_force <= (live >= configured) ? configured : (live == 0) ? 1 : live;
+    end
+  end
+
+  time_base_steps_by_quorum_in_force :
+  assert property (@(posedge clk) disable iff (reset)
+      finish && good_packet && !is_outside && base_ahead |-> advance == (reaching >= in_force));
 
 endmodule

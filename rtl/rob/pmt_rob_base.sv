@@ -20,6 +20,7 @@ module pmt_rob_base
     input  logic                  good_packet,
     // Window
     input  seq_t                  head            [NUM_BEAMS],
+    input  logic  [NUM_BEAMS-1:0] beam_lost,
     input  logic                  walk_busy,
     input  logic                  emit_jumping,
     // Time base
@@ -37,7 +38,7 @@ module pmt_rob_base
   localparam int LEVELS = (NUM_BEAMS > 1) ? $clog2(NUM_BEAMS) : 1;
   localparam int LEAVES = 1 << LEVELS;
   localparam int OFFSET_W = 16;
-  localparam int SETTLE_W = $clog2(LEVELS + 2);
+  localparam int SETTLE_W = $clog2(LEVELS + 3);
 
   // ---------------------------------------------------------------------------
   // State
@@ -57,12 +58,14 @@ module pmt_rob_base
   // ---------------------------------------------------------------------------
   // Per-beam comparisons at the header lookup
   // ---------------------------------------------------------------------------
-  logic        [NUM_BEAMS-1:0] reach_hit;
-  logic        [NUM_BEAMS-1:0] consistent;
-  logic        [ OFFSET_W-1:0] ahead_offset    [NUM_BEAMS];
-  logic signed [    SEQ_W-1:0] base_distance;
-  logic signed [    SEQ_W-1:0] lookup_distance;
-  logic                        jump_exceeded;
+  logic        [  NUM_BEAMS-1:0] reach_hit;
+  logic        [  NUM_BEAMS-1:0] consistent;
+  logic        [  NUM_BEAMS-1:0] beam_live;
+  logic        [NUM_COUNT_W-1:0] configured;
+  logic        [   OFFSET_W-1:0] ahead_offset    [NUM_BEAMS];
+  logic signed [      SEQ_W-1:0] base_distance;
+  logic signed [      SEQ_W-1:0] lookup_distance;
+  logic                          jump_exceeded;
 
   // The jump limit is compared at the lookup, with the distance, to keep the
   // configuration register out of the end-of-frame decision
@@ -72,12 +75,16 @@ module pmt_rob_base
     if (reset) begin
       reach_hit     <= '0;
       consistent    <= '0;
+      beam_live     <= '0;
+      configured    <= '0;
       base_distance <= '0;
       jump_exceeded <= 1'b0;
       for (int c = 0; c < NUM_BEAMS; c++) begin
         ahead_offset[c] <= '0;
       end
     end else if (lookup) begin
+      beam_live     <= ~beam_lost;
+      configured    <= quorum;
       base_distance <= lookup_distance;
       jump_exceeded <= lookup_distance > max_jump || lookup_distance < -max_jump;
       for (int c = 0; c < NUM_BEAMS; c++) begin
@@ -101,6 +108,7 @@ module pmt_rob_base
   typedef struct packed {
     logic [NUM_COUNT_W-1:0] hits;
     logic [NUM_COUNT_W-1:0] agreeing;
+    logic [NUM_COUNT_W-1:0] live;
     logic [OFFSET_W-1:0]    newest;
   } node_t;
 
@@ -115,6 +123,7 @@ module pmt_rob_base
           if (i < NUM_BEAMS) begin
             node[i].hits     = NUM_COUNT_W'(reach_hit[i]);
             node[i].agreeing = NUM_COUNT_W'(consistent[i]);
+            node[i].live     = NUM_COUNT_W'(beam_live[i]);
             node[i].newest   = ahead_offset[i];
           end
         end
@@ -133,6 +142,7 @@ module pmt_rob_base
             right = g_level[level-1].node[2*i+1];
             node[i].hits     <= left.hits + right.hits;
             node[i].agreeing <= left.agreeing + right.agreeing;
+            node[i].live     <= left.live + right.live;
             node[i].newest   <= (left.newest > right.newest) ? left.newest : right.newest;
           end
         end
@@ -146,11 +156,37 @@ module pmt_rob_base
   assign total   = g_level[LEVELS].node[0];
   assign settled = settle == '0;
 
+  // ---------------------------------------------------------------------------
+  // Quorum in force
+  // ---------------------------------------------------------------------------
+  // The quorum is limited to the beams that are not lost, so that beams that
+  // send nothing cannot hold the time base
+  logic [NUM_COUNT_W-1:0] in_force;
+  logic                   quorum_reached;
+  logic                   quorum_agreed;
+
+  always_comb begin
+    in_force = (total.live < configured) ? total.live : configured;
+    if (in_force == '0) begin
+      in_force = NUM_COUNT_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      quorum_reached <= 1'b0;
+      quorum_agreed  <= 1'b0;
+    end else begin
+      quorum_reached <= total.hits >= in_force;
+      quorum_agreed  <= total.agreeing >= in_force;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (reset) begin
       settle <= '0;
     end else if (lookup) begin
-      settle <= SETTLE_W'(LEVELS + 1);
+      settle <= SETTLE_W'(LEVELS + 2);
     end else if (settle != '0) begin
       settle <= settle - 1'b1;
     end
@@ -162,8 +198,8 @@ module pmt_rob_base
   logic go_resync;
 
   assign is_outside = !synced || jump_exceeded;
-  assign advance = !is_outside && base_distance > 0 && total.hits >= quorum;
-  assign go_resync = is_outside && total.agreeing >= quorum && !emit_jumping && !walk_busy;
+  assign advance = !is_outside && base_distance > 0 && quorum_reached;
+  assign go_resync = is_outside && quorum_agreed && !emit_jumping && !walk_busy;
   assign resync_fire = finish && good_packet && go_resync;
   assign resync_target = block_ceiling(packet_seq + seq_t'(total.newest));
 

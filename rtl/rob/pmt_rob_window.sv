@@ -149,6 +149,7 @@ module pmt_rob_window
       .finish          (finish),
       .good_packet     (good_packet),
       .head            (head),
+      .beam_lost       (beam_lost),
       .walk_busy       (walk_busy),
       .emit_jumping    (emit_jumping),
       .synced          (synced),

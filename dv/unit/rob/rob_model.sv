@@ -55,6 +55,7 @@ package rob_model_pkg;
     // Time base
     bit                               synced;
     seq_t                             time_base;
+    int                               in_force;
 
     // Beams
     seq_t                             head               [   NUM_BEAMS];
@@ -85,6 +86,7 @@ package rob_model_pkg;
       this.max_jump      = max_jump;
       this.timeout       = timeout;
       this.quorum        = (quorum == 0) ? 1 : (quorum > NUM_BEAMS) ? NUM_BEAMS : quorum;
+      in_force           = this.quorum;
       synced             = 0;
       time_base          = 0;
       released_held      = 0;
@@ -153,8 +155,18 @@ package rob_model_pkg;
       end
     endfunction
 
+    // Quorum in force, from the beams that are live at the header lookup
+    function void sample_quorum(longint now);
+      int live = 0;
+      check_timeouts(now);
+      for (int c = 0; c < NUM_BEAMS; c++) if (mode[c] == LIVE) live++;
+      in_force = (live < quorum) ? live : quorum;
+      if (in_force == 0) in_force = 1;
+    endfunction
+
     // Header lookup: a buffer is taken when the slot has none and one is not held
-    function void header(int b, int block, seq_t q);
+    function void header(int b, int block, seq_t q, longint now);
+      sample_quorum(now);
       header_buffer = 0;
       if (synced && sdiff(q, head[b]) < 0) return;
       if (slots[b].exists(q) && slots[b][q] != 0) return;
@@ -216,7 +228,7 @@ package rob_model_pkg;
           end
         end
         counts[OUTSIDE][b]++;
-        if (agreeing >= quorum) begin
+        if (agreeing >= in_force) begin
           counts[STREAM_RESYNC][b]++;
           resync(block_ceiling(q + newest));
           for (int c = 0; c < NUM_BEAMS; c++) last_accept[c] = now;
@@ -229,7 +241,7 @@ package rob_model_pkg;
       if (d > 0) begin
         int hits = 0;
         for (int c = 0; c < NUM_BEAMS; c++) if (sdiff(reach[c], q) >= 0) hits++;
-        if (hits >= quorum) begin
+        if (hits >= in_force) begin
           time_base = q;
           for (int c = 0; c < NUM_BEAMS; c++) outside_valid[c] = 0;
         end

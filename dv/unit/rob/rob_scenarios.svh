@@ -208,6 +208,61 @@ task automatic scenario_reset(seq_t first);
   stream(first + 1001, 30);
 endtask
 
+// Reset with new settings, then the pool clear
+task automatic restart(int quorum, int timeout);
+  reset = 1;
+  repeat (3) @(negedge clk);
+  cfg.resync_beams = 4'(quorum);
+  cfg.beam_timeout = 32'(timeout);
+  model = new(cfg.max_jump, cfg.beam_timeout, cfg.resync_beams);
+  reading.delete();
+  pending_reads.delete();
+  foreach (actual_counts[i, j]) actual_counts[i][j] = 0;
+  tokens_seen = 0;
+  data_tokens = 0;
+  reset = 0;
+  idle(POOL_BUFFERS * WORDS + 16);
+endtask
+
+// The model declares a loss a few cycles after the design does, so no header
+// lookup is sent while a live beam is that close to its timeout
+function automatic bit timeout_near();
+  for (int b = 0; b < NUM_BEAMS; b++) begin
+    longint silence;
+    silence = cycle + 2 - model.last_accept[b];
+    if (model.synced && model.mode[b] == LIVE && silence >= longint'(cfg.beam_timeout) - 2
+        && silence <= longint'(cfg.beam_timeout) + 4 * NUM_BEAMS)
+      return 1;
+  end
+  return 0;
+endfunction
+
+// Beams 0 to live - 1 send spectra first to first + spectra - 1, one packet
+// about every 150 cycles
+task automatic paced(seq_t first, int spectra, int live);
+  for (int i = 0; i < spectra; i++) begin
+    for (int b = 0; b < live; b++) begin
+      while (timeout_near()) idle(1);
+      send_spectrum(b, first + i);
+      idle(108);
+    end
+  end
+endtask
+
+// Every quorum from 2 up, with all but quorum - 1 beams silent past their
+// timeout: the live beams go on, jump to a new epoch, and the others rejoin
+task automatic scenario_quorum(seq_t first);
+  for (int quorum = 2; quorum <= NUM_BEAMS; quorum++) begin
+    restart(quorum, 3000);
+    start_stream(first);
+    stream(first + 1, 7);
+    paced(first + 8, 48, quorum - 1);
+    paced(first + 672, 40, quorum - 1);
+    paced(first + 712, 40, NUM_BEAMS);
+    if (quorum < NUM_BEAMS) check_all($sformatf("quorum %0d", quorum));
+  end
+endtask
+
 // Pool exhausted by a stalled consumer, so every buffer must be usable
 task automatic exhaust_pool(seq_t first);
   consumer_stall = 1;
@@ -294,6 +349,7 @@ task automatic run_scenario(string name);
     "ecc":        scenario_ecc(32'd1280);
     "ecc_both":   scenario_ecc_both(32'd1536);
     "free_error": scenario_free_error(32'd1792);
+    "quorum":     scenario_quorum(32'd2304);
     "log_stall": begin
       log.ready = 0;
       scenario_outage(32'd100_000_000);

@@ -100,7 +100,7 @@ module tb_rob;
     pkt.beam          = beam_t'(beam);
     pkt.channel_block = channel_block_t'(block);
     pkt.seq           = seq;
-    model.header(beam, block, seq);
+    model.header(beam, block, seq, cycle);
     @(negedge clk);
     pkt.start = 0;
     for (int w = 0; w < words; w++) begin
