@@ -253,11 +253,21 @@ every buffer of a token with has_buffer set.
 ~~~~~~~~~~~~~~~~
 
 epoch_start is set on the first slot of each beam after a resynchronization
-(section 9), on the rejoin slot R of a lost beam (section 8), and, while
-commit_pending and commit_new_epoch are set, on the slot whose sequence is
-commit_block x 32. A rejoin does not mark R while an earlier epoch start of
-the beam has not been sent yet. That earlier start then covers the rejoin, because
-every slot between them leaves flagged.
+(section 9), on the rejoin slot R of a lost beam (section 8), and on the
+first slot of the first block of each beam that gets the new bank of a
+commit made with commit_new_epoch (Registers, section 4.2).
+
+That block starts at the first slot of the beam at a block boundary whose
+bank field (section 7.3) carries the new bank. The slot is commit_block x 32
+if the beam sends it in or after the cycle in which commit_pending rises,
+and otherwise the next block boundary of the beam. The beam owes the epoch
+start to that slot until it leaves, also after commit_pending has fallen, so
+a commit at a block that every beam has passed, which completes at once
+(section 7.5), still starts the epoch on the next block of every beam.
+
+A rejoin does not mark R while an earlier epoch start of the beam has not
+been sent yet. That earlier start then covers the rejoin, because every slot
+between them leaves flagged.
 
 7.5 Commit
 ~~~~~~~~~~
@@ -658,6 +668,8 @@ hijack         one beam 64 ahead of the others (review case 1)
 outage         outage with a dead beam, then a restart at sequence 0 (review case 2)
 model          M1 and M3, and a slide past slots that still hold buffers (T)
 commit         bank switch at a block with a new epoch, one commit_passed pulse
+commit_passed  commit with a new epoch at a block every beam has passed, two beams at its end and two
+               within it, bank switch before the next block
 reset          reset in the middle of a packet, a packet in the first cycle after it
 ecc            double-bit errors in five queue entries in turn and in the queue copy alone, then a
                pool exhausted by a stalled consumer
@@ -689,4 +701,6 @@ while full, that the log FIFO refuses only FREE_ERROR and BEAM_LOST events,
 and buffer ownership: a buffer is taken only while free, every release clears
 a set held bit, and every held buffer is in exactly one of the places of
 section 10.1. It also asserts that T moves exactly when the quorum in force
-has reached the packet.
+has reached the packet, and that a commit with commit_new_epoch sets
+epoch_start on the first slot of each beam at a block boundary with the new
+bank.

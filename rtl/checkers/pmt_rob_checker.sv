@@ -35,6 +35,9 @@ module pmt_rob_checker
     input logic                           is_outside,
     input logic                           base_ahead,
     input logic                           advance,
+    input logic                           commit_pending,
+    input logic                           commit_new_epoch,
+    input logic                           current_bank,
     input logic                           queue_valid,
     input logic                           tag_valid,
     input logic                           tag_head_error,
@@ -224,5 +227,39 @@ module pmt_rob_checker
   time_base_steps_by_quorum_in_force :
   assert property (@(posedge clk) disable iff (reset)
       finish && good_packet && !is_outside && base_ahead |-> advance == (reaching >= in_force));
+
+  // ---------------------------------------------------------------------------
+  // Epoch start at a commit
+  // ---------------------------------------------------------------------------
+  // A commit with a new epoch owes every beam an epoch start on its first slot
+  // of the new bank at a block boundary
+  logic                 pending_seen;
+  logic                 owed_bank;
+  logic [NUM_BEAMS-1:0] owed;
+  logic                 owed_here;
+
+  assign owed_here = owed[slot_token.beam] && slot_token.seq[SAMPLE_INDEX_W-1:0] == '0
+      && slot_token.bank == owed_bank;
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      pending_seen <= 1'b0;
+      owed_bank    <= 1'b0;
+      owed         <= '0;
+    end else begin
+      pending_seen <= commit_pending;
+      if (slot_valid && slot_ready && owed_here) begin
+        owed[slot_token.beam] <= 1'b0;
+      end
+      if (commit_pending && !pending_seen && commit_new_epoch) begin
+        owed      <= '1;
+        owed_bank <= !current_bank;
+      end
+    end
+  end
+
+  commit_epoch_on_first_new_block :
+  assert property (@(posedge clk) disable iff (reset)
+      slot_valid && slot_ready && owed_here |-> slot_token.epoch_start);
 
 endmodule

@@ -69,6 +69,8 @@ module pmt_rob_emit
   logic  [   BUFFER_W:0] noted         [NUM_BEAMS];
   seq_t                  next_start;
   logic                  passed_sent;
+  logic                  commit_seen;
+  logic  [NUM_BEAMS-1:0] epoch_owed    [        2];
 
   // ---------------------------------------------------------------------------
   // Choice of the next token
@@ -135,23 +137,34 @@ module pmt_rob_emit
   assign pick_seq  = emit[pick_beam];
 
   // Epoch and bank of every beam's next slot, so only one bit is selected
+  logic                 commit_rise;
   logic [NUM_BEAMS-1:0] marker_hit;
+  logic [NUM_BEAMS-1:0] bank_epoch;
   logic [NUM_BEAMS-1:0] epoch_hit;
-  logic [NUM_BEAMS-1:0] new_bank;
+  logic [NUM_BEAMS-1:0] slot_bank;
 
+  assign commit_rise = commit_pending && !commit_seen;
+
+  // A commit with a new epoch owes each beam an epoch start on its first block
+  // of the new bank. The debt is kept per bank and beam until that slot leaves,
+  // because a commit at a block already passed completes before it.
   always_comb begin
     for (int c = 0; c < NUM_BEAMS; c++) begin
       block_t block;
+      logic   new_bank;
+      logic   owed;
       block = emit[c][SEQ_W-1:SAMPLE_INDEX_W];
+      new_bank = commit_pending && signed'(block - commit_block) >= 0;
+      slot_bank[c] = new_bank ? !current_bank : current_bank;
+      owed = epoch_owed[slot_bank[c]][c] || (commit_rise && commit_new_epoch && new_bank);
+      bank_epoch[c] = owed && emit[c][SAMPLE_INDEX_W-1:0] == '0;
       marker_hit[c] = marker_valid[c] && marker_seq[c] == emit[c];
-      epoch_hit[c]  = jump_epoch[c] || marker_hit[c]
-          || (commit_pending && commit_new_epoch && emit[c] == {commit_block, SAMPLE_INDEX_W'(0)});
-      new_bank[c] = commit_pending && signed'(block - commit_block) >= 0;
+      epoch_hit[c] = jump_epoch[c] || marker_hit[c] || bank_epoch[c];
     end
   end
 
   assign pick_epoch = epoch_hit[pick_beam];
-  assign pick_bank  = new_bank[pick_beam] ? !current_bank : current_bank;
+  assign pick_bank  = slot_bank[pick_beam];
 
   // ---------------------------------------------------------------------------
   // Commit passage
@@ -185,6 +198,9 @@ module pmt_rob_emit
       next_start    <= '0;
       passed_sent   <= 1'b0;
       commit_passed <= 1'b0;
+      commit_seen   <= 1'b0;
+      epoch_owed[0] <= '0;
+      epoch_owed[1] <= '0;
       for (int c = 0; c < NUM_BEAMS; c++) begin
         emit[c]         <= '0;
         jump[c]         <= 1'b0;
@@ -198,6 +214,15 @@ module pmt_rob_emit
     end else begin
       passed_sent   <= commit_pending && (passed_sent || all_passed);
       commit_passed <= passed_now;
+      commit_seen   <= commit_pending;
+
+      // Epoch starts owed by a commit
+      if (commit_rise && commit_new_epoch) begin
+        epoch_owed[!current_bank] <= '1;
+      end
+      if ((data_go || flag_go) && bank_epoch[pick_beam]) begin
+        epoch_owed[pick_bank][pick_beam] <= 1'b0;
+      end
 
       if (flagged_taken) begin
         flagged_valid <= 1'b0;

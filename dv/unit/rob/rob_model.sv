@@ -58,19 +58,19 @@ package rob_model_pkg;
     int                               in_force;
 
     // Beams
-    seq_t                             head               [   NUM_BEAMS];
-    seq_t                             reach              [   NUM_BEAMS];
-    bit                               outside_valid      [   NUM_BEAMS];
-    seq_t                             outside_seq        [   NUM_BEAMS];
-    mode_e                            mode               [   NUM_BEAMS];
-    seq_t                             rejoin_at          [   NUM_BEAMS];
-    longint                           last_accept        [   NUM_BEAMS];
-    bit                               marker_valid       [   NUM_BEAMS];
-    seq_t                             marker_seq         [   NUM_BEAMS];
-    logic        [CHANNEL_BLOCKS-1:0] slots              [   NUM_BEAMS] [    seq_t];
+    seq_t                             head              [   NUM_BEAMS];
+    seq_t                             reach             [   NUM_BEAMS];
+    bit                               outside_valid     [   NUM_BEAMS];
+    seq_t                             outside_seq       [   NUM_BEAMS];
+    mode_e                            mode              [   NUM_BEAMS];
+    seq_t                             rejoin_at         [   NUM_BEAMS];
+    longint                           last_accept       [   NUM_BEAMS];
+    bit                               marker_valid      [   NUM_BEAMS];
+    seq_t                             marker_seq        [   NUM_BEAMS];
+    logic        [CHANNEL_BLOCKS-1:0] slots             [   NUM_BEAMS] [    seq_t];
 
     // Expected tokens per beam, in order
-    expect_t                          expected           [   NUM_BEAMS] [        $];
+    expect_t                          expected          [   NUM_BEAMS] [        $];
 
     // Held buffers outside the window: released and not yet returned, or lost
     // in both queue copies and waiting for the repair
@@ -78,27 +78,27 @@ package rob_model_pkg;
     int                               lost_held;
     bit                               header_buffer;
 
-    int                               counts             [NUM_COUNTERS] [NUM_BEAMS];
-    bit                               commit_epoch_valid;
-    seq_t                             commit_epoch_seq;
+    int                               counts            [NUM_COUNTERS] [NUM_BEAMS];
+    bit                               commit_epoch_valid[   NUM_BEAMS];
+    seq_t                             commit_epoch_seq  [   NUM_BEAMS];
 
     function new(int unsigned max_jump, int unsigned timeout, int quorum);
-      this.max_jump      = max_jump;
-      this.timeout       = timeout;
-      this.quorum        = (quorum == 0) ? 1 : (quorum > NUM_BEAMS) ? NUM_BEAMS : quorum;
-      in_force           = this.quorum;
-      synced             = 0;
-      time_base          = 0;
-      released_held      = 0;
-      lost_held          = 0;
-      commit_epoch_valid = 0;
+      this.max_jump = max_jump;
+      this.timeout  = timeout;
+      this.quorum   = (quorum == 0) ? 1 : (quorum > NUM_BEAMS) ? NUM_BEAMS : quorum;
+      in_force      = this.quorum;
+      synced        = 0;
+      time_base     = 0;
+      released_held = 0;
+      lost_held     = 0;
       for (int b = 0; b < NUM_BEAMS; b++) begin
-        head[b]          = 0;
-        reach[b]         = 0;
-        outside_valid[b] = 0;
-        mode[b]          = LIVE;
-        last_accept[b]   = 0;
-        marker_valid[b]  = 0;
+        head[b]               = 0;
+        reach[b]              = 0;
+        outside_valid[b]      = 0;
+        mode[b]               = LIVE;
+        last_accept[b]        = 0;
+        marker_valid[b]       = 0;
+        commit_epoch_valid[b] = 0;
         for (int c = 0; c < NUM_COUNTERS; c++) counts[c][b] = 0;
       end
     endfunction
@@ -117,8 +117,9 @@ package rob_model_pkg;
       e.seq = head[b];
       e.present = slots[b].exists(head[b]) ? slots[b][head[b]] : '0;
       e.epoch   = new_epoch || (marker_valid[b] && marker_seq[b] == head[b])
-          || (commit_epoch_valid && commit_epoch_seq == head[b]);
+          || (commit_epoch_valid[b] && commit_epoch_seq[b] == head[b]);
       if (marker_valid[b] && marker_seq[b] == head[b]) marker_valid[b] = 0;
+      if (commit_epoch_valid[b] && commit_epoch_seq[b] == head[b]) commit_epoch_valid[b] = 0;
       if (slots[b].exists(head[b])) slots[b].delete(head[b]);
       if (e.present != 0) released_held++;
       if (e.present != '1) counts[SLOT_FLAGGED][b]++;
@@ -171,6 +172,18 @@ package rob_model_pkg;
       if (synced && sdiff(q, head[b]) < 0) return;
       if (slots[b].exists(q) && slots[b][q] != 0) return;
       header_buffer = (window_held() + released_held + lost_held) < POOL_BUFFERS;
+    endfunction
+
+    // A commit with a new epoch at block cb: the first block of each beam with
+    // the new bank starts at slot 32 cb when the beam has not yet sent it, else
+    // at the first block boundary from the beam's next slot on
+    function void commit(block_t cb);
+      for (int b = 0; b < NUM_BEAMS; b++) begin
+        seq_t next;
+        next = (expected[b].size() > 0) ? expected[b][0].seq : head[b];
+        commit_epoch_valid[b] = 1;
+        commit_epoch_seq[b] = (sdiff(next, {cb, 5'd0}) <= 0) ? {cb, 5'd0} : block_ceiling(next);
+      end
     endfunction
 
     // Every entry queued at a loss in both copies has left once the queue is

@@ -160,11 +160,10 @@ task automatic scenario_commit(seq_t first);
   int pulses = 0;
   start_stream(first);
   stream(first + 1, 10);
-  commit_block             = block_t'((first + 64) >> 5);
-  commit_new_epoch         = 1;
-  commit_pending           = 1;
-  model.commit_epoch_valid = 1;
-  model.commit_epoch_seq   = {commit_block, 5'd0};
+  commit_block     = block_t'((first + 64) >> 5);
+  commit_new_epoch = 1;
+  commit_pending   = 1;
+  model.commit(commit_block);
   fork
     begin
       stream(first + 11, 100);
@@ -177,6 +176,43 @@ task automatic scenario_commit(seq_t first);
       @(negedge clk);
       current_bank   = 1;
       commit_pending = 0;
+    end
+  join
+  if (pulses != 1) fail("commit_passed pulses");
+endtask
+
+// Commit with a new epoch at a block that every beam has passed. Beams 0 and
+// 1 have sent the whole block and beams 2 and 3 part of it, so every beam
+// starts the epoch at the next block, which comes after the bank switch.
+task automatic scenario_commit_passed(seq_t first);
+  int pulses = 0;
+  start_stream(first);
+  stream(first + 1, 40);
+  for (int i = 41; i < 64; i++) begin
+    send_spectrum(0, first + i);
+    send_spectrum(1, first + i);
+  end
+  drain();
+  commit_block     = block_t'((first + 32) >> 5);
+  commit_new_epoch = 1;
+  commit_pending   = 1;
+  model.commit(commit_block);
+  while (pulses == 0) begin
+    @(posedge clk);
+    if (commit_passed) pulses++;
+  end
+  @(negedge clk);
+  current_bank   = 1;
+  commit_pending = 0;
+  fork
+    begin
+      stream(first + 64, 40);
+    end
+    begin
+      repeat (200) begin
+        @(posedge clk);
+        if (commit_passed) pulses++;
+      end
     end
   join
   if (pulses != 1) fail("commit_passed pulses");
@@ -334,22 +370,23 @@ endtask
 
 task automatic run_scenario(string name);
   case (name)
-    "basic":      scenario_basic(32'd1024, 200);
-    "dr1":        scenario_dr1(32'd2048);
-    "burst":      scenario_burst(32'd4096);
-    "silent":     scenario_silent(32'd640);
-    "jump":       scenario_jump(32'd960);
-    "wrap":       scenario_wrap();
-    "overrun":    scenario_overrun(32'd512);
-    "hijack":     scenario_hijack(32'd320);
-    "outage":     scenario_outage(32'd100_000_000);
-    "model":      scenario_model(32'd256);
-    "commit":     scenario_commit(32'd96);
-    "reset":      scenario_reset(32'd192);
-    "ecc":        scenario_ecc(32'd1280);
-    "ecc_both":   scenario_ecc_both(32'd1536);
-    "free_error": scenario_free_error(32'd1792);
-    "quorum":     scenario_quorum(32'd2304);
+    "basic":         scenario_basic(32'd1024, 200);
+    "dr1":           scenario_dr1(32'd2048);
+    "burst":         scenario_burst(32'd4096);
+    "silent":        scenario_silent(32'd640);
+    "jump":          scenario_jump(32'd960);
+    "wrap":          scenario_wrap();
+    "overrun":       scenario_overrun(32'd512);
+    "hijack":        scenario_hijack(32'd320);
+    "outage":        scenario_outage(32'd100_000_000);
+    "model":         scenario_model(32'd256);
+    "commit":        scenario_commit(32'd96);
+    "commit_passed": scenario_commit_passed(32'd96);
+    "reset":         scenario_reset(32'd192);
+    "ecc":           scenario_ecc(32'd1280);
+    "ecc_both":      scenario_ecc_both(32'd1536);
+    "free_error":    scenario_free_error(32'd1792);
+    "quorum":        scenario_quorum(32'd2304);
     "log_stall": begin
       log.ready = 0;
       scenario_outage(32'd100_000_000);
@@ -357,6 +394,6 @@ task automatic run_scenario(string name);
       log.ready = 1;
       idle(100);
     end
-    default:      fail({"unknown test ", name});
+    default:         fail({"unknown test ", name});
   endcase
 endtask
