@@ -294,7 +294,7 @@ task automatic scenario_quorum(seq_t first);
     stream(first + 1, 7);
     paced(first + 8, 48, quorum - 1);
     paced(first + 672, 40, quorum - 1);
-    paced(first + 712, 40, NUM_BEAMS);
+    stream(first + 712, 40);
     if (quorum < NUM_BEAMS) check_all($sformatf("quorum %0d", quorum));
   end
 endtask
