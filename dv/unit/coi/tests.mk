@@ -37,3 +37,13 @@ coi_chain_errors_FILES := $(coi_chain_FILES)
 coi_chain_errors_RTL   := $(coi_chain_RTL)
 coi_chain_errors_PRE   := python3 dv/unit/coi/chain_vectors.py $(BUILD)/test/coi_chain_errors --errors
 coi_chain_errors_ARGS  := +dir=build/test/coi_chain_errors
+
+# Blocks that release more records than the host ring FIFO holds, a stalled
+# host, queues short of room and a full ring, with pmt_dma behind the unit
+UNIT_TESTS += coi_dma
+
+coi_dma_TOP   := tb_coi_dma
+coi_dma_FILES := dv/unit/coi/tb_coi_dma.sv
+coi_dma_RTL   := rtl/pmt_common.f rtl/pmt_common_checkers.f rtl/csr/pmt_csr.f \
+                 rtl/coi/pmt_coi.f rtl/coi/pmt_coi_checkers.f rtl/dma/pmt_dma.f \
+                 rtl/dma/pmt_dma_checkers.f
