@@ -3,7 +3,8 @@
 // =============================================================================
 
 bind pmt_coi pmt_coi_checker #(
-    .COUNT_QUEUE_DEPTH(pmt_coi_pkg::COUNT_QUEUE_DEPTH)
+    .COUNT_QUEUE_DEPTH(pmt_coi_pkg::COUNT_QUEUE_DEPTH),
+    .CREDIT_W         (pmt_coi_pkg::CREDIT_W)
 ) u_checker (
     .clk               (clk),
     .reset             (reset),
@@ -28,6 +29,12 @@ bind pmt_coi pmt_coi_checker #(
     .chain_room        (chain_room),
     .log_push          (log_push && log_room),
     .log_room          (log_room),
+    .record_in_credit  (record_in.credit),
+    .credits           (credits),
+    .record_sent       (record_sent),
+    .credit_held       (credit_held),
+    .queue_short       (queue_short),
+    .wait_over         (wait_over),
     .tvalid            (m_axis_trigger_tvalid),
     .tready            (m_axis_trigger_tready),
     .tdata             (m_axis_trigger_tdata),

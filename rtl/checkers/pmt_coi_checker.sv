@@ -6,6 +6,7 @@ module pmt_coi_checker
   import pmt_pkg::*;
 #(
     parameter  int COUNT_QUEUE_DEPTH = 16,
+    parameter  int CREDIT_W          = 6,
     localparam int COUNT_QUEUE_W     = $clog2(COUNT_QUEUE_DEPTH + 1)
 ) (
     input logic                               clk,
@@ -31,6 +32,12 @@ module pmt_coi_checker
     input logic                               chain_room,
     input logic                               log_push,
     input logic                               log_room,
+    input logic           [              1:0] record_in_credit,
+    input logic signed    [     CREDIT_W-1:0] credits,
+    input logic                               record_sent,
+    input logic                               credit_held,
+    input logic                               queue_short,
+    input logic                               wait_over,
     input logic                               tvalid,
     input logic                               tready,
     input logic           [             63:0] tdata,
@@ -80,6 +87,27 @@ module pmt_coi_checker
 
   log_queue_push_only_with_room :
   assert property (@(posedge clk) disable iff (reset) log_push |-> log_room);
+
+  // ---------------------------------------------------------------------------
+  // Credits for the host ring FIFO
+  // ---------------------------------------------------------------------------
+  // Five records between the map read and pmt_dma, and two credits on their
+  // way back, are all the count can owe
+  localparam int CREDIT_FLOOR = -7;
+
+  no_credit_to_clustering :
+  assert property (@(posedge clk) disable iff (reset) record_in_credit == '0);
+
+  credits_bounded :
+  assert property (@(posedge clk) disable iff (reset)
+                   int'(credits) <= RECORD_CREDITS && int'(credits) >= CREDIT_FLOOR);
+
+  record_sent_on_credit :
+  assert property (@(posedge clk) disable iff (reset)
+                   record_sent |-> credit_held || queue_short || wait_over);
+
+  record_sent_without_credit :
+  cover property (@(posedge clk) disable iff (reset) record_sent && !credit_held);
 
 
   // ---------------------------------------------------------------------------

@@ -11,7 +11,9 @@ bind pmt_dma pmt_dma_checker #(
 ) u_checker (
     .clk              (clk),
     .reset            (reset),
+    .record_valid     (record.valid),
     .record_ready     (record.ready),
+    .record_credit    (record.credit),
     .awaddr           (m_axi_host_awaddr),
     .awlen            (m_axi_host_awlen),
     .awvalid          (m_axi_host_awvalid),

@@ -14,7 +14,9 @@ module pmt_dma_checker #(
 ) (
     input logic                      clk,
     input logic                      reset,
+    input logic                      record_valid,
     input logic                      record_ready,
+    input logic [               1:0] record_credit,
     input logic [              63:0] awaddr,
     input logic [               7:0] awlen,
     input logic                      awvalid,
@@ -46,6 +48,29 @@ module pmt_dma_checker #(
 
   ready_outside_reset :
   assert property (@(posedge clk) disable iff (reset) !$past(reset) |-> record_ready);
+
+  // ---------------------------------------------------------------------------
+  // Credits
+  // ---------------------------------------------------------------------------
+  // Every record taken returns exactly one credit, when it leaves the FIFO or
+  // at once when it is dropped at the input
+  logic [RECORD_COUNT_W+1:0] owed;
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      owed <= '0;
+    end else begin
+      owed <= owed + (RECORD_COUNT_W + 2)'(record_valid && record_ready) -
+          (RECORD_COUNT_W + 2)'(record_credit);
+    end
+  end
+
+  credit_closed_in_reset :
+  assert property (@(posedge clk) reset |=> record_credit == '0);
+
+  credit_once_per_record :
+  assert property (@(posedge clk) disable iff (reset)
+                   32'(owed) == 32'(record_count) + 32'(record_credit));
 
   // ---------------------------------------------------------------------------
   // AXI4 write channels

@@ -126,6 +126,7 @@ module pmt_coi
   logic item_lookup;
   map_address_t item_address;
   logic item_pop;
+  logic queue_short;
   logic [2:0] decide_corrected;
   logic [2:0] decide_uncorrectable;
 
@@ -153,10 +154,51 @@ module pmt_coi
       .item_lookup      (item_lookup),
       .item_address     (item_address),
       .item_pop         (item_pop),
+      .queue_short      (queue_short),
       .scrub_tick       (scrub.tick),
       .ecc_corrected    (decide_corrected),
       .ecc_uncorrectable(decide_uncorrectable)
   );
+
+  // ---------------------------------------------------------------------------
+  // Credits for the host ring FIFO
+  // ---------------------------------------------------------------------------
+  // A record also leaves without credit when the queues are short of room or
+  // after CREDIT_WAIT cycles, so a stalled host holds neither the search nor,
+  // for long, the triggers. pmt_dma returns a credit for such a record even
+  // when it drops it, so the count can go below zero.
+  logic signed [     CREDIT_W-1:0] credits;
+  logic                            credit_held;
+  logic                            credit_open;
+  logic                            record_sent;
+  logic                            record_waiting;
+  logic        [CREDIT_WAIT_W-1:0] wait_cycles;
+  logic                            wait_over;
+
+  assign credit_held    = credits > 0;
+  assign credit_open    = credit_held || queue_short || wait_over;
+  assign record_waiting = item_valid && item_lookup && !credit_held;
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      credits <= CREDIT_W'(RECORD_CREDITS);
+    end else begin
+      credits <= credits - CREDIT_W'(record_sent) + CREDIT_W'(record_out.credit);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      wait_cycles <= '0;
+      wait_over   <= 1'b0;
+    end else if (!record_waiting || record_sent) begin
+      wait_cycles <= '0;
+      wait_over   <= 1'b0;
+    end else if (!wait_over) begin
+      wait_cycles <= wait_cycles + 1'b1;
+      wait_over   <= wait_cycles == CREDIT_WAIT_W'(CREDIT_WAIT - 1);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Event map
@@ -239,6 +281,8 @@ module pmt_coi
       .item_lookup        (item_lookup),
       .item_address       (item_address),
       .item_pop           (item_pop),
+      .credit_open        (credit_open),
+      .record_sent        (record_sent),
       .lookup_valid       (lookup_valid),
       .lookup_address     (lookup_address),
       .lookup_grant       (lookup_grant),
@@ -427,6 +471,9 @@ module pmt_coi
   // Records leave without their chain number
   // ---------------------------------------------------------------------------
   assign record_out.chain = '0;
+
+  // Clustering is never paced
+  assign record_in.credit = '0;
 
   // ---------------------------------------------------------------------------
   // ECC reports, every source of a cycle counted

@@ -28,6 +28,7 @@ module pmt_coi_decide
     output logic                         item_lookup,
     output map_address_t                 item_address,
     input  logic                         item_pop,
+    output logic                         queue_short,
     // ECC reports
     input  logic                         scrub_tick,
     output logic         [          2:0] ecc_corrected,
@@ -183,6 +184,7 @@ module pmt_coi_decide
   logic                    head_decided;
   reason_t                 head_reason;
   block_t                  late_distance;
+  logic                    room_short;
 
   always_comb begin
     for (int b = 0; b < NUM_BEAMS; b++) begin
@@ -194,6 +196,8 @@ module pmt_coi_decide
   end
 
   assign late_distance = decided_block - head.block;
+  assign room_short = HOLD_COUNT_W'(HOLD_DEPTH) - hold_count < HOLD_COUNT_W'(HOLD_MARGIN) ||
+      GROUP_COUNT_W'(GROUP_DEPTH) - group_count < GROUP_COUNT_W'(2);
 
   always_ff @(posedge clk) begin
     if (reset) begin
@@ -202,13 +206,14 @@ module pmt_coi_decide
       rule_deadline <= 1'b0;
       rule_forced   <= 1'b0;
       head_settled  <= 1'b0;
+      queue_short   <= 1'b0;
     end else begin
       rule_complete <= &beam_ready && !head_damaged;
       rule_late <= decided_valid && late_distance < BLOCK_W'(REACH_WINDOW) && !head_damaged;
       rule_deadline <= now - head.stamp >= decide_deadline && !head_damaged;
-      rule_forced <= HOLD_COUNT_W'(HOLD_DEPTH) - hold_count < HOLD_COUNT_W'(HOLD_MARGIN) ||
-          GROUP_COUNT_W'(GROUP_DEPTH) - group_count < GROUP_COUNT_W'(2) || head_damaged;
+      rule_forced <= room_short || head_damaged;
       head_settled <= head_valid && !group_pop;
+      queue_short <= room_short;
     end
   end
 

@@ -18,6 +18,9 @@ module pmt_coi_judge
     input  logic                             item_lookup,
     input  map_address_t                     item_address,
     output logic                             item_pop,
+    // Credit for a record towards the host ring
+    input  logic                             credit_open,
+    output logic                             record_sent,
     // Map lookup of the peak cell
     output logic                             lookup_valid,
     output map_address_t                     lookup_address,
@@ -56,14 +59,16 @@ module pmt_coi_judge
   // Lookup issue
   // ---------------------------------------------------------------------------
   // An item is taken only while each counter queue has room for one event
-  // from it and from each of the five items already past this point
+  // from it and from each of the five items already past this point. An item
+  // that becomes a record asks for the map only with a credit for it.
   logic count_gate;
 
   assign count_gate = 32'(count_queue_count) <= COUNT_QUEUE_DEPTH - 7 &&
       32'(chain_queue_count) <= CHAIN_QUEUE_DEPTH - 7;
-  assign lookup_valid = item_valid && count_gate && item_lookup;
+  assign lookup_valid = item_valid && count_gate && item_lookup && credit_open;
   assign lookup_address = item_address;
   assign item_pop = item_valid && count_gate && (!item_lookup || lookup_grant);
+  assign record_sent = item_pop && item_lookup;
 
   // Items travel beside the map pipeline for three cycles
   logic                         stage_valid  [1:3];

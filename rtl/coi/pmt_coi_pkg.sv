@@ -35,6 +35,9 @@ package pmt_coi_pkg;
   localparam int MESSAGE_W = MESSAGE_BEATS * TRIGGER_DATA_W;
   localparam int QUEUE_MESSAGES = 4;
   localparam int REACH_WINDOW = 16;
+  localparam int CREDIT_WAIT = 1024;
+  localparam int CREDIT_WAIT_W = $clog2(CREDIT_WAIT);
+  localparam int CREDIT_W = $clog2(RECORD_CREDITS) + 2;
   localparam int MIN_TRIAL_SHIFT = (FINE_TRIAL_W > 6) ? FINE_TRIAL_W - 6 : 0;
 
   localparam logic [7:0] MESSAGE_FORMAT = 8'h01;

@@ -6,7 +6,7 @@ module pmt_dma
   import pmt_pkg::*;
   import pmt_csr_map_pkg::*;
 #(
-    parameter int RECORD_FIFO_DEPTH = 16,
+    parameter int RECORD_FIFO_DEPTH = RECORD_CREDITS,
     parameter int MAX_OUTSTANDING   = 8,
     parameter int EVENT_QUEUE_DEPTH = 16,
     parameter int LOG_QUEUE_DEPTH   = 4
@@ -121,6 +121,16 @@ module pmt_dma
   end
 
   assign record_count = RECORD_COUNT_W'(queued_count) + RECORD_COUNT_W'(head_valid);
+
+  // A record dropped at the input returns its credit as well, so that a
+  // source that sent without credit stays in step with the FIFO
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      record.credit <= '0;
+    end else begin
+      record.credit <= CREDIT_RETURN_W'(head_pop) + CREDIT_RETURN_W'(input_drop);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Head decision

@@ -139,6 +139,10 @@ package pmt_pkg;
   // ---------------------------------------------------------------------------
   localparam int RECORD_W = 256;
 
+  // Records the host ring FIFO holds, each lent to its source as a credit
+  localparam int RECORD_CREDITS  = 16;
+  localparam int CREDIT_RETURN_W = 2;
+
   typedef struct packed {
     logic [15:0] record_sequence;
     logic [15:0] member_count;

@@ -387,6 +387,7 @@ module pmt_top
     assign output_records.valid    = records.valid;
     assign output_records.record   = records.record;
     assign records.ready           = output_records.ready;
+    assign records.credit          = output_records.credit;
     assign offers.offer_ready      = 1'b1;
     assign m_axis_trigger_tvalid   = 1'b0;
     assign m_axis_trigger_tdata    = '0;

@@ -63,6 +63,9 @@ module tb_coi;
   assign log_port.ready  = log_ready;
   assign scrub_port.tick = 1'b0;
 
+  // The host ring returns each record's credit in the next cycle
+  always @(posedge clk) record_out.credit <= reset ? 2'd0 : 2'(record_out.valid);
+
   int errors = 0;
 
   task automatic fail(input string message);

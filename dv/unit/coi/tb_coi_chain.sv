@@ -72,6 +72,9 @@ module tb_coi_chain;
   assign cnd_scrub.tick   = 1'b0;
   assign coi_scrub.tick   = 1'b0;
 
+  // The host ring returns each record's credit in the next cycle
+  always @(posedge clk) record_out.credit <= reset ? 2'd0 : 2'(record_out.valid);
+
   int errors = 0;
 
   task automatic check(input bit ok, input string what);

@@ -12,6 +12,7 @@ module tb_coi_dma;
   localparam int CLEAR_CYCLES = 2048;
   localparam int RECORD_FIFO = 16;
   localparam int CREDIT_WAIT = 1024;
+  localparam int BEAM_BLOCK_GAP = 100;
   localparam logic [63:0] RING_BASE = 64'h0000_0040_0000_0000;
 
   logic                        clk = 1'b0;
@@ -167,7 +168,7 @@ module tb_coi_dma;
   // Software side of the ring
   // ---------------------------------------------------------------------------
   bit      consume_on = 1;
-  record_t received   [$];
+  record_t received       [$];
 
   always @(negedge clk) begin
     if (!reset && consume_on && cfg_output.ring_entries != 0 && ring_consumer != ring_producer) begin
@@ -184,8 +185,8 @@ module tb_coi_dma;
   // ---------------------------------------------------------------------------
   // Counters and trigger messages
   // ---------------------------------------------------------------------------
-  int     dma_counts  [8] [NUM_BEAMS];
-  int     coi_counts  [12] [NUM_BEAMS];
+  int     dma_counts       [ 8][NUM_BEAMS];
+  int     coi_counts       [12][NUM_BEAMS];
   longint first_drop_cycle;
   int     messages;
   longint message_cycle;
@@ -196,7 +197,8 @@ module tb_coi_dma;
         dma_counts[dma_count.counter][dma_count.beam]++;
         if (dma_count.counter == FIFO_FULL && first_drop_cycle < 0) first_drop_cycle = cycle;
       end
-      if (coi_count.valid && coi_count.counter < 12) coi_counts[coi_count.counter][coi_count.beam]++;
+      if (coi_count.valid && coi_count.counter < 12)
+        coi_counts[coi_count.counter][coi_count.beam]++;
       if (tvalid && tlast) begin
         messages++;
         message_cycle = cycle;
@@ -208,7 +210,7 @@ module tb_coi_dma;
   // Clustering side
   // ---------------------------------------------------------------------------
   int      record_sequence[NUM_BEAMS];
-  record_t sent           [$];
+  record_t sent           [        $];
   int      sent_per_beam  [NUM_BEAMS];
 
   task automatic idle_inputs();
@@ -229,8 +231,9 @@ module tb_coi_dma;
   function automatic record_t make_record(input int beam, input int block, input int index,
                                           input bit triggered);
     record_t record;
-    record = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
-              $urandom()};
+    record = {
+      $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
+    };
     record.peak_seq = seq_t'(32 * (block - 1) + index % 32);
     record.peak_trial = 16'($urandom_range(0, NUM_FINE_TRIALS - 1));
     record.width_index = 8'($urandom_range(0, NUM_BOX_WIDTHS - 1));
@@ -266,18 +269,22 @@ module tb_coi_dma;
       sent_per_beam[beam]++;
     end
     @(negedge clk);
-    record_in.valid = 1'b0;
+    record_in.valid   = 1'b0;
     offer.offer_valid = 1'b0;
-    offer.block_done = 1'b1;
-    offer.done_beam = beam_t'(beam);
-    offer.done_block = block_t'(block);
+    offer.block_done  = 1'b1;
+    offer.done_beam   = beam_t'(beam);
+    offer.done_block  = block_t'(block);
     @(negedge clk);
     offer.block_done = 1'b0;
   endtask
 
-  // Every beam closes the block with the same number of records
+  // Every beam closes the block with the same number of records, the
+  // beam-blocks spaced as clustering spaces them at the least
   task automatic close_block(input int block, input int number);
-    for (int beam = 0; beam < NUM_BEAMS; beam++) beam_block(beam, block, number);
+    for (int beam = 0; beam < NUM_BEAMS; beam++) begin
+      beam_block(beam, block, number);
+      repeat (BEAM_BLOCK_GAP) @(negedge clk);
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -317,8 +324,8 @@ module tb_coi_dma;
   // counted once and carried by its next written record
   task automatic check_books(input string phase, input bit flushed);
     int next = 0;
-    int carried[NUM_BEAMS];
-    int written[NUM_BEAMS];
+    int carried  [NUM_BEAMS];
+    int written  [NUM_BEAMS];
     foreach (received[i]) begin
       while (next < sent.size() && !same_record(sent[next], received[i])) next++;
       if (next == sent.size()) begin
@@ -334,16 +341,27 @@ module tb_coi_dma;
       dropped = dma_counts[RING_FULL][beam] + dma_counts[FIFO_FULL][beam] +
           dma_counts[DISABLED][beam];
       if (dma_counts[WRITTEN][beam] != written[beam]) begin
-        fail($sformatf("%s: beam %0d RECORDS_WRITTEN %0d, %0d in the ring", phase, beam,
-                       dma_counts[WRITTEN][beam], written[beam]));
+        fail($sformatf(
+             "%s: beam %0d RECORDS_WRITTEN %0d, %0d in the ring",
+             phase,
+             beam,
+             dma_counts[WRITTEN][beam],
+             written[beam]
+             ));
       end
       if (written[beam] + dropped != sent_per_beam[beam]) begin
-        fail($sformatf("%s: beam %0d sent %0d, written %0d, dropped %0d", phase, beam,
-                       sent_per_beam[beam], written[beam], dropped));
+        fail($sformatf(
+             "%s: beam %0d sent %0d, written %0d, dropped %0d",
+             phase,
+             beam,
+             sent_per_beam[beam],
+             written[beam],
+             dropped
+             ));
       end
       if (flushed && carried[beam] != dropped) begin
-        fail($sformatf("%s: beam %0d carries %0d drops, %0d counted", phase, beam, carried[beam],
-                       dropped));
+        fail($sformatf(
+             "%s: beam %0d carries %0d drops, %0d counted", phase, beam, carried[beam], dropped));
       end
     end
     $display("%s: %0d sent, %0d written, ring-full %0d, fifo-full %0d", phase, sent.size(),
@@ -392,23 +410,33 @@ module tb_coi_dma;
     repeat (8 * CREDIT_WAIT) @(negedge clk);
     if (messages != 1) fail($sformatf("stall: %0d trigger messages, expected 1", messages));
     if (first_drop_cycle - stall_cycle < CREDIT_WAIT) begin
-      fail($sformatf("stall: first drop %0d cycles into the stall", first_drop_cycle - stall_cycle));
+      fail($sformatf("stall: first drop %0d cycles into the stall", first_drop_cycle - stall_cycle
+           ));
     end
     if (dma_counts[FIFO_FULL].sum() != NUM_BEAMS * number - RECORD_FIFO - 1) begin
-      fail($sformatf("stall: %0d FIFO_FULL drops, expected %0d", dma_counts[FIFO_FULL].sum(),
-                     NUM_BEAMS * number - RECORD_FIFO - 1));
+      fail($sformatf(
+           "stall: %0d FIFO_FULL drops, expected %0d",
+           dma_counts[FIFO_FULL].sum(),
+           NUM_BEAMS * number - RECORD_FIFO - 1
+           ));
     end
     flush(21);
     check_books("stall", 1);
   endtask
 
-  // The host stalls while blocks keep closing: the queues of the unit run
-  // short of room, records leave without credit and are dropped, and the
-  // search is never held
+  // The host stalls while three beams keep closing blocks and the fourth is
+  // silent: the queues of the unit run short of room, blocks are forced,
+  // records leave without credit and are dropped, and the search is never
+  // held
   task automatic queue_short();
     clear_books();
     host_stall = 1;
-    for (int block = 30; block < 36; block++) close_block(block, 14);
+    for (int block = 30; block < 36; block++) begin
+      for (int beam = 0; beam < NUM_BEAMS - 1; beam++) begin
+        beam_block(beam, block, 18);
+        repeat (BEAM_BLOCK_GAP) @(negedge clk);
+      end
+    end
     repeat (300) @(negedge clk);
     if (dma_counts[FIFO_FULL].sum() == 0) fail("queue short: no FIFO_FULL drops");
     if (coi_counts[COI_FORCED].sum() == 0) fail("queue short: no forced decisions");
@@ -425,8 +453,12 @@ module tb_coi_dma;
     close_block(40, 8);
     repeat (300) @(negedge clk);
     if (dma_counts[RING_FULL].sum() != NUM_BEAMS * 8 - 7 || dma_counts[FIFO_FULL].sum() != 0) begin
-      fail($sformatf("ring full: ring-full %0d and fifo-full %0d, expected %0d and 0",
-                     dma_counts[RING_FULL].sum(), dma_counts[FIFO_FULL].sum(), NUM_BEAMS * 8 - 7));
+      fail($sformatf(
+           "ring full: ring-full %0d and fifo-full %0d, expected %0d and 0",
+           dma_counts[RING_FULL].sum(),
+           dma_counts[FIFO_FULL].sum(),
+           NUM_BEAMS * 8 - 7
+           ));
     end
     flush(41);
     check_books("ring full", 1);
