@@ -1,5 +1,5 @@
 // =============================================================================
-// dma_formal.sv : record input of the host DMA against a free host port
+// dma_formal.sv : record input and credits of the host DMA
 // =============================================================================
 
 module dma_formal
@@ -84,5 +84,26 @@ module dma_formal
 
   record_always_ready :
   assert property (@(posedge clk) disable iff (reset_held) record.ready);
+
+  // The solver's source keeps the credit count of pmt_coi and may also send
+  // without credit, as pmt_coi does when its queues are short or the wait ends
+  logic signed [6:0] credits;
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      credits <= 7'(RECORD_CREDITS);
+    end else begin
+      credits <= credits - 7'(record.valid && record.ready) + 7'(record.credit);
+    end
+  end
+
+  // Free room less the credits on their way back, so never more than the room
+  credits_match_room :
+  assert property (@(posedge clk) disable iff (reset)
+                   int'(credits) == RECORD_CREDITS - int'(u_dma.record_count) - int'(record.credit));
+
+  credited_record_taken :
+  assert property (@(posedge clk) disable iff (reset)
+                   !(record.valid && record.ready && credits > 0) || !u_dma.input_drop);
 
 endmodule

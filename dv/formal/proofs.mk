@@ -8,7 +8,7 @@ FORMAL_PROOFS += secded.data13 secded.data32 secded.data64
 # Shared FIFO and arbiter at the sizes where requests first collide
 FORMAL_PROOFS += sync_fifo.depth2 sync_fifo.depth3 rr_arb
 
-# Host DMA record input against a free host write port
+# Host DMA record input and its credits against a free host write port
 FORMAL_PROOFS += dma
 
 # Outstanding-read limit of one DRAM read ID

@@ -17,10 +17,12 @@ The proofs below are run by `make formal`. "Induction" marks an unbounded proof 
 | secded.data13, .data32, .data64 | pmt_secded_enc, pmt_secded_dec | DATA_W 13, 32, 64 | abc pdr | induction | `clean_exact`, `single_fixed`, `double_flagged` |
 | sync_fifo.depth2, .depth3 | pmt_sync_fifo | WIDTH 2, DEPTH 2 and 3 | abc pdr | induction | `count_in_range`, `watched_held`, `watched_in_order` |
 | rr_arb | pmt_rr_arb | N 3 | abc pdr | induction | `grant_one_hot`, `grant_requested`, `grant_when_requested`, `served_in_turn` |
-| dma | pmt_dma | default | abc pdr | induction | `record_always_ready` |
+| dma | pmt_dma | default | abc pdr | induction | `record_always_ready`, `credits_match_room`, `credited_record_taken` |
 | mem_read_port | pmt_mem_read_port (window ID) | package size | abc pdr | induction | `outstanding_limit`, with `count_matches_port` as its strengthening |
 | rob_owner | pmt_rob_owner | reduced (68 buffers) | abc pdr | induction | `offered_in_range`, `taken_once` |
 | async_fifo.unbounded | pmt_async_fifo | WIDTH 3, DEPTH_LOG2 1 | abc pdr | induction | `write_blocked_in_reset`, `read_blocked_in_reset`, `read_written`, `read_in_order`, `read_not_repeated` |
+
+The source of the dma harness keeps the credit count of pmt_coi and sends records freely, with or without a credit, as pmt_coi does when its queues are short or its wait has ended. `credits_match_room` states that the count equals the free places of the record FIFO less the credits on their way back, so it never exceeds the room, and `credited_record_taken` that a record sent with a credit is never dropped at the input.
 
 The flip positions of the SECDED proof are free and distinct, and the data word is free. DEPTH 3 is included for the FIFO because the pointer wrap differs from a power of two. The read port is proved at the package size because `MAX_OUTSTANDING` and the queue depth are package constants. Each of the two read IDs is limited to 16 bursts, which bounds the total at 32.
 
@@ -55,7 +57,7 @@ Each property above has its concurrent twin in the bound checker that is listed 
 | SECDED outcomes, on every written word with walking flips | pmt_secded_checker, bound into pmt_ecc_ram |
 | FIFO count and watched word | pmt_sync_fifo_checker |
 | Grant rules and fairness | pmt_rr_arb_checker |
-| Record input always ready | pmt_dma_checker (`record_ready` rule) |
+| Record input always ready, one credit back per record taken | pmt_dma_checker (`ready_outside_reset`, `credit_once_per_record`) |
 | Outstanding reads per ID | pmt_mem_checker (`tile_outstanding_limit`, `window_outstanding_limit`) |
 | Reset blocking, words read written since the last resets, order, no repeat | pmt_async_fifo_checker (`read_written`, `read_in_order`, `read_not_repeated`) |
 | Buffer offered in range and taken only when not held | pmt_rob_owner_checker, which also follows the repair of lost entries |
