@@ -10,8 +10,8 @@ of time and trial over the last four blocks, how many beams saw an above-thresho
 the records of each beam-block until enough beams have finished that block, then reads the count
 of each record's peak cell, vetoes the record when the count is too high, and sends a trigger
 message to the beamformer for every offered cluster that passes the veto and the per-beam holdoff.
-Every record still goes to the host ring, vetoed or not. The unit never stalls the search, and the
-trigger port never stalls the unit.
+Every record still goes to the host ring, vetoed or not, paced by credits from pmt_dma. The unit never
+stalls the search, and the trigger port never stalls the unit.
 
 The unit is built when pmt_top has ENABLE_COINCIDENCE = 1 (section 9).
 
@@ -28,8 +28,10 @@ cfg_output            cfg_output_t                veto_beams, decide_deadline, t
 beam_lost             logic [NUM_BEAMS-1:0]       from pmt_rob: the beam is declared lost
 beam_ahead            logic [NUM_BEAMS-1:0]       from pmt_rob: the beam runs more than a window ahead
 record_in             pmt_record_if.sink          records from pmt_cnd, with their chain number
+record_in.credit      logic [1:0]                 out: always 0, because clustering is not paced
 offer                 pmt_offer_if.sink           offers, event marks and block_done from pmt_cnd
 record_out            pmt_record_if.source        records towards pmt_dma
+record_out.credit     logic [1:0]                 in: credits returned by pmt_dma (section 5)
 m_axis_trigger_*      flat AXI4-Stream manager    trigger messages (section 6)
 count, log, scrub     unit interfaces             counters, error log, scrub pacing and ECC reports
 log_dropped           logic [1:0]                 log entries not queued in the cycle (section 7)
@@ -39,8 +41,7 @@ Records and offers are taken in every cycle outside reset and the map clear (sec
 pmt_cnd pushes a record and its offer into its two output queues in the same cycle, they arrive in
 the same cycle, and the offer carries nothing that the record lacks. pmt_coi therefore builds the
 trigger message from the record, whose TRIGGERED flag marks an offer, and checks each offer against
-its record with an assertion. pmt_dma also takes a record in every cycle, so no record waits at the
-output.
+its record with an assertion. Records leave towards pmt_dma on credit (section 5).
 
 2. Event map
 ------------
@@ -139,8 +140,8 @@ later beam-block, of every beam, behind it. The deadline should not exceed two b
 that the cells of a waiting block are not taken over by newer blocks (section 3.3).
 
 Once decided, the records of the beam-block are decided one per cycle in their order of arrival,
-after one cycle for the beam-block itself, and they leave towards pmt_dma in that order. Records
-therefore stay in peak-time order per beam.
+after one cycle for the beam-block itself, and they leave towards pmt_dma in that order, as fast as
+credits allow (section 5). Records therefore stay in peak-time order per beam.
 
 3.3 Veto of a record
 ~~~~~~~~~~~~~~~~~~~~
@@ -271,17 +272,40 @@ OUT_TRIGGER_HOLDOFF  trigger_holdoff              holdoff per beam, in spectra
 OUT_COINCIDENCE_BINS time_shift, trial_shift      cell size, section 2.1
 ==================== ============================ ============================================
 
-5. Timing
----------
+5. Output and timing
+--------------------
 
-After the beam-block is decided, its item takes one cycle and its records follow one per cycle.
-Each record is read from the record queue, its cell is read from the map in a cycle in which no mark
+pmt_coi sends a record to pmt_dma only against a credit, so that a burst of decided records waits in
+the record queue instead of overflowing the record FIFO of pmt_dma. After reset it holds
+RECORD_CREDITS = 16 credits, one for each record that FIFO holds. A record spends one credit when it
+is taken for its map read, and record_out.credit returns the credits that pmt_dma gives back
+(Host ring, section 3), one cycle after the FIFO freed them. A record that finds no credit waits, and
+the beam-blocks and records behind it wait with it, while records, offers, marks and block_done
+keep being taken. While the host takes every write, the FIFO drains at one record per two cycles
+and no record is lost.
+
+A record goes without credit in two cases, so that a stalled host never holds the search and holds
+the triggers only for a bounded time:
+
+- the record queue has fewer than 64 free entries, or the beam-block queue fewer than 2, as in
+  rule 4 of section 3.2,
+- the record has waited CREDIT_WAIT = 1,024 cycles for a credit.
+
+pmt_dma drops such a record when its FIFO is full and returns its credit all the same, so the count
+of credits can fall below zero, down to -7, and recovers as the host takes writes. A record
+lost this way counts in DROP_FIFO_FULL of pmt_dma and in the drop_count of its beam's next written
+record, and pmt_coi neither counts nor logs it. Its trigger message is sent as usual. A host that
+stops taking writes therefore delays a trigger by at most 1,024 cycles for each record ahead of it in
+the record queue.
+
+After the beam-block is decided, its item takes one cycle and its records follow one per cycle
+while credits last. Each record is read from the record queue, its cell is read from the map in a cycle in which no mark
 takes the map's read port, and it is judged four cycles later. Its record then goes to pmt_dma and
 its message into the message queue in the same cycle, and TVALID rises in the next cycle when the
 queue was empty. Because pmt_coi registers records, offers, marks and block_done as they arrive, the
 first record's message shows TVALID 11 cycles after the block_done
 that completes rule 1 for its block, plus one cycle for each earlier record of its beam-block and
-for each cycle in which a mark holds the read port.
+for each cycle in which a mark holds the read port or no credit is held.
 
 The trigger latency from the packet that completes a pulse is dominated by the wait for the block
 after the peak's block, in which the cluster closes, and for every beam to finish that block.
@@ -394,8 +418,8 @@ record_lost the block of the beam-block, or 0 when its descriptor had a double-b
 --------
 
 A core reset empties the record and beam-block queues, the message queue and every pipeline,
-forgets the last block of every beam, the decided block, every holdoff and every chain, and
-restarts the message sequence at 0. Records, offers and messages in flight are lost. The core reset is also ARESETn of the trigger stream, so
+forgets the last block of every beam, the decided block, every holdoff and every chain, restores
+the 16 credits, and restarts the message sequence at 0. Records, offers and messages in flight are lost. The core reset is also ARESETn of the trigger stream, so
 TVALID is low from the first cycle of reset, even in the middle of a message. The receiver is reset
 with the core, so it discards a message cut short this way. After reset the stream starts with
 beat 0 of a new message.
@@ -410,7 +434,9 @@ a beam-block within 2,048 cycles of reset, and an assertion checks it.
 -------------------------------------
 
 With ENABLE_COINCIDENCE = 0, records go from pmt_cnd to pmt_dma unchanged, with coincidence_count 0
-and TRIGGERED as set by clustering. Offers are taken and dropped, marks and block_done are ignored,
+and TRIGGERED as set by clustering. Clustering does not use the credits of pmt_dma, so a burst of
+more records than the record FIFO holds can be dropped as FIFO_FULL (Host ring, section 3). Offers
+are taken and dropped, marks and block_done are ignored,
 the trigger port keeps TVALID low, and the counters and log of unit 9 never count. The chain field
 beside each record is not used. BUILD bit 24
 reads 0, and OUT_COINCIDENCE_BINS still reads and writes.

@@ -6,9 +6,9 @@ Host ring (pmt_dma)
 ===================
 
 pmt_dma writes candidate records into a ring of 32-byte entries in host memory over a 128-bit AXI4
-write port. It takes every record that is offered and never stalls the units before it. When the
-ring or its own FIFO is full it drops the record and counts it, and the beam's next written record
-carries the count.
+write port. It takes every record that is offered and never stalls the units before it, and it
+lends the places of its record FIFO to its source as credits. When the ring or its own FIFO is full
+it drops the record and counts it, and the beam's next written record carries the count.
 
 1. Record layout in host memory
 -------------------------------
@@ -84,17 +84,29 @@ and then programs the ring again. A change of base or size while the ring is on 
 3. Record path and drop accounting
 ----------------------------------
 
-Records enter a FIFO of 16 records. ``record.ready`` is high in every cycle except from the second
-cycle of reset to the first cycle after it (Interface Specification, section 2), so a record is taken in every cycle in which it
-is offered. A record offered while the FIFO is full is dropped
-(FIFO_FULL drop). The FIFO does not take a record in a cycle in which it is full, even if it sends one
-in the same cycle.
+Records enter a FIFO of 16 records (RECORD_CREDITS). ``record.ready`` is high in every cycle except
+from the second cycle of reset to the first cycle after it (Interface Specification, section 2), so
+a record is taken in every cycle in which it is offered. A record offered while the FIFO is full is
+dropped (FIFO_FULL drop). The FIFO does not take a record in a cycle in which it is full, even if it
+sends one in the same cycle.
+
+Each place of the FIFO is lent to the source as a credit. ``record.credit`` gives the number of
+records (0 to 2) that, in the cycle before, left the head of the FIFO (sent to the write path or
+dropped there) or were dropped at its input, so every record taken returns exactly one credit. A source
+that starts with 16 credits after reset, spends one for each record it offers, and offers only while
+it holds a credit, never loses a record as a FIFO_FULL drop. pmt_coi paces its records this way
+(Coincidence, section 5). In the default build a FIFO_FULL drop is therefore a record that pmt_coi
+sent without credit, after waiting 1,024 cycles for one or while its own queues were short of
+room. Without the coincidence unit, clustering offers its records without credit.
 
 The record at the head of the FIFO is handled in this order:
 
 1. With the ring off, it is dropped (DISABLED drop).
 2. If the ring is full, it is dropped at once (RING_FULL drop), so old records never wait for room.
 3. Otherwise it is written when the write path can take it, and it waits in the FIFO until then.
+
+A head drop takes one cycle, so a full or disabled ring returns credits as fast as pmt_coi can send
+records.
 
 Each beam has a 16-bit drop count, saturating at 0xFFFF, which counts that beam's dropped records of
 every kind. When a record of beam b is sent to the write path, its ``drop_count`` field is set to the
@@ -160,6 +172,7 @@ ring_consumer      in        logic [31:0]                 RING_CONSUMER
 ring_producer      out       logic [31:0]                 producer index P
 interrupt_request  out       logic                        one cycle per interrupt request
 record             sink      pmt_record_if                candidate records
+record.credit      out       logic [1:0]                  credits returned (section 3)
 m_axi_host_*       out/in    flat AXI4 write channels     host memory writes
 count              source    pmt_count_if                 counter increments
 log                source    pmt_log_if                   error log entries
@@ -169,7 +182,8 @@ log                source    pmt_log_if                   error log entries
 --------
 
 A core reset empties the FIFO and every queue, clears the drop counts, P, the issue index and the
-coalescing state, and abandons outstanding writes. It is also the reset of the host port's subordinate,
+coalescing state, and abandons outstanding writes. ``record.credit`` is 0 from the second cycle of
+reset, and the source restores its credits with the same reset. It is also the reset of the host port's subordinate,
 so no response from before the reset arrives after it. During reset ``awvalid``, ``wvalid`` and
 ``bready`` are low. ``record.ready`` is low from the second cycle of reset to the first cycle after it,
 so a record offered in the first cycle after reset is taken one cycle later.

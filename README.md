@@ -32,8 +32,8 @@ Every unit below is built and runs at the top level.
 | pmt_sb2 | Fine-trial summation on 32 lanes with the accumulators in granule-coded RAMs sized to the subband count, window cache of three groups in four SECDED RAMs scrubbed through the lane decoders, with continuous read issue, delay table in two banks with two SECDED copies per word, invalid propagation per trial group |
 | pmt_box | Boxcars of 1 to 64 samples from running sums over a 64-sample history per trial, per-trial baseline and variance without division, held for up to hold_limit blocks in a trial with an event, S/N as signed 16 bits through a table-and-Newton inverse square root, minimum valid fraction, one result per cycle, the trial copy of the history and the result queue in SECDED register files |
 | pmt_cnd | Threshold and per-beam clustering over time, trial and width with 16 open clusters saved and restored per beam, closing one block after the peak's block, the joined cluster formed once through one read port shared by the save, ranking and release, records in peak-time order, trigger offers at close, a chain number on every record that links a continuation to its head |
-| pmt_coi | Event map of 4 blocks x 8 time bins x 64 trial bins in SECDED RAM, decision per beam-block once every beam that is not lost or ahead has finished the block (or at the deadline, late, or forced when its queues fill), beam-block queue in SECDED RAM with its record counts in flops, veto above OUT_VETO_BEAMS beams in the peak cell, a chain table (64 entries per beam, SECDED RAM) that carries the outcome, peak S/N and end of a head along its continuations and suppresses a continuation only within the chain's span and below its head's S/N, four-beat trigger messages with a per-beam holdoff and a four-message queue that drops and counts while TREADY is low, double-bit errors marked COUNT_UNKNOWN with the trigger suppressed (build option) |
-| pmt_dma | Record FIFO, 128-bit AXI4 writes into the host ring, per-beam drop counts carried in the beam's next record, interrupt coalescing; it never stalls the search |
+| pmt_coi | Event map of 4 blocks x 8 time bins x 64 trial bins in SECDED RAM, decision per beam-block once every beam that is not lost or ahead has finished the block (or at the deadline, late, or forced when its queues fill), beam-block queue in SECDED RAM with its record counts in flops, veto above OUT_VETO_BEAMS beams in the peak cell, a chain table (64 entries per beam, SECDED RAM) that carries the outcome, peak S/N and end of a head along its continuations and suppresses a continuation only within the chain's span and below its head's S/N, records sent to pmt_dma on credit, or without it when the queues run short or a record has waited 1,024 cycles, four-beat trigger messages with a per-beam holdoff and a four-message queue that drops and counts while TREADY is low, double-bit errors marked COUNT_UNKNOWN with the trigger suppressed (build option) |
+| pmt_dma | Record FIFO whose places pmt_coi holds as credits, 128-bit AXI4 writes into the host ring, per-beam drop counts carried in the beam's next record, interrupt coalescing; it never stalls the search |
 | pmt_csr | AXI4-Lite registers, two configuration banks with a commit at a block boundary, table-loading windows with bank locking, the old search-settings bank locked (STATUS.BANK_BUSY) until every beam has retired a beam-block of the committed bank or no beam-block of the old bank is left in the pipeline, STATUS.READY after the RAM clears that follow a core reset, counters per unit and beam with every count port registered on entry, error log in SECDED RAM with every unit's log port registered on entry, ECC reports added up per cycle, interrupts, scrubbing on from reset |
 
 Every RAM wrapper instance is protected by SECDED with a scrub port, and every unit clears its working RAMs after
