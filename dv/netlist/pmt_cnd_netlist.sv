@@ -50,6 +50,7 @@ module pmt_cnd
       .\box.valid_fraction  (box.valid_fraction),
       .\box.width_index     (box.width_index),
       .\record.chain        (record.chain),
+      .\record.credit       (record.credit),
       .\record.ready        (record.ready),
       .\record.record       (record.record),
       .\record.valid        (record.valid),

@@ -38,6 +38,7 @@ module pmt_dma
       .\record.record     (record.record),
       .\record.chain      (record.chain),
       .\record.ready      (record.ready),
+      .\record.credit     (record.credit),
       .\count.valid       (count.valid),
       .\count.counter     (count.counter),
       .\count.beam        (count.beam),

@@ -56,6 +56,7 @@ module tb_pmt_cnd_reset;
       .\box.valid_fraction  ('0),
       .\box.width_index     ('0),
       .\record.chain        (record_chain),
+      .\record.credit       (2'd0),
       .\record.ready        (1'b1),
       .\record.record       (record_record),
       .\record.valid        (record_valid),

@@ -12,6 +12,7 @@ module tb_pmt_coi_reset;
   logic         clk = 1'b0;
   logic         reset = 1'b1;
   logic         record_in_ready;
+  logic [  1:0] record_in_credit;
   logic         offer_offer_ready;
   logic [ 15:0] record_out_chain;
   logic [255:0] record_out_record;
@@ -38,6 +39,7 @@ module tb_pmt_coi_reset;
       .beam_lost             ('0),
       .beam_ahead            ('0),
       .\record_in.chain      ('0),
+      .\record_in.credit     (record_in_credit),
       .\record_in.ready      (record_in_ready),
       .\record_in.record     ('0),
       .\record_in.valid      (1'b0),
@@ -50,6 +52,7 @@ module tb_pmt_coi_reset;
       .\offer.offer_ready    (offer_offer_ready),
       .\offer.offer_valid    (1'b0),
       .\record_out.chain     (record_out_chain),
+      .\record_out.credit    (2'd0),
       .\record_out.ready     (1'b1),
       .\record_out.record    (record_out_record),
       .\record_out.valid     (record_out_valid),
@@ -70,8 +73,9 @@ module tb_pmt_coi_reset;
   );
 
   // Control outputs: handshakes, strobes and status, not the fields that a valid qualifies
-  wire [21:0] control = {
+  wire [23:0] control = {
     record_in_ready,
+    record_in_credit,
     offer_offer_ready,
     record_out_valid,
     m_axis_trigger_tvalid,
@@ -84,6 +88,7 @@ module tb_pmt_coi_reset;
 
   task automatic show_unknown();
     if ((^record_in_ready) === 1'bx) $display("  record_in.ready unknown: %b", record_in_ready);
+    if ((^record_in_credit) === 1'bx) $display("  record_in.credit unknown: %b", record_in_credit);
     if ((^offer_offer_ready) === 1'bx)
       $display("  offer.offer_ready unknown: %b", offer_offer_ready);
     if ((^record_out_valid) === 1'bx) $display("  record_out.valid unknown: %b", record_out_valid);

@@ -13,6 +13,7 @@ module tb_pmt_dma_reset;
   logic         reset = 1'b1;
 
   logic         record_ready;
+  logic [  1:0] record_credit;
   logic         count_valid;
   logic         log_valid;
   logic [ 31:0] ring_producer;
@@ -41,6 +42,7 @@ module tb_pmt_dma_reset;
       .\record.record     (256'd0),
       .\record.chain      (16'd0),
       .\record.ready      (record_ready),
+      .\record.credit     (record_credit),
       .\count.valid       (count_valid),
       .\count.counter     (count_counter),
       .\count.beam        (count_beam),
@@ -68,8 +70,9 @@ module tb_pmt_dma_reset;
   );
 
   // Control outputs
-  wire [38:0] control = {
+  wire [40:0] control = {
     record_ready,
+    record_credit,
     count_valid,
     log_valid,
     interrupt_request,
