@@ -276,10 +276,10 @@ OUT_COINCIDENCE_BINS time_shift, trial_shift      cell size, section 2.1
 --------------------
 
 pmt_coi sends a record to pmt_dma only against a credit, so that a burst of decided records waits in
-the record queue instead of overflowing the record FIFO of pmt_dma. After reset it holds
-RECORD_CREDITS = 16 credits, one for each record that FIFO holds. A record spends one credit when it
-is taken for its map read, and record_out.credit returns the credits that pmt_dma gives back
-(Host ring, section 3), one cycle after the FIFO freed them. A record that finds no credit waits, and
+the record queue instead of overflowing the record FIFO of pmt_dma. After reset it holds one credit
+for each place of that FIFO (Host ring, section 3). A record spends one credit when it is taken for
+its map read, and record_out.credit returns the credits that pmt_dma gives back, one cycle after
+the FIFO freed them. A record that finds no credit waits, and
 the beam-blocks and records behind it wait with it, while records, offers, marks and block_done
 keep being taken. While the host takes every write, the FIFO drains at one record per two cycles
 and no record is lost.
@@ -295,8 +295,8 @@ pmt_dma drops such a record when its FIFO is full and returns its credit all the
 of credits can fall below zero, down to -7, and recovers as the host takes writes. A record
 lost this way counts in DROP_FIFO_FULL of pmt_dma and in the drop_count of its beam's next written
 record, and pmt_coi neither counts nor logs it. Its trigger message is sent as usual. A host that
-stops taking writes therefore delays a trigger by at most 1,024 cycles for each record ahead of it in
-the record queue.
+stops taking writes therefore delays a trigger by at most CREDIT_WAIT cycles for each record ahead
+of it in the record queue.
 
 After the beam-block is decided, its item takes one cycle and its records follow one per cycle
 while credits last. Each record is read from the record queue, its cell is read from the map in a cycle in which no mark
@@ -419,7 +419,7 @@ record_lost the block of the beam-block, or 0 when its descriptor had a double-b
 
 A core reset empties the record and beam-block queues, the message queue and every pipeline,
 forgets the last block of every beam, the decided block, every holdoff and every chain, restores
-the 16 credits, and restarts the message sequence at 0. Records, offers and messages in flight are lost. The core reset is also ARESETn of the trigger stream, so
+its credits, and restarts the message sequence at 0. Records, offers and messages in flight are lost. The core reset is also ARESETn of the trigger stream, so
 TVALID is low from the first cycle of reset, even in the middle of a message. The receiver is reset
 with the core, so it discards a message cut short this way. After reset the stream starts with
 beat 0 of a new message.

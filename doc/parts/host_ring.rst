@@ -96,8 +96,7 @@ dropped there) or were dropped at its input, so every record taken returns exact
 that starts with 16 credits after reset, spends one for each record it offers, and offers only while
 it holds a credit, never loses a record as a FIFO_FULL drop. pmt_coi paces its records this way
 (Coincidence, section 5). In the default build a FIFO_FULL drop is therefore a record that pmt_coi
-sent without credit, after waiting 1,024 cycles for one or while its own queues were short of
-room. Without the coincidence unit, clustering offers its records without credit.
+sent without credit, after its wait for one ended or while its own queues were short of room. Without the coincidence unit, clustering offers its records without credit.
 
 The record at the head of the FIFO is handled in this order:
 
