@@ -59,10 +59,11 @@ config            overrides of Config fields by name (max_jump, resync_beams,
                   trigger_holdoff, time_shift, trial_shift)
 trace             true to write trace.txt
 dram_faults       DRAM error responses, list as in pmt_model_mem
-commit            {block, new_epoch, f_low, f_high, config}: bank 0 settings
-                  and tables (band f_low..f_high) committed from block
-                  (counted from the first block) by writes made while the
-                  stream is held two blocks earlier
+commit            {block, new_epoch, f_low, f_high, config, written}: bank 0
+                  settings and tables (band f_low..f_high) committed from
+                  block (counted from the first block) by writes made while
+                  the stream is held before spectrum written (32 x (block -
+                  2) when absent), which may lie after the block
 ecc               list of {block, rams, bits, scrub_interval, scrub_cycles}:
                   errors written into the RAMs (ECC_RAMS) while the stream
                   is held before block, into every word or, for the RAMs of
@@ -117,6 +118,10 @@ ring_config_errors
                   configuration, which restores the legal one
 commit.rejects    true to place rejected register writes and a rejected
                   commit around the writes of the mid-run commit
+pause             {before, cycles}: the stream is held before spectrum
+                  before for cycles core cycles, as a silence of every beam.
+                  Such a case fails to build when a beam timeout falls within
+                  the model's margin of a packet that depends on it
 recommit          {block, stop_block, stop_spectrum, bound, new_epoch,
                   config}: after the commit, the stream stops at spectrum
                   stop_spectrum of stop_block, STATUS.BANK_BUSY must clear
@@ -598,7 +603,12 @@ class Model:
 # ------------------------------------------------------------------------------
 def hold_frame(packets, first_seq: int, block: int) -> int:
     """First frame of the given block (counted from the first block)."""
-    seq = (first_seq + 32 * block) & 0xFFFFFFFF
+    return hold_spectrum(packets, first_seq, 32 * block)
+
+
+def hold_spectrum(packets, first_seq: int, spectrum: int) -> int:
+    """First frame at or after the given spectrum (counted from first_seq)."""
+    seq = (first_seq + spectrum) & 0xFFFFFFFF
     return next(index for index, packet in enumerate(packets) if pmt_arith.serial(packet.seq, seq) >= 0)
 
 
@@ -616,12 +626,23 @@ def second_commit(commit: dict, config: Config, model: Model, first_seq: int, pa
                                   config.max_delay_blocks)
     model.normalize_settings[0] = second.normalize
     model.detect_settings[0] = second.detect
-    model.reorder.second_commit = (block, new_epoch)
 
-    # The stream is held two blocks before the commit while the writes go in
+    # The stream is held while the writes go in, two blocks before the commit
+    # unless the case names the spectrum
+    written = commit.get("written", 32 * (commit["block"] - 2))
+    hold = hold_spectrum(packets, first_seq, written)
+    model.frame_hooks.setdefault(hold, []).append(lambda: model.reorder.commit(block, new_epoch, 0))
     writes = pmt_registers.bank_writes(0, second, tables["plan_words"], tables["delay_words"], block, new_epoch)
-    return ([f"hold {hold_frame(packets, first_seq, commit['block'] - 2)}", "commit_wait"]
+    return ([f"hold {hold}", "commit_wait"]
             + [f"write {address:04x} {data & 0xFFFFFFFF:08x}" for address, data in writes] + ["resume"])
+
+
+def stream_pause(pause: dict, packets, first_seq: int, times: List[float]) -> List[str]:
+    """Stream held before spectrum ``before`` for ``cycles`` core cycles, which delay every later frame."""
+    hold = hold_spectrum(packets, first_seq, pause["before"])
+    for index in range(hold, len(times)):
+        times[index] += pause["cycles"]
+    return [f"hold {hold}", f"wait {pause['cycles']}", "resume"]
 
 
 def consumer_stall(stall: dict, model: Model, first_seq: int, packets) -> List[str]:
@@ -972,7 +993,7 @@ def recommit(spec: dict, config: Config, model: Model, first_seq: int, packets) 
         model.detect_settings[1] = third.detect
 
     model.frame_hooks.setdefault(hold, []).append(reload)
-    model.reorder.third_commit = (block, new_epoch)
+    model.frame_hooks[hold].append(lambda: model.reorder.commit(block, new_epoch, 1))
     writes = pmt_registers.bank_writes(1, third, tables["plan_words"], tables["delay_words"], block, new_epoch)
     return ([f"hold {hold}", f"bank_wait {spec.get('bound', 300000)}"]
             + [f"write {address:04x} {data & 0xFFFFFFFF:08x}" for address, data in writes] + ["resume"])
@@ -1126,6 +1147,8 @@ def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
         actions += held_event(case["held_faults"], model, first_seq, packets)
     frame_gap = case.get("frame_gap", 3)
     times = pmt_frames.frame_times(frames, frame_gap, CORE_PER_MAC_CYCLE)
+    if "pause" in case:
+        actions += stream_pause(case["pause"], packets, first_seq, times)
     coincidence_clean = None
     if case.get("coincidence_errors"):
         coincidence_clean = Model(config, net, tables["plan_words"], tables["delay_words"],
@@ -1157,6 +1180,8 @@ def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
         print(f"warning: {warning}", file=sys.stderr)
     if case.get("pool_timing") and model.reorder.ambiguous:
         raise SystemExit("the case leaves pmt_nrm too little time to return buffers before a packet needs one")
+    if "pause" in case and model.reorder.ambiguous:
+        raise SystemExit("the pause leaves a beam timeout too close to a packet")
 
     # Beams the faults do not touch must match the fault-free run, apart from
     # the fields that depend on other beams. The fatal state touches every beam.

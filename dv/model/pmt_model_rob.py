@@ -7,8 +7,17 @@ Every packet is decided at once, so tokens leave in the order the window
 releases them. The lost-beam timeout is followed when every packet comes with
 its arrival time in core cycles; a gap within TIMEOUT_MARGIN cycles of the
 limit is reported as ambiguous, because the declaration also depends on the
-pipeline and on the order in which beams are checked. The wait for a beam that
-is still finishing an earlier epoch before a resynchronization is left out.
+pipeline and on the order in which beams are checked. Other beams are
+declared lost at a packet once their silence is past the limit by the margin,
+and a time base or resynchronization decision that a beam inside the margin
+could change is reported as ambiguous. The wait for a beam that is still
+finishing an earlier epoch before a resynchronization is left out.
+
+A commit takes effect when it is written (commit). While it is pending,
+tokens of its block and later carry the new bank, and it passes once every
+beam's next slot lies after the block. With NEW_EPOCH the first beam-block
+of every beam that starts with the new bank starts an epoch, so a block
+already passed takes effect at the next block boundary.
 
 The buffer pool is followed for overruns. A buffer is held from its packet
 until its token leaves the window, and pmt_nrm is taken to return it at
@@ -88,6 +97,12 @@ class BeamState:
     last_accept: Optional[float] = None
 
 
+@dataclasses.dataclass
+class Commit:
+    block: int
+    bank: int
+
+
 def block_ceiling(seq: int) -> int:
     return (seq + (-seq % BLOCK)) & MASK
 
@@ -101,6 +116,7 @@ class Reorder:
         self.channel_blocks = channel_blocks
         self.max_jump = max_jump
         self.quorum = min(max(resync_beams, 1), num_beams)
+        self.uncertain: List[int] = []
         self.commit_block = commit_block
         self.synced = False
         self.time_base = 0
@@ -122,10 +138,11 @@ class Reorder:
         # and their log events (code, beam, info)
         self.queue_errors: Dict[tuple, int] = {}
         self.queue_log: List[tuple] = []
-        # Block and NEW_EPOCH of a commit of bank 0 written in mid-run
-        self.second_commit: Optional[tuple] = None
-        # Block and NEW_EPOCH of a later commit of bank 1, reloaded after the second
-        self.third_commit: Optional[tuple] = None
+        # Commit of the configuration before traffic passed at once with bank 1
+        self.current_bank = 1
+        self.commit_pending: Optional[Commit] = None
+        # Beams whose first beam-block of a NEW_EPOCH bank is still to leave, {beam: bank}
+        self.epoch_due: Dict[int, int] = {}
 
     # ------------------------------------------------------------------------------
     # Bookkeeping
@@ -136,14 +153,32 @@ class Reorder:
     def counter_summary(self):
         return {f"{COUNTER_NAMES[counter]}[{beam}]": value for (counter, beam), value in sorted(self.counts.items())}
 
+    # ------------------------------------------------------------------------------
+    # Commit
+    # ------------------------------------------------------------------------------
+    def commit(self, block: int, new_epoch: bool, bank: int):
+        """COMMIT_CONTROL START written now with COMMIT_BLOCK block, for the inactive bank."""
+        self.commit_pending = Commit(block & 0x7FFFFFF, bank)
+        if new_epoch:
+            self.epoch_due = {beam: bank for beam in range(self.num_beams)}
+        self._commit_check()
+
+    def _commit_check(self):
+        commit = self.commit_pending
+        if commit is None:
+            return
+        first = (commit.block << 5) & MASK
+        # Before the first resynchronization the commit passes at once
+        if self.synced and any(serial(state.head, first) <= 0 for state in self.beams):
+            return
+        self.current_bank = commit.bank
+        self.commit_pending = None
+
     def _bank(self, seq: int) -> int:
-        # The commit of bank 1 is written before traffic, so it passes before the first
-        # resynchronization and every token carries the new current bank
-        if self.third_commit is not None and serial(seq >> 5, self.third_commit[0], 27) >= 0:
-            return 1
-        if self.second_commit is not None and serial(seq >> 5, self.second_commit[0], 27) >= 0:
-            return 0
-        return 1
+        commit = self.commit_pending
+        if commit is not None and serial(seq >> 5, commit.block, 27) >= 0:
+            return commit.bank
+        return self.current_bank
 
     def aborted(self, beam: int):
         self._count(ABORTED, beam)
@@ -205,16 +240,17 @@ class Reorder:
         epoch = state.epoch_seq == seq
         if epoch:
             state.epoch_seq = None
-        if self.second_commit is not None and self.second_commit[1] and seq == (self.second_commit[0] << 5):
+        bank = self._bank(seq)
+        if self.epoch_due.get(beam) == bank and (epoch or seq & (BLOCK - 1) == 0):
             epoch = True
-        if self.third_commit is not None and self.third_commit[1] and seq == (self.third_commit[0] << 5):
-            epoch = True
-        out.append(SlotToken(beam, seq, epoch, self._bank(seq), present != 0, present, data))
+            del self.epoch_due[beam]
+        out.append(SlotToken(beam, seq, epoch, bank, present != 0, present, data))
         if present != (1 << self.channel_blocks) - 1:
             self._count(SLOT_FLAGGED, beam)
         state.head = (seq + 1) & MASK
         if state.rejoin is not None and serial(state.head, state.rejoin) > 0:
             state.rejoin = None
+        self._commit_check()
 
     def _advance(self, beam: int, target: int, out: List[SlotToken]):
         while serial(target, self.beams[beam].head) > 0:
@@ -251,7 +287,7 @@ class Reorder:
                 consistent += 1
                 if serial(state.outside, newest) > 0:
                     newest = state.outside
-        if consistent < self.quorum:
+        if not self._quorum_met(consistent, f"resynchronization at beam {beam} seq {seq}"):
             return
         start = block_ceiling(newest)
         for index, state in enumerate(self.beams):
@@ -268,6 +304,38 @@ class Reorder:
         self.synced = True
         self.time_base = (start - 1) & MASK
         self._count(STREAM_RESYNC, beam)
+        self._commit_check()
+
+    # ------------------------------------------------------------------------------
+    # Quorum in force
+    # ------------------------------------------------------------------------------
+    def _quorum_in_force(self, live: int) -> int:
+        return max(1, min(self.quorum, live))
+
+    def _quorum_met(self, beams: int, decision: str) -> bool:
+        """Whether beams reach the quorum; beams that may just have been declared lost make it ambiguous."""
+        live = sum(1 for state in self.beams if not state.lost and state.rejoin is None)
+        quorum = self._quorum_in_force(live)
+        lowest = self._quorum_in_force(live - len(self.uncertain))
+        if lowest <= beams < quorum:
+            self.ambiguous.append(f"{decision}: {beams} beams against a quorum of {lowest} to {quorum}, "
+                                  f"beams {self.uncertain} near their timeout")
+        return beams >= quorum
+
+    def _sweep_timeouts(self, beam: int, now: Optional[float]):
+        """Other beams silent past the limit by the margin are lost by now; those near it are uncertain."""
+        self.uncertain = []
+        if not self.beam_timeout or now is None:
+            return
+        for index, state in enumerate(self.beams):
+            if index == beam or state.lost or state.rejoin is not None or state.last_accept is None:
+                continue
+            silence = now - state.last_accept
+            if silence >= self.beam_timeout + TIMEOUT_MARGIN:
+                state.lost = True
+                self._count(BEAM_LOST, index)
+            elif silence > self.beam_timeout - TIMEOUT_MARGIN:
+                self.uncertain.append(index)
 
     # ------------------------------------------------------------------------------
     # Packets
@@ -303,6 +371,7 @@ class Reorder:
         out: List[SlotToken] = []
         self.now = now
         self._check_timeout(beam, now)
+        self._sweep_timeouts(beam, now)
 
         # The buffer is taken at the header, before the packet moves the window
         needs_buffer = self.synced and not state.slots.get(seq)
@@ -320,7 +389,7 @@ class Reorder:
             state.reach = seq
         if serial(seq, self.time_base) > 0:
             reached = sum(1 for other in self.beams if serial(other.reach, seq) >= 0)
-            if reached >= self.quorum:
+            if self._quorum_met(reached, f"time base at beam {beam} seq {seq}"):
                 self.time_base = seq
                 for other in self.beams:
                     other.outside = None

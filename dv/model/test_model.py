@@ -326,6 +326,58 @@ def test_rob_queue_errors():
     assert not any(rob.counts.get((pmt_model_rob.OVERRUN, beam)) for beam in range(4))
 
 
+def test_rob_quorum_of_live_beams():
+    rob = pmt_model_rob.Reorder(4, 1, 128, 3, beam_timeout=1000)
+    now = 0.0
+    tokens = []
+    for seq in range(0, 11):
+        for beam in range(4 if seq < 8 else 2):
+            now += 100
+            tokens += rob.receive(_Packet(beam, seq), now=now)
+    # Beams 2 and 3 are silent past their timeout, so the quorum in force is 2
+    now += 2000
+    for seq in range(11, 60):
+        for beam in range(2):
+            now += 100
+            tokens += rob.receive(_Packet(beam, seq), now=now)
+    assert rob.time_base == 59 and not rob.ambiguous
+    assert all(rob.counts[(pmt_model_rob.BEAM_LOST, beam)] == 1 for beam in (2, 3))
+    assert not any(rob.counts.get((pmt_model_rob.AHEAD, beam)) for beam in range(4))
+    assert [token.seq for token in tokens if token.beam == 0] == list(range(60))
+    beam2 = [token for token in tokens if token.beam == 2]
+    assert [token.seq for token in beam2] == list(range(44))
+    assert [token.seq for token in beam2 if token.has_buffer] == list(range(1, 8))
+
+
+def test_rob_one_beam_ahead_of_a_live_quorum():
+    rob = pmt_model_rob.Reorder(4, 1, 128, 2)
+    _feed(rob, [(beam, seq) for seq in range(0, 40) for beam in range(4)])
+    _feed(rob, [(1, seq) for seq in range(40, 60)])
+    assert rob.time_base == 39 and rob.counts[(pmt_model_rob.AHEAD, 1)] == 4
+
+
+def test_rob_commit_after_its_block():
+    rob = pmt_model_rob.Reorder(4, 1, 128, 2)
+    _feed(rob, [(beam, seq) for seq in range(0, 40) for beam in range(4) if (beam, seq) != (3, 30)])
+    # Beams 0 to 2 have sent slot 32 and get bank 0 from block 2; beam 3 from its slot 32
+    rob.commit(1, True, 0)
+    assert rob.current_bank == 1
+    tokens = _feed(rob, [(beam, seq) for seq in range(40, 70) for beam in range(4)] + [(3, 30)])
+    assert rob.current_bank == 0
+    for beam in range(3):
+        own = [token for token in tokens if token.beam == beam]
+        assert [token.seq for token in own if token.epoch_start] == [64]
+        assert all(token.bank == 0 for token in own)
+    beam3 = [token for token in tokens if token.beam == 3]
+    assert [token.seq for token in beam3 if token.epoch_start] == [32]
+    assert [token.bank for token in beam3[:3]] == [1, 1, 0]
+    # Once passed, the commit of a block behind the stream applies at the next boundary
+    rob.commit(2, True, 1)
+    tokens = _feed(rob, [(beam, seq) for seq in range(70, 100) for beam in range(4)])
+    assert [(token.seq, token.bank) for token in tokens if token.beam == 0 and token.epoch_start] == [(96, 1)]
+    assert all(token.bank == 1 for token in tokens)
+
+
 def test_fault_stays_in_beam():
     # Beam 2 runs 64 spectra ahead for 120 spectra; the other beams must give the same records
     case = dict(seed=41, blocks=14, pulses=[dict(beam=0, trial=40, width=8, arrival=200, snr=25.0),
