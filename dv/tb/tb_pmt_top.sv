@@ -1334,6 +1334,20 @@ module tb_pmt_top #(
         end
       end
 
+      // Cases a, b and c in turn, each on a fresh core
+      "sequence": begin
+        env.load_case(case_a);
+        env.finish_traffic("case a");
+        env.mac.hold = 1'b1;
+        env.core_reset(24);
+        env.load_case(case_b);
+        env.finish_traffic("case b");
+        env.mac.hold = 1'b1;
+        env.core_reset(24);
+        env.load_case(case_c);
+        env.finish_traffic("case c");
+      end
+
       // Stream at the full-load pace, then the trigger latency
       "latency": begin
         env.load_case(case_a);

@@ -648,7 +648,7 @@ top_ring_wrap_ARGS  := +test=stream +case=$(call TB_DIR,top_ring_wrap) +truncate
 # -----------------------------------------------------------------------------
 # Configuration changes in mid-run
 # -----------------------------------------------------------------------------
-TOP_TESTS += top_commit_threshold top_commit_band
+TOP_TESTS += top_commit_threshold top_commit_band top_commit_passed
 
 # Candidate threshold raised to 24 sigma from block 8, pulses on both sides of the
 # boundary
@@ -668,6 +668,40 @@ top_commit_band_SIZE  := reduced
 top_commit_band_PRE   := $(TB_CASES) dv/tests/cases/top_commit_band/case.json $(call TB_DIR,top_commit_band)
 top_commit_band_ARGS  := +test=stream +case=$(call TB_DIR,top_commit_band) +truncated_count=0 +seed=42 \
                       +lpddr5_seed=42 +lpddr5_stall=20
+
+# Plan and delay tables of the 1,150-1,450 MHz band committed with a new epoch
+# from block 1, written while the stream is held before spectrum 40, after
+# every beam has sent its slot 32: block 2 is the first block of the new bank
+# and starts an epoch on every beam
+top_commit_passed_TOP   := $(TB_TOP)
+top_commit_passed_FILES := $(TB_FILES)
+top_commit_passed_RTL   := $(TB_RTL)
+top_commit_passed_SIZE  := reduced
+top_commit_passed_PRE   := $(TB_CASES) dv/tests/cases/top_commit_passed/case.json $(call TB_DIR,top_commit_passed)
+top_commit_passed_ARGS  := +test=stream +case=$(call TB_DIR,top_commit_passed) +truncated_count=0 +seed=75 \
+                           +lpddr5_seed=75 +lpddr5_stall=20
+
+# -----------------------------------------------------------------------------
+# Quorum of the reorder time base
+# -----------------------------------------------------------------------------
+TOP_TESTS += top_quorum
+
+# ROB_RESYNC_BEAMS of 2, 3 and 4 in turn, each on a fresh core. Beams Q - 1 to
+# 3 fall silent from spectrum 8, and the stream is held for 2,000 cycles
+# after 8 further spectra of the live beams, during which the silent beams
+# pass their timeout of 3,000 cycles. The time base then follows the Q - 1
+# live beams, and a pulse of beam 0 at spectrum 100 gives its record. The
+# list at the end of this file appends the MAC rate flag to the last command
+# only, so the first two carry it here.
+top_quorum_TOP   := $(TB_TOP)
+top_quorum_FILES := $(TB_FILES)
+top_quorum_RTL   := $(TB_RTL)
+top_quorum_SIZE  := reduced
+top_quorum_PRE   := $(TB_CASES) dv/tests/cases/top_quorum/case_2.json $(call TB_DIR,top_quorum)/q2 --mac-at-core-rate \
+                    && $(TB_CASES) dv/tests/cases/top_quorum/case_3.json $(call TB_DIR,top_quorum)/q3 \
+                    --mac-at-core-rate && $(TB_CASES) dv/tests/cases/top_quorum/case_4.json $(call TB_DIR,top_quorum)/q4
+top_quorum_ARGS  := +test=sequence +case=$(call TB_DIR,top_quorum)/q2 +case_b=$(call TB_DIR,top_quorum)/q3 \
+                    +case_c=$(call TB_DIR,top_quorum)/q4 +truncated_count=0 +seed=76 +lpddr5_seed=76 +lpddr5_stall=20
 
 # -----------------------------------------------------------------------------
 # Resets close together, bank release with the stream stopped, register faults
