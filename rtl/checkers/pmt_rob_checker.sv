@@ -26,6 +26,18 @@ module pmt_rob_checker
     input logic                           place_now,
     input logic                           base_settled,
     input logic                           good_packet,
+    input logic                           lookup,
+    input beam_t                          packet_beam,
+    input seq_t                           packet_seq,
+    input seq_t                           reach                [NUM_BEAMS],
+    input logic        [   NUM_BEAMS-1:0] beam_lost,
+    input logic        [             3:0] resync_beams,
+    input logic                           is_outside,
+    input logic                           base_ahead,
+    input logic                           advance,
+    input logic                           commit_pending,
+    input logic                           commit_new_epoch,
+    input logic                           current_bank,
     input logic                           queue_valid,
     input logic                           tag_valid,
     input logic                           tag_head_error,
@@ -187,5 +199,67 @@ module pmt_rob_checker
   // ---------------------------------------------------------------------------
   quorum_settled_before_decision :
   assert property (@(posedge clk) disable iff (reset) finish && good_packet |-> base_settled);
+
+  // Reaching beams and the quorum in force, both as at the header lookup
+  int reaching;
+  int in_force;
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      reaching <= 0;
+      in_force <= 1;
+    end else if (lookup) begin
+      int hits;
+      int live;
+      int configured;
+      hits = 0;
+      for (int b = 0; b < NUM_BEAMS; b++) begin
+        hits += int'(beam_t'(b) == packet_beam || signed'(reach[b] - packet_seq) >= 0);
+      end
+      live = $countones(~beam_lost);
+      configured = (resync_beams == 4'd0) ? 1
+          : (int'(resync_beams) > NUM_BEAMS) ? NUM_BEAMS : int'(resync_beams);
+      reaching <= hits;
+      in_force <= (live >= configured) ? configured : (live == 0) ? 1 : live;
+    end
+  end
+
+  time_base_steps_by_quorum_in_force :
+  assert property (@(posedge clk) disable iff (reset)
+      finish && good_packet && !is_outside && base_ahead |-> advance == (reaching >= in_force));
+
+  // ---------------------------------------------------------------------------
+  // Epoch start at a commit
+  // ---------------------------------------------------------------------------
+  // A commit with a new epoch owes every beam an epoch start on its first slot
+  // of the new bank at a block boundary
+  logic                 pending_seen;
+  logic                 owed_bank;
+  logic [NUM_BEAMS-1:0] owed;
+  logic                 owed_here;
+
+  assign owed_here = owed[slot_token.beam] && slot_token.seq[SAMPLE_INDEX_W-1:0] == '0
+      && slot_token.bank == owed_bank;
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      pending_seen <= 1'b0;
+      owed_bank    <= 1'b0;
+      owed         <= '0;
+    end else begin
+      pending_seen <= commit_pending;
+      if (slot_valid && slot_ready && owed_here) begin
+        owed[slot_token.beam] <= 1'b0;
+      end
+      if (commit_pending && !pending_seen && commit_new_epoch) begin
+        owed      <= '1;
+        owed_bank <= !current_bank;
+      end
+    end
+  end
+
+  commit_epoch_on_first_new_block :
+  assert property (@(posedge clk) disable iff (reset)
+      slot_valid && slot_ready && owed_here |-> slot_token.epoch_start);
 
 endmodule

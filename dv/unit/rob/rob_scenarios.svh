@@ -160,11 +160,10 @@ task automatic scenario_commit(seq_t first);
   int pulses = 0;
   start_stream(first);
   stream(first + 1, 10);
-  commit_block             = block_t'((first + 64) >> 5);
-  commit_new_epoch         = 1;
-  commit_pending           = 1;
-  model.commit_epoch_valid = 1;
-  model.commit_epoch_seq   = {commit_block, 5'd0};
+  commit_block     = block_t'((first + 64) >> 5);
+  commit_new_epoch = 1;
+  commit_pending   = 1;
+  model.commit(commit_block);
   fork
     begin
       stream(first + 11, 100);
@@ -177,6 +176,43 @@ task automatic scenario_commit(seq_t first);
       @(negedge clk);
       current_bank   = 1;
       commit_pending = 0;
+    end
+  join
+  if (pulses != 1) fail("commit_passed pulses");
+endtask
+
+// Commit with a new epoch at a block that every beam has passed. Beams 0 and
+// 1 have sent the whole block and beams 2 and 3 part of it, so every beam
+// starts the epoch at the next block, which comes after the bank switch.
+task automatic scenario_commit_passed(seq_t first);
+  int pulses = 0;
+  start_stream(first);
+  stream(first + 1, 40);
+  for (int i = 41; i < 64; i++) begin
+    send_spectrum(0, first + i);
+    send_spectrum(1, first + i);
+  end
+  drain();
+  commit_block     = block_t'((first + 32) >> 5);
+  commit_new_epoch = 1;
+  commit_pending   = 1;
+  model.commit(commit_block);
+  while (pulses == 0) begin
+    @(posedge clk);
+    if (commit_passed) pulses++;
+  end
+  @(negedge clk);
+  current_bank   = 1;
+  commit_pending = 0;
+  fork
+    begin
+      stream(first + 64, 40);
+    end
+    begin
+      repeat (200) begin
+        @(posedge clk);
+        if (commit_passed) pulses++;
+      end
     end
   join
   if (pulses != 1) fail("commit_passed pulses");
@@ -206,6 +242,61 @@ task automatic scenario_reset(seq_t first);
   reset = 0;
   start_stream(first + 1000);
   stream(first + 1001, 30);
+endtask
+
+// Reset with new settings, then the pool clear
+task automatic restart(int quorum, int timeout);
+  reset = 1;
+  repeat (3) @(negedge clk);
+  cfg.resync_beams = 4'(quorum);
+  cfg.beam_timeout = 32'(timeout);
+  model = new(cfg.max_jump, cfg.beam_timeout, cfg.resync_beams);
+  reading.delete();
+  pending_reads.delete();
+  foreach (actual_counts[i, j]) actual_counts[i][j] = 0;
+  tokens_seen = 0;
+  data_tokens = 0;
+  reset = 0;
+  idle(POOL_BUFFERS * WORDS + 16);
+endtask
+
+// The model declares a loss a few cycles after the design does, so no header
+// lookup is sent while a live beam is that close to its timeout
+function automatic bit timeout_near();
+  for (int b = 0; b < NUM_BEAMS; b++) begin
+    longint silence;
+    silence = cycle + 2 - model.last_accept[b];
+    if (model.synced && model.mode[b] == LIVE && silence >= longint'(cfg.beam_timeout) - 2
+        && silence <= longint'(cfg.beam_timeout) + 4 * NUM_BEAMS)
+      return 1;
+  end
+  return 0;
+endfunction
+
+// Beams 0 to live - 1 send spectra first to first + spectra - 1, one packet
+// about every 150 cycles
+task automatic paced(seq_t first, int spectra, int live);
+  for (int i = 0; i < spectra; i++) begin
+    for (int b = 0; b < live; b++) begin
+      while (timeout_near()) idle(1);
+      send_spectrum(b, first + i);
+      idle(108);
+    end
+  end
+endtask
+
+// Every quorum from 2 up, with all but quorum - 1 beams silent past their
+// timeout: the live beams go on, jump to a new epoch, and the others rejoin
+task automatic scenario_quorum(seq_t first);
+  for (int quorum = 2; quorum <= NUM_BEAMS; quorum++) begin
+    restart(quorum, 3000);
+    start_stream(first);
+    stream(first + 1, 7);
+    paced(first + 8, 48, quorum - 1);
+    paced(first + 672, 40, quorum - 1);
+    paced(first + 712, 40, NUM_BEAMS);
+    if (quorum < NUM_BEAMS) check_all($sformatf("quorum %0d", quorum));
+  end
 endtask
 
 // Pool exhausted by a stalled consumer, so every buffer must be usable
@@ -279,21 +370,23 @@ endtask
 
 task automatic run_scenario(string name);
   case (name)
-    "basic":      scenario_basic(32'd1024, 200);
-    "dr1":        scenario_dr1(32'd2048);
-    "burst":      scenario_burst(32'd4096);
-    "silent":     scenario_silent(32'd640);
-    "jump":       scenario_jump(32'd960);
-    "wrap":       scenario_wrap();
-    "overrun":    scenario_overrun(32'd512);
-    "hijack":     scenario_hijack(32'd320);
-    "outage":     scenario_outage(32'd100_000_000);
-    "model":      scenario_model(32'd256);
-    "commit":     scenario_commit(32'd96);
-    "reset":      scenario_reset(32'd192);
-    "ecc":        scenario_ecc(32'd1280);
-    "ecc_both":   scenario_ecc_both(32'd1536);
-    "free_error": scenario_free_error(32'd1792);
+    "basic":         scenario_basic(32'd1024, 200);
+    "dr1":           scenario_dr1(32'd2048);
+    "burst":         scenario_burst(32'd4096);
+    "silent":        scenario_silent(32'd640);
+    "jump":          scenario_jump(32'd960);
+    "wrap":          scenario_wrap();
+    "overrun":       scenario_overrun(32'd512);
+    "hijack":        scenario_hijack(32'd320);
+    "outage":        scenario_outage(32'd100_000_000);
+    "model":         scenario_model(32'd256);
+    "commit":        scenario_commit(32'd96);
+    "commit_passed": scenario_commit_passed(32'd96);
+    "reset":         scenario_reset(32'd192);
+    "ecc":           scenario_ecc(32'd1280);
+    "ecc_both":      scenario_ecc_both(32'd1536);
+    "free_error":    scenario_free_error(32'd1792);
+    "quorum":        scenario_quorum(32'd2304);
     "log_stall": begin
       log.ready = 0;
       scenario_outage(32'd100_000_000);
@@ -301,6 +394,6 @@ task automatic run_scenario(string name);
       log.ready = 1;
       idle(100);
     end
-    default:      fail({"unknown test ", name});
+    default:         fail({"unknown test ", name});
   endcase
 endtask
