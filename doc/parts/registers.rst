@@ -297,13 +297,15 @@ current from a given block onward. The steps are:
 2. Software writes COMMIT_BLOCK and then COMMIT_CONTROL with START (and NEW_EPOCH when a table or
    the band has changed).
 3. pmt_csr raises ``commit_pending`` and drives ``commit_block`` and ``commit_new_epoch``.
-4. pmt_rob stamps every beam-block token with a bank. The bank of a token of block b is the
+4. pmt_rob stamps every slot token with a bank. The bank of a token of block b is the
    inactive bank while ``commit_pending`` is high and b is at or after ``commit_block``, and
    ``current_bank`` otherwise. Block numbers are compared in serial arithmetic over 27 bits, so a
-   block number already passed applies at the next block boundary. When NEW_EPOCH is set, the first
-   block of every beam that gets the new bank starts a new epoch.
-5. Once every beam has released a token of the new bank, pmt_rob raises ``commit_passed`` for one
-   cycle. In the next cycle ``current_bank`` has flipped, ``commit_pending`` is low, IRQ_STATUS.COMMIT
+   block number already passed applies at the next block boundary. A block that a beam has begun
+   when ``commit_pending`` rises keeps ``current_bank`` to its end, so the bank of a beam changes
+   only at a block boundary. When NEW_EPOCH is set, the first block of every beam that gets the new
+   bank starts a new epoch.
+5. Once every beam's next slot lies after slot ``commit_block`` x 32 and outside a block begun under
+   the old bank, pmt_rob raises ``commit_passed`` for one cycle. In the next cycle ``current_bank`` has flipped, ``commit_pending`` is low, IRQ_STATUS.COMMIT
    is set and the CSR counter COMMIT_DONE counts.
 
 After the flip, the old bank (the one that was current when the commit was accepted) is the

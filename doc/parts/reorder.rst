@@ -240,7 +240,7 @@ Field         Value
 beam          beam of the slot
 seq           sequence number of the slot
 epoch_start   first slot of an epoch (section 7.4)
-bank          !current_bank if commit_pending and seq / 32 is at or after commit_block, else current_bank
+bank          the bank of section 7.5
 has_buffer    set when at least one channel block is present
 buffer        buffer number when has_buffer is set
 present       bit k set when channel block k was written by a good packet
@@ -272,12 +272,19 @@ between them leaves flagged.
 7.5 Commit
 ~~~~~~~~~~
 
+The bank field of a slot is !current_bank while commit_pending is set and
+the slot's block is at or after commit_block, and current_bank otherwise. A
+block that the beam has begun (its next slot is not at a block boundary) in
+the cycle in which commit_pending rises keeps current_bank to its end, so the
+bank of a beam changes only at a block boundary.
+
 commit_passed pulses for one cycle, once per rising commit_pending, in the
-cycle after every beam has sent its slot commit_block x 32, so that its next
-slot to leave lies after it. Tokens of commit_block and later carry the new bank both before and
-after the register block switches current_bank. Before
-the first resynchronization it pulses two cycles after commit_pending
-rises.
+cycle after the next slot to leave of every beam lies after slot commit_block
+x 32 and outside a block begun under the old bank. Later tokens carry the new
+bank both before and after the register block switches current_bank. A beam
+that stops inside a block begun under the old bank therefore holds the commit
+until it moves on. Before the first resynchronization commit_passed pulses two
+cycles after commit_pending rises.
 
 8. Lost beam and rejoin
 -----------------------

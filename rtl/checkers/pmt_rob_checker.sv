@@ -262,4 +262,25 @@ module pmt_rob_checker
   assert property (@(posedge clk) disable iff (reset)
       slot_valid && slot_ready && owed_here |-> slot_token.epoch_start);
 
+  // ---------------------------------------------------------------------------
+  // Bank changes at block boundaries only
+  // ---------------------------------------------------------------------------
+  logic [NUM_BEAMS-1:0] bank_seen;
+  logic [NUM_BEAMS-1:0] last_bank;
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      bank_seen <= '0;
+      last_bank <= '0;
+    end else if (slot_valid && slot_ready) begin
+      bank_seen[slot_token.beam] <= 1'b1;
+      last_bank[slot_token.beam] <= slot_token.bank;
+    end
+  end
+
+  bank_kept_within_block :
+  assert property (@(posedge clk) disable iff (reset)
+      slot_valid && slot_ready && bank_seen[slot_token.beam] && !slot_token.epoch_start
+      && slot_token.seq[SAMPLE_INDEX_W-1:0] != '0 |-> slot_token.bank == last_bank[slot_token.beam]);
+
 endmodule

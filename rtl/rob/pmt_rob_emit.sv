@@ -71,6 +71,7 @@ module pmt_rob_emit
   logic                  passed_sent;
   logic                  commit_seen;
   logic  [NUM_BEAMS-1:0] epoch_owed    [        2];
+  logic  [NUM_BEAMS-1:0] holding_old;
 
   // ---------------------------------------------------------------------------
   // Choice of the next token
@@ -138,6 +139,9 @@ module pmt_rob_emit
 
   // Epoch and bank of every beam's next slot, so only one bit is selected
   logic                 commit_rise;
+  logic [NUM_BEAMS-1:0] mid_block;
+  logic [NUM_BEAMS-1:0] at_commit_block;
+  logic [NUM_BEAMS-1:0] keep_old;
   logic [NUM_BEAMS-1:0] marker_hit;
   logic [NUM_BEAMS-1:0] bank_epoch;
   logic [NUM_BEAMS-1:0] epoch_hit;
@@ -145,16 +149,20 @@ module pmt_rob_emit
 
   assign commit_rise = commit_pending && !commit_seen;
 
+  // A block that a beam has begun when the commit arrives keeps the old bank
+  // to its end, so that the new bank never starts in the middle of a block.
   // A commit with a new epoch owes each beam an epoch start on its first block
-  // of the new bank. The debt is kept per bank and beam until that slot leaves,
-  // because a commit at a block already passed completes before it.
+  // of the new bank. The debt is kept per bank and beam until that slot leaves.
   always_comb begin
     for (int c = 0; c < NUM_BEAMS; c++) begin
       block_t block;
       logic   new_bank;
       logic   owed;
       block = emit[c][SEQ_W-1:SAMPLE_INDEX_W];
-      new_bank = commit_pending && signed'(block - commit_block) >= 0;
+      mid_block[c] = emit[c][SAMPLE_INDEX_W-1:0] != '0;
+      at_commit_block[c] = signed'(block - commit_block) >= 0;
+      keep_old[c] = (holding_old[c] || commit_rise) && mid_block[c];
+      new_bank = commit_pending && at_commit_block[c] && !keep_old[c];
       slot_bank[c] = new_bank ? !current_bank : current_bank;
       owed = epoch_owed[slot_bank[c]][c] || (commit_rise && commit_new_epoch && new_bank);
       bank_epoch[c] = owed && emit[c][SAMPLE_INDEX_W-1:0] == '0;
@@ -174,7 +182,7 @@ module pmt_rob_emit
   always_comb begin
     all_passed = 1'b1;
     for (int c = 0; c < NUM_BEAMS; c++) begin
-      if (synced && sdiff(emit[c], {commit_block, SAMPLE_INDEX_W'(0)}) <= 0) begin
+      if (synced && (sdiff(emit[c], {commit_block, SAMPLE_INDEX_W'(0)}) <= 0 || keep_old[c])) begin
         all_passed = 1'b0;
       end
     end
@@ -201,6 +209,7 @@ module pmt_rob_emit
       commit_seen   <= 1'b0;
       epoch_owed[0] <= '0;
       epoch_owed[1] <= '0;
+      holding_old   <= '0;
       for (int c = 0; c < NUM_BEAMS; c++) begin
         emit[c]         <= '0;
         jump[c]         <= 1'b0;
@@ -215,6 +224,9 @@ module pmt_rob_emit
       passed_sent   <= commit_pending && (passed_sent || all_passed);
       commit_passed <= passed_now;
       commit_seen   <= commit_pending;
+
+      // Blocks begun under the old bank
+      holding_old   <= mid_block & (commit_rise ? at_commit_block : holding_old);
 
       // Epoch starts owed by a commit
       if (commit_rise && commit_new_epoch) begin

@@ -81,6 +81,7 @@ package rob_model_pkg;
     int                               counts            [NUM_COUNTERS] [NUM_BEAMS];
     bit                               commit_epoch_valid[   NUM_BEAMS];
     seq_t                             commit_epoch_seq  [   NUM_BEAMS];
+    seq_t                             bank_switch_seq   [   NUM_BEAMS];
 
     function new(int unsigned max_jump, int unsigned timeout, int quorum);
       this.max_jump = max_jump;
@@ -99,6 +100,7 @@ package rob_model_pkg;
         last_accept[b]        = 0;
         marker_valid[b]       = 0;
         commit_epoch_valid[b] = 0;
+        bank_switch_seq[b]    = 0;
         for (int c = 0; c < NUM_COUNTERS; c++) counts[c][b] = 0;
       end
     endfunction
@@ -183,6 +185,7 @@ package rob_model_pkg;
         next = (expected[b].size() > 0) ? expected[b][0].seq : head[b];
         commit_epoch_valid[b] = 1;
         commit_epoch_seq[b] = (sdiff(next, {cb, 5'd0}) <= 0) ? {cb, 5'd0} : block_ceiling(next);
+        bank_switch_seq[b] = commit_epoch_seq[b];
       end
     endfunction
 

@@ -182,8 +182,9 @@ task automatic scenario_commit(seq_t first);
 endtask
 
 // Commit with a new epoch at a block that every beam has passed. Beams 0 and
-// 1 have sent the whole block and beams 2 and 3 part of it, so every beam
-// starts the epoch at the next block, which comes after the bank switch.
+// 1 have sent the whole block and beams 2 and 3 part of it. Beams 2 and 3 keep
+// the old bank to the end of that block, so the commit passes only once they
+// have sent the next block's first slot, and every beam starts the epoch there.
 task automatic scenario_commit_passed(seq_t first);
   int pulses = 0;
   start_stream(first);
@@ -197,18 +198,23 @@ task automatic scenario_commit_passed(seq_t first);
   commit_new_epoch = 1;
   commit_pending   = 1;
   model.commit(commit_block);
-  while (pulses == 0) begin
+  repeat (200) begin
     @(posedge clk);
     if (commit_passed) pulses++;
   end
-  @(negedge clk);
-  current_bank   = 1;
-  commit_pending = 0;
+  if (pulses != 0) fail("commit passed inside a block begun under the old bank");
   fork
     begin
       stream(first + 64, 40);
     end
     begin
+      while (pulses == 0) begin
+        @(posedge clk);
+        if (commit_passed) pulses++;
+      end
+      @(negedge clk);
+      current_bank   = 1;
+      commit_pending = 0;
       repeat (200) begin
         @(posedge clk);
         if (commit_passed) pulses++;

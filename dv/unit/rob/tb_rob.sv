@@ -185,7 +185,9 @@ module tb_rob;
            e.present
            ));
     end
-    if (t.bank !== ((commit_pending && signed'(t.seq[31:5] - commit_block) >= 0) ? !current_bank : current_bank))
+    if (t.bank !== ((commit_pending && sdiff(
+            t.seq, model.bank_switch_seq[t.beam]
+        ) >= 0) ? !current_bank : current_bank))
       fail("token bank");
   endfunction
 
