@@ -398,7 +398,9 @@ the ID times out. TIMEOUT_ID0 to TIMEOUT_ID3 is counted and logged. Then:
   accepted and classified while the client's queue has room, and substituted
   answers still flow in order behind the failed bursts. A writer holds its next
   burst (spectrum.ready, or series_write.ready for a first beat, stays low).
-  Series writes accepted before the timeout wait in the writer's queue.
+  Series writes accepted before the timeout wait in the writer's queue, and a
+  spectrum whose burst was decided before the timeout but not yet granted the
+  write channel waits as well.
 * every response that arrives for the failed bursts (a late response) is
   counted in and dropped, and LATE_ID0 to LATE_ID3 is counted per burst. When
   all of them have arrived the ID returns to service, a RECOVERED event is

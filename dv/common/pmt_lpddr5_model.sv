@@ -128,6 +128,10 @@ module pmt_lpddr5_model #(
   bit                           write_stray;
   int                           strays_sent;
 
+  // Write addresses and B responses of one ID held back by the testbench
+  int                           held_address_id;
+  int                           held_response_id;
+
   // Statistics for the testbench
   longint                       read_bursts;
   longint                       write_bursts;
@@ -267,6 +271,13 @@ module pmt_lpddr5_model #(
     stall_percent = percent;
   endtask
 
+  // While an ID's addresses are held, AW takes only the other IDs. Pass -1 to
+  // release.
+  task automatic hold_writes(input int address_id, input int response_id);
+    held_address_id  = address_id;
+    held_response_id = response_id;
+  endtask
+
   // One R or B beat for the ID, sent once the ID has nothing outstanding
   task automatic send_stray(input bit write, input int id);
     if (write) stray_writes.push_back(id);
@@ -314,6 +325,8 @@ module pmt_lpddr5_model #(
     void'($value$plusargs("lpddr5_stall=%d", stall_percent));
     random_state = mix(longint'(seed));
     address_faults_hit = 0;
+    held_address_id    = -1;
+    held_response_id   = -1;
     if ($value$plusargs("lpddr5_faults=%s", fault_path)) load_address_faults(fault_path);
   end
 
@@ -517,7 +530,7 @@ module pmt_lpddr5_model #(
           int id;
           id = (start + step) % IDS;
           if (response_queue[id].size() > 0 && !response_queue[id][0].dropped &&
-              response_queue[id][0].ready_time <= cycle) begin
+              response_queue[id][0].ready_time <= cycle && id != held_response_id) begin
             found = 1'b1;
             if (!stall()) begin
               bvalid <= 1'b1;
@@ -540,8 +553,12 @@ module pmt_lpddr5_model #(
       end
 
       arready <= !stall();
-      awready <= !stall();
-      wready  <= !stall();
+      if (held_address_id >= 0) begin
+        awready <= awvalid && !awready && int'(awid) != held_address_id;
+      end else begin
+        awready <= !stall();
+      end
+      wready <= !stall();
     end
   end
 

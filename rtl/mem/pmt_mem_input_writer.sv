@@ -220,7 +220,7 @@ module pmt_mem_input_writer
 
   assign w_data = w_beat.data;
   assign w_last = w_beat.last;
-  assign burst_valid = state == STATE_REQUEST && !fatal;
+  assign burst_valid = state == STATE_REQUEST && !fatal && !quarantined;
   assign burst_len = 8'(SPECTRUM_BEATS - 1);
   assign burst_address = {input_ring_base, 12'd0} +
                          DRAM_ADDR_W'({held_entry.beam, held_entry.slot, seq[SAMPLE_INDEX_W-1:0],

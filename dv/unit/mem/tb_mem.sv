@@ -937,6 +937,75 @@ module tb_mem;
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Spectrum decided before an ID-0 timeout
+  // ---------------------------------------------------------------------------
+  // The next ID-0 address is held on AW with every ID-0 B response until ID 0
+  // times out, so the spectrum behind it has passed its decision and waits for
+  // the write address channel. Nothing new may be presented on ID 0 until the
+  // failed bursts have all been answered.
+  bit quarantine_open;
+  int quarantine_owed;
+  int quarantine_answered;
+  int quarantine_total_owed;
+  int decided_waiting;
+  bit aw_waiting;
+
+  always @(posedge clk) begin
+    if (reset) begin
+      quarantine_open = 1'b0;
+      aw_waiting <= 1'b0;
+    end else begin
+      aw_waiting <= awvalid && !awready;
+      if (quarantine_open && awvalid && !aw_waiting && awid == AXI_ID_INPUT) begin
+        $display("TEST FAILED: ID-0 address 0x%h presented in quarantine at cycle %0d", awaddr,
+                 cycle);
+        errors++;
+      end
+      if (quarantine_open && bvalid && bready && bid == AXI_ID_INPUT) begin
+        quarantine_answered++;
+        if (quarantine_answered == quarantine_owed) quarantine_open = 1'b0;
+      end
+    end
+  end
+
+  task automatic run_decided_timeouts(input int repetitions);
+    for (int repetition = 0; repetition < repetitions; repetition++) begin
+      int timeouts_before;
+      int timeout_logs_before;
+      int timeout;
+      timeout = 150 + (repetition * 7) % 27;
+      cfg_memory.response_timeout <= 16'(timeout);
+      repeat (60 + (repetition * 13) % 50) @(posedge clk);
+      timeouts_before     = counts[MEM_TIMEOUT_ID0];
+      timeout_logs_before = log_codes[MEM_TIMEOUT_ID0];
+      u_dram.hold_writes(int'(AXI_ID_INPUT), int'(AXI_ID_INPUT));
+      while (counts[MEM_TIMEOUT_ID0] == timeouts_before ||
+             log_codes[MEM_TIMEOUT_ID0] == timeout_logs_before) begin
+        @(posedge clk);
+        if (spectra_done) begin
+          $display("TEST FAILED: spectra ran out in repetition %0d", repetition);
+          $fatal(1);
+        end
+      end
+      // State 3 of the input writer is STATE_REQUEST
+      if (u_dut.u_input_writer.state == 3'd3) decided_waiting++;
+      quarantine_owed     = int'(last_log_info[MEM_TIMEOUT_ID0][15:0]);
+      quarantine_answered = 0;
+      quarantine_open     = 1'b1;
+      quarantine_total_owed += quarantine_owed;
+      u_dram.hold_writes(-1, int'(AXI_ID_INPUT));
+      repeat (20) @(posedge clk);
+      u_dram.hold_writes(-1, -1);
+      while (log_codes[MEM_LATE_ID0] != repetition + 1 && !fatal_error) @(posedge clk);
+      if (fatal_error) begin
+        $display("TEST FAILED: fatal error in repetition %0d", repetition);
+        errors++;
+        return;
+      end
+    end
+  endtask
+
   initial begin
     errors                 = 0;
     cycle                  = 0;
@@ -1041,6 +1110,33 @@ module tb_mem;
                    log_responses[MEM_INPUT_WRITE_ERROR], log_responses[MEM_SERIES_WRITE_ERROR]);
           errors++;
         end
+      end
+
+      "timeout_decided": begin
+        blocks        = 24;
+        lenient_reads = 1'b1;
+        start_reset(5, 3, 150);
+        quarantine_total_owed = 0;
+        decided_waiting       = 0;
+        fork
+          run_traffic();
+          run_decided_timeouts(40);
+        join
+        if (fatal_error || counts[MEM_TIMEOUT_ID0] != 40 || log_codes[MEM_LATE_ID0] != 40 ||
+            counts[MEM_LATE_ID0] != quarantine_total_owed ||
+            counts[MEM_INPUT_WRITE_ERROR] != quarantine_total_owed) begin
+          $display("TEST FAILED: fatal %0b timeouts %0d returns %0d late %0d errors %0d owed %0d",
+                   fatal_error, counts[MEM_TIMEOUT_ID0], log_codes[MEM_LATE_ID0],
+                   counts[MEM_LATE_ID0], counts[MEM_INPUT_WRITE_ERROR], quarantine_total_owed);
+          errors++;
+        end
+        if (decided_waiting < 30) begin
+          $display("TEST FAILED: a decided spectrum waited at only %0d of 40 timeouts",
+                   decided_waiting);
+          errors++;
+        end
+        $display("%0d timeouts met a decided spectrum, %0d bursts failed", decided_waiting,
+                 quarantine_total_owed);
       end
 
       "dr3_tile": begin

@@ -49,3 +49,12 @@ mem_epoch_ARGS      := +scenario=epoch +lpddr5_seed=8 +lpddr5_stall=20
 
 # The runs take seconds, and -O0 compiles the testbench in two thirds of the time
 $(foreach test,mem_basic mem_reset mem_epoch mem_dr3_tile mem_dr3_window mem_dr3_write mem_dr11 mem_errors,$(eval $(test)_OPT := -O0))
+
+# A spectrum decided before an ID-0 timeout waits out the quarantine
+UNIT_TESTS += mem_timeout_decided
+
+mem_timeout_decided_TOP   := tb_mem
+mem_timeout_decided_FILES := $(MEM_FILES)
+mem_timeout_decided_RTL   := $(MEM_RTL)
+mem_timeout_decided_ARGS  := +scenario=timeout_decided +lpddr5_seed=9 +lpddr5_stall=20
+mem_timeout_decided_OPT   := -O0
