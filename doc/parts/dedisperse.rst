@@ -461,6 +461,14 @@ Id  Name                        pmt_sb1 / pmt_sb2 counts                        
 9   TABLE_REPAIRS               reads and scrub steps that repaired a table word     no
 ==  ==========================  ===================================================  ========
 
+Increments wait in pending counts and leave on the count port one per cycle,
+the counters taken in round-robin order. A per-beam counter keeps its waiting
+increments as up to two runs in arrival order, each of one beam and up to 63
+increments. A new run starts when the beam changes or the newest run is full,
+and an increment that would need a third run is lost. A counter without beams
+keeps one count of up to 63, and an increment that finds it full is lost. An
+increment is never counted on another beam.
+
 The log codes of both units are listed below. The info field is 32 bits.
 
 =====  ==================  ============================================================

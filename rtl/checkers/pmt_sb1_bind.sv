@@ -47,3 +47,16 @@ bind pmt_sb1_work pmt_ecc_ram_checker #(
     .scrub_read   (scrub_read),
     .scrub_write  (fix_write)
 );
+
+// Binds every instance, in pmt_sb1 and in pmt_sb2
+bind pmt_sb_events pmt_sb_events_checker #(
+    .COUNTERS(COUNTERS),
+    .PER_BEAM(PER_BEAM)
+) u_checker (
+    .clk          (clk),
+    .reset        (reset),
+    .lost         (lost),
+    .count_valid  (count.valid),
+    .count_counter(count.counter),
+    .count_beam   (count.beam)
+);

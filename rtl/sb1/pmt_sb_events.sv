@@ -5,7 +5,9 @@
 module pmt_sb_events #(
     parameter pmt_pkg::unit_id_t UNIT = pmt_pkg::UNIT_SB1,
     parameter int COUNTERS = 9,
-    parameter int CODES = 6
+    parameter int CODES = 6,
+    // Counter ids counted per beam, the others count on beam 0
+    parameter logic [COUNTERS-1:0] PER_BEAM = '1
 ) (
     input logic clk,
     input logic reset,
@@ -32,65 +34,140 @@ module pmt_sb_events #(
     reset_held <= reset;
   end
 
-  localparam int PENDING_W = 4;
+  localparam int PENDING_W = 6;
   localparam int COUNTER_INDEX_W = (COUNTERS > 1) ? $clog2(COUNTERS) : 1;
   localparam int CODE_INDEX_W = (CODES > 1) ? $clog2(CODES) : 1;
 
   // ---------------------------------------------------------------------------
-  // Counter increments
+  // Pending increments
   // ---------------------------------------------------------------------------
-  // Each id keeps a small pending count, so a burst of one id is not lost while
-  // another id drains. The beam of the newest event is the one reported.
-  logic  [      PENDING_W-1:0] pending     [COUNTERS];
-  beam_t                       pending_beam[COUNTERS];
-  logic  [       COUNTERS-1:0] pending_any;
-  logic  [       COUNTERS-1:0] drain;
-  logic                        drain_valid;
-  logic  [COUNTER_INDEX_W-1:0] drain_index;
+  // Increments wait in runs of one beam, oldest first. A per-beam id keeps two
+  // runs, so a burst of one beam still draining never takes the increments of
+  // the next beam. The other ids keep one run on beam 0.
+  logic  [COUNTERS-1:0] waiting;
+  beam_t                waiting_beam[COUNTERS];
+  logic  [COUNTERS-1:0] drain;
+  logic  [COUNTERS-1:0] lost;
 
-  always_comb begin
-    drain       = '0;
-    drain_valid = 1'b0;
-    drain_index = '0;
-    for (int id = 0; id < COUNTERS; id++) begin
-      pending_any[id] = pending[id] != '0;
-      if (pending_any[id] && !drain_valid) begin
-        drain[id]   = 1'b1;
-        drain_valid = 1'b1;
-        drain_index = COUNTER_INDEX_W'(id);
+  for (genvar id = 0; id < COUNTERS; id++) begin : g_counter
+    logic [PENDING_W-1:0] head_count;
+    logic [PENDING_W-1:0] head_left;
+    logic [PENDING_W-1:0] next_head_count;
+    logic                 increment_lost;
+
+    assign head_left = head_count - PENDING_W'(drain[id]);
+    assign waiting[id] = head_count != '0;
+    assign lost[id] = increment_lost;
+
+    if (PER_BEAM[id]) begin : g_beam
+      beam_t                 head_beam;
+      beam_t                 tail_beam;
+      logic  [PENDING_W-1:0] tail_count;
+      beam_t                 next_head_beam;
+      beam_t                 next_tail_beam;
+      logic  [PENDING_W-1:0] next_tail_count;
+      logic                  promote;
+
+      assign waiting_beam[id] = head_beam;
+
+      always_comb begin
+        // Drain first: an emptied head takes over the tail run
+        promote         = head_left == '0 && tail_count != '0;
+        next_head_beam  = promote ? tail_beam : head_beam;
+        next_head_count = promote ? tail_count : head_left;
+        next_tail_beam  = tail_beam;
+        next_tail_count = promote ? '0 : tail_count;
+        increment_lost  = 1'b0;
+
+        // Then the increment joins the newest run or starts one
+        if (count_pulse[id]) begin
+          if (next_tail_count != '0) begin
+            if (count_beam[id] == next_tail_beam && next_tail_count != '1) begin
+              next_tail_count = next_tail_count + 1'b1;
+            end else begin
+              increment_lost = 1'b1;
+            end
+          end else if (next_head_count == '0) begin
+            next_head_beam  = count_beam[id];
+            next_head_count = PENDING_W'(1);
+          end else if (count_beam[id] == next_head_beam && next_head_count != '1) begin
+            next_head_count = next_head_count + 1'b1;
+          end else begin
+            next_tail_beam  = count_beam[id];
+            next_tail_count = PENDING_W'(1);
+          end
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (reset) begin
+          head_count <= '0;
+          head_beam  <= '0;
+          tail_count <= '0;
+          tail_beam  <= '0;
+        end else begin
+          head_count <= next_head_count;
+          head_beam  <= next_head_beam;
+          tail_count <= next_tail_count;
+          tail_beam  <= next_tail_beam;
+        end
+      end
+    end else begin : g_shared
+      assign waiting_beam[id] = '0;
+      assign increment_lost   = count_pulse[id] && head_left == '1;
+      assign next_head_count  = head_left + PENDING_W'(count_pulse[id] && head_left != '1);
+
+      always_ff @(posedge clk) begin
+        if (reset) begin
+          head_count <= '0;
+        end else begin
+          head_count <= next_head_count;
+        end
       end
     end
   end
 
-  logic count_valid;
-  logic log_valid;
+  // ---------------------------------------------------------------------------
+  // Count port, one increment per cycle in round-robin order of the ids
+  // ---------------------------------------------------------------------------
+  logic                        count_valid;
+  logic                        log_valid;
+  logic  [COUNTER_INDEX_W-1:0] drain_index;
+  beam_t                       drain_beam;
+
+  pmt_rr_arb #(
+      .N(COUNTERS)
+  ) u_drain (
+      .clk    (clk),
+      .reset  (reset),
+      .request(waiting),
+      .accept (1'b1),
+      .grant  (drain)
+  );
+
+  always_comb begin
+    drain_index = '0;
+    drain_beam  = '0;
+    for (int id = 0; id < COUNTERS; id++) begin
+      if (drain[id]) begin
+        drain_index = drain_index | COUNTER_INDEX_W'(id);
+        drain_beam  = drain_beam | waiting_beam[id];
+      end
+    end
+  end
 
   assign count.valid = !reset_held && count_valid;
   assign log.valid   = !reset_held && log_valid;
 
   always_ff @(posedge clk) begin
     if (reset) begin
-      for (int id = 0; id < COUNTERS; id++) begin
-        pending[id]      <= '0;
-        pending_beam[id] <= '0;
-      end
       count_valid   <= 1'b0;
       count.counter <= '0;
       count.beam    <= '0;
     end else begin
-      for (int id = 0; id < COUNTERS; id++) begin
-        if (count_pulse[id] && !drain[id] && pending[id] != '1) begin
-          pending[id] <= pending[id] + 1'b1;
-        end else if (!count_pulse[id] && drain[id]) begin
-          pending[id] <= pending[id] - 1'b1;
-        end
-        if (count_pulse[id]) begin
-          pending_beam[id] <= count_beam[id];
-        end
-      end
-      count_valid   <= drain_valid;
+      count_valid   <= waiting != '0;
       count.counter <= COUNTER_ID_W'(drain_index);
-      count.beam    <= pending_beam[drain_index];
+      count.beam    <= drain_beam;
     end
   end
 

@@ -161,6 +161,11 @@ package pmt_sb_pkg;
   localparam int COUNT_TABLE_REPAIRS = 9;
   localparam int COUNTERS = 10;
 
+  // Counters kept per beam (the others count on beam 0)
+  localparam logic [COUNTERS-1:0] COUNT_PER_BEAM = (1 << COUNT_BLOCKS) |
+      (1 << COUNT_INVALID_UNITS) | (1 << COUNT_OVERRUNS) | (1 << COUNT_NO_TABLE) |
+      (1 << COUNT_INVALID_READS);
+
   // Log code is index + 1
   localparam int LOG_OVERRUN = 0;
   localparam int LOG_REJECT = 1;

@@ -337,7 +337,8 @@ module pmt_sb2 (
   pmt_sb_events #(
       .UNIT    (UNIT_SB2),
       .COUNTERS(COUNTERS),
-      .CODES   (LOG_CODES)
+      .CODES   (LOG_CODES),
+      .PER_BEAM(COUNT_PER_BEAM)
   ) u_events (
       .clk        (clk),
       .reset      (reset),

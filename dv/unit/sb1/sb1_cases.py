@@ -249,6 +249,13 @@ def main(scenario, out):
         extra["corrupt_copies"] = 2 if scenario == "ecc_both" else 1
         if scenario == "ecc_both":
             corrupt_subband = 5
+    if scenario == "invalid_beams":
+        # Every read invalid, four beams taking turns
+        tokens = [(beam, (b0 + n) & BLOCK_MASK, 0, int(n == 0)) for n in range(2) for beam in range(4)]
+        for beam, block, _, _ in tokens:
+            for tile in range(TILES):
+                for t in range(-histories[tile], 32):
+                    invalid_reads.add((beam, (block * 32 + t) & 0xFFFFFFFF, tile))
     bad_tiles = ()
     if scenario == "tile_ecc":
         # A double-bit error in the first subband's newest rows loses the whole tile

@@ -214,12 +214,16 @@ module tb_sb1;
     logic [31:0] seq;
     int          tile;
     longint      due;
+    int          unit;
   } request_t;
 
   request_t pending            [$];
   longint   cycle = 0;
   int       beat_index = 0;
   int       stall_percent = 30;
+  int       request_unit = 0;
+  request_t last_request;
+  int       response_beam;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -234,6 +238,12 @@ module tb_sb1;
       request.seq  = tile_read.req_seq;
       request.tile = int'(tile_read.req_tile);
       request.due  = cycle + longint'($urandom_range(40, 8));
+      if (request.beam != last_request.beam || request.tile != last_request.tile ||
+          request.seq != last_request.seq + 32'd1) begin
+        request_unit++;
+      end
+      request.unit = request_unit;
+      last_request = request;
       pending.push_back(request);
     end
   end
@@ -243,11 +253,12 @@ module tb_sb1;
     tile_read.rsp_last    = 1'b0;
     tile_read.rsp_invalid = 1'b0;
     tile_read.rsp_data    = '0;
-    if (!reset && pending.size() != 0 && pending[0].due <= cycle && $urandom_range(9) != 0) begin
+    if (!reset && pending.size() != 0 && pending[0].due <= cycle && responds()) begin
       string                  key;
       logic  [SPECTRUM_W-1:0] spectrum;
-      key = spectrum_key(pending[0].beam, pending[0].seq);
-      spectrum = spectra.exists(key) ? spectra[key] : {NUM_CHANNELS{8'h80}};
+      key                   = spectrum_key(pending[0].beam, pending[0].seq);
+      spectrum              = spectra.exists(key) ? spectra[key] : {NUM_CHANNELS{8'h80}};
+      response_beam         = pending[0].beam;
       tile_read.rsp_valid   = 1'b1;
       tile_read.rsp_last    = beat_index == 3;
       tile_read.rsp_invalid = invalid_reads.exists($sformatf("%s_%0d", key, pending[0].tile));
@@ -256,6 +267,9 @@ module tb_sb1;
   end
 
   always @(posedge clk) begin
+    if (!reset && tile_read.rsp_valid && tile_read.rsp_invalid) begin
+      invalid_beats_sent[response_beam]++;
+    end
     if (!reset && tile_read.rsp_valid) begin
       if (beat_index == 3) begin
         beat_index <= 0;
@@ -263,6 +277,63 @@ module tb_sb1;
       end else begin
         beat_index <= beat_index + 1;
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Invalid responses of two beams back to back
+  // ---------------------------------------------------------------------------
+  // The responses of the newest tile are held until a tile of another beam is
+  // requested behind it. Both then stream without a gap, and a burst of
+  // rejected table writes at the start keeps the count port busy, so that
+  // increments of the first beam still wait when those of the next arrive.
+  localparam int CROSSING_HOLD_LIMIT = 6000;
+  localparam int CROSSING_REJECTS = 24;
+
+  bit crossing_beams = 1'b0;
+  bit crossing_stream = 1'b0;
+  int crossing_hold = 0;
+  int crossings = 0;
+  int rejects_sent = 0;
+  int invalid_beats_sent[NUM_BEAMS];
+  int counted[COUNTERS][NUM_BEAMS];
+  event crossing_started;
+
+  function automatic bit responds();
+    return crossing_beams ? respond_crossing() : $urandom_range(9) != 0;
+  endfunction
+
+  function automatic bit respond_crossing();
+    bit two_beams;
+    two_beams = 1'b0;
+    foreach (pending[index]) two_beams |= pending[index].beam != pending[0].beam;
+    if (two_beams && !crossing_stream) begin
+      crossing_stream = 1'b1;
+      crossings++;
+      ->crossing_started;
+    end
+    crossing_hold = (pending[0].unit == pending[$].unit) ? crossing_hold + 1 : 0;
+    return crossing_stream || pending[0].unit != pending[$].unit ||
+        crossing_hold > CROSSING_HOLD_LIMIT;
+  endfunction
+
+  always @(posedge clk) begin
+    if (pending.size() == 0) crossing_stream = 1'b0;
+  end
+
+  initial begin
+    forever begin
+      @crossing_started;
+      for (int write = 0; write < CROSSING_REJECTS; write++) begin
+        @(negedge clk);
+        plan_table.write_valid   = 1'b1;
+        plan_table.write_bank    = plan_table.active_bank;
+        plan_table.write_address = 16'h0080;
+        plan_table.write_data    = '0;
+        rejects_sent++;
+      end
+      @(negedge clk);
+      plan_table.write_valid = 1'b0;
     end
   end
 
@@ -334,6 +405,7 @@ module tb_sb1;
       done_received <= done_received + 1;
     end
     if (!reset && count.valid) begin
+      if (int'(count.counter) < COUNTERS) counted[count.counter][count.beam]++;
       if (count.counter == COUNTER_ID_W'(COUNT_INVALID_UNITS)) invalid_units++;
       if (count.counter == COUNTER_ID_W'(COUNT_ECC_UNCORRECTABLE)) double_errors++;
       if (count.counter == COUNTER_ID_W'(COUNT_TABLE_REJECTS)) rejects++;
@@ -390,6 +462,30 @@ module tb_sb1;
     end
   endtask
 
+  // Every beam has its own count of blocks, invalid tiles and invalid reads
+  task automatic check_beam_counts();
+    int tokens_of[NUM_BEAMS];
+    int total;
+    foreach (tokens_of[beam]) tokens_of[beam] = 0;
+    foreach (token_beam[index]) tokens_of[token_beam[index]]++;
+    total = 0;
+    for (int beam = 0; beam < NUM_BEAMS; beam++) begin
+      $display("beam %0d: %0d invalid reads (%0d sent), %0d invalid tiles, %0d blocks", beam,
+               counted[COUNT_INVALID_READS][beam], invalid_beats_sent[beam],
+               counted[COUNT_INVALID_UNITS][beam], counted[COUNT_BLOCKS][beam]);
+      if (counted[COUNT_INVALID_READS][beam] != invalid_beats_sent[beam] ||
+          counted[COUNT_INVALID_UNITS][beam] != TILES * tokens_of[beam] ||
+          counted[COUNT_BLOCKS][beam] != tokens_of[beam]) begin
+        errors++;
+      end
+      total += counted[COUNT_TABLE_REJECTS][beam];
+    end
+    $display("%0d crossings, %0d rejected writes, %0d counted", crossings, rejects_sent, total);
+    if (total != rejects_sent || counted[COUNT_TABLE_REJECTS][0] != total) errors++;
+    if (crossings < 6) fail($sformatf("only %0d crossings between beams", crossings));
+    if (errors != 0) fail("counts per beam");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Scenarios
   // ---------------------------------------------------------------------------
@@ -399,6 +495,7 @@ module tb_sb1;
     reset = 1'b1;
     if (!$value$plusargs("dir=%s", directory)) directory = ".";
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "basic";
+    crossing_beams = scenario == "invalid_beams";
     read_inputs();
 
     token_in.valid           = 1'b0;
@@ -503,6 +600,7 @@ module tb_sb1;
       if (!log_events.exists(5)) fail("no missing-table event logged");
     end
     if (scenario == "invalid" && invalid_units == 0) fail("no invalid tile counted");
+    if (scenario == "invalid_beams") check_beam_counts();
     if (scenario == "queue_ecc") begin
       if (!queue_ecc_placed) fail("series queue error never placed");
       if (corrections == 0) fail("series queue correction not counted");

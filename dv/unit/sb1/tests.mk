@@ -101,3 +101,13 @@ sb1_queue_ecc_FILES := $(SB1_FILES)
 sb1_queue_ecc_RTL   := $(SB1_RTL)
 sb1_queue_ecc_PRE   := python3 dv/unit/sb1/sb1_cases.py basic $(BUILD)/test/sb1_queue_ecc
 sb1_queue_ecc_ARGS  := +dir=build/test/sb1_queue_ecc +scenario=queue_ecc
+
+# Invalid reads of four beams streamed back to back while the count port is
+# busy, with the counts checked per beam
+UNIT_TESTS += sb1_invalid_beams
+
+sb1_invalid_beams_TOP   := tb_sb1
+sb1_invalid_beams_FILES := $(SB1_FILES)
+sb1_invalid_beams_RTL   := $(SB1_RTL)
+sb1_invalid_beams_PRE   := python3 dv/unit/sb1/sb1_cases.py invalid_beams $(BUILD)/test/sb1_invalid_beams
+sb1_invalid_beams_ARGS  := +dir=build/test/sb1_invalid_beams +scenario=invalid_beams

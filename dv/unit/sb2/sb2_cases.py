@@ -147,6 +147,14 @@ def main(scenario, out):
         if scenario == "table_ecc_both":
             for beam, block, _, _ in tokens:
                 bad_groups.add((beam, block, 5))
+    elif scenario == "invalid_beams":
+        # Every window beat invalid, four beams taking turns
+        tokens = [(beam, (b0 + n) & BLOCK_MASK, 0, int(n == 0)) for n in range(2) for beam in range(4)]
+        for beam, block, _, _ in tokens:
+            for (g, s), (k, base, _) in entries.items():
+                first, beats = window(block, base)
+                for beat in range(beats):
+                    bad_beats.add((beam, s, k, (first + 16 * beat) & SEQ_MASK))
     checked_from = 0
     no_table = set()
     if scenario == "reset":

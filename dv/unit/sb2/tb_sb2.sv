@@ -239,12 +239,16 @@ module tb_sb2;
     int          beats;
     logic [7:0]  tag;
     longint      due;
+    int          unit;
   } request_t;
 
-  request_t pending           [$];
+  request_t pending                [$];
   longint   cycle = 0;
   int       beat_index = 0;
   int       requests_seen = 0;
+  int       request_unit = 0;
+  int       last_request_beam = -1;
+  int       response_beam;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -266,6 +270,9 @@ module tb_sb2;
       request.tag = window_read.req_tag;
       request.due = cycle +
           (throughput ? longint'(80 + $urandom_range(20)) : longint'($urandom_range(80, 20)));
+      if (request.subband == 0 || request.beam != last_request_beam) request_unit++;
+      request.unit      = request_unit;
+      last_request_beam = request.beam;
       if (request.first[3:0] != 4'd0) fail("window start not aligned to a beat");
       if (request.beats < 1 || request.beats > 4) fail("window beat count");
       pending.push_back(request);
@@ -279,11 +286,10 @@ module tb_sb2;
     window_read.rsp_invalid = 1'b0;
     window_read.rsp_tag     = '0;
     window_read.rsp_data    = '0;
-    if (!reset && pending.size() != 0 && pending[0].due <= cycle && (throughput || $urandom_range(
-            7
-        ) != 0)) begin
+    if (!reset && pending.size() != 0 && responds()) begin
       logic [31:0] seq;
       seq = pending[0].first + 32'(16 * beat_index);
+      response_beam = pending[0].beam;
       window_read.rsp_valid = 1'b1;
       window_read.rsp_last = beat_index == pending[0].beats - 1;
       window_read.rsp_tag = pending[0].tag;
@@ -297,6 +303,9 @@ module tb_sb2;
   end
 
   always @(posedge clk) begin
+    if (!reset && window_read.rsp_valid && window_read.rsp_invalid) begin
+      invalid_beats_sent[response_beam]++;
+    end
     if (!reset && window_read.rsp_valid) begin
       if (window_read.rsp_last) begin
         beat_index <= 0;
@@ -304,6 +313,66 @@ module tb_sb2;
       end else begin
         beat_index <= beat_index + 1;
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Invalid responses of two beams back to back
+  // ---------------------------------------------------------------------------
+  // The responses of the newest trial group are held until a group of another
+  // beam is requested behind it. Both then stream without a gap or latency,
+  // and a burst of rejected table writes at the start keeps the count port
+  // busy, so that increments of the first beam still wait when those of the
+  // next arrive.
+  localparam int CROSSING_HOLD_LIMIT = 3000;
+  localparam int CROSSING_REJECTS = 24;
+
+  bit crossing_beams = 1'b0;
+  bit crossing_stream = 1'b0;
+  int crossing_hold = 0;
+  int crossings = 0;
+  int rejects_sent = 0;
+  int invalid_beats_sent[NUM_BEAMS];
+  int counted[COUNTERS][NUM_BEAMS];
+  event crossing_started;
+
+  function automatic bit responds();
+    if (crossing_beams) return respond_crossing();
+    return pending[0].due <= cycle && (throughput || $urandom_range(7) != 0);
+  endfunction
+
+  function automatic bit respond_crossing();
+    bit two_beams;
+    two_beams = 1'b0;
+    foreach (pending[index]) two_beams |= pending[index].beam != pending[0].beam;
+    if (two_beams && !crossing_stream) begin
+      crossing_stream = 1'b1;
+      crossings++;
+      ->crossing_started;
+    end
+    if (crossing_stream) return 1'b1;
+    if (pending[0].due > cycle) return 1'b0;
+    crossing_hold = (pending[0].unit == pending[$].unit) ? crossing_hold + 1 : 0;
+    return pending[0].unit != pending[$].unit || crossing_hold > CROSSING_HOLD_LIMIT;
+  endfunction
+
+  always @(posedge clk) begin
+    if (pending.size() == 0) crossing_stream = 1'b0;
+  end
+
+  initial begin
+    forever begin
+      @crossing_started;
+      for (int write = 0; write < CROSSING_REJECTS; write++) begin
+        @(negedge clk);
+        delay_table.write_valid   = 1'b1;
+        delay_table.write_bank    = delay_table.active_bank;
+        delay_table.write_address = 16'h0000;
+        delay_table.write_data    = '0;
+        rejects_sent++;
+      end
+      @(negedge clk);
+      delay_table.write_valid = 1'b0;
     end
   end
 
@@ -512,6 +581,7 @@ module tb_sb2;
       done_received <= done_received + 1;
     end
     if (!reset && count.valid) begin
+      if (int'(count.counter) < COUNTERS) counted[count.counter][count.beam]++;
       if (count.counter == COUNTER_ID_W'(COUNT_INVALID_UNITS)) invalid_groups++;
       if (count.counter == COUNTER_ID_W'(COUNT_ECC_UNCORRECTABLE)) double_errors++;
       if (count.counter == COUNTER_ID_W'(COUNT_TABLE_REJECTS)) rejects++;
@@ -561,6 +631,30 @@ module tb_sb2;
     end
   endtask
 
+  // Every beam has its own count of blocks, invalid groups and invalid reads
+  task automatic check_beam_counts();
+    int tokens_of[NUM_BEAMS];
+    int total;
+    foreach (tokens_of[beam]) tokens_of[beam] = 0;
+    foreach (token_beam[index]) tokens_of[token_beam[index]]++;
+    total = 0;
+    for (int beam = 0; beam < NUM_BEAMS; beam++) begin
+      $display("beam %0d: %0d invalid reads (%0d sent), %0d invalid groups, %0d blocks", beam,
+               counted[COUNT_INVALID_READS][beam], invalid_beats_sent[beam],
+               counted[COUNT_INVALID_UNITS][beam], counted[COUNT_BLOCKS][beam]);
+      if (counted[COUNT_INVALID_READS][beam] != invalid_beats_sent[beam] ||
+          counted[COUNT_INVALID_UNITS][beam] != NUM_GROUPS * tokens_of[beam] ||
+          counted[COUNT_BLOCKS][beam] != tokens_of[beam]) begin
+        errors++;
+      end
+      total += counted[COUNT_TABLE_REJECTS][beam];
+    end
+    $display("%0d crossings, %0d rejected writes, %0d counted", crossings, rejects_sent, total);
+    if (total != rejects_sent || counted[COUNT_TABLE_REJECTS][0] != total) errors++;
+    if (crossings < 6) fail($sformatf("only %0d crossings between beams", crossings));
+    if (errors != 0) fail("counts per beam");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Scenarios
   // ---------------------------------------------------------------------------
@@ -573,6 +667,7 @@ module tb_sb2;
     if (!$value$plusargs("dir=%s", directory)) directory = ".";
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "basic";
     throughput = scenario == "throughput";
+    crossing_beams = scenario == "invalid_beams";
     read_inputs();
 
     cfg_memory                  = '0;
@@ -671,6 +766,7 @@ module tb_sb2;
       if (rejects != 2) fail($sformatf("%0d rejects counted, expected 2", rejects));
       if (!log_events.exists(5)) fail("no missing-table event logged");
     end
+    if (scenario == "invalid_beams") check_beam_counts();
     if (scenario != "reset" && invalid_groups != expected_invalid) begin
       fail($sformatf("%0d invalid groups counted, expected %0d", invalid_groups, expected_invalid));
     end

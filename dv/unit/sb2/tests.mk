@@ -3,6 +3,7 @@
 # =============================================================================
 
 SB2_RTL   := rtl/pmt_common.f rtl/pmt_common_checkers.f rtl/sb1/pmt_sb1.f rtl/sb2/pmt_sb2.f \
+             rtl/checkers/pmt_sb1_checkers.f \
              rtl/checkers/pmt_sb2_checkers.f
 SB2_FILES := dv/unit/sb2/tb_sb2.sv
 
@@ -99,3 +100,13 @@ sb2_cache_stuck_FILES := $(SB2_FILES)
 sb2_cache_stuck_RTL   := $(SB2_RTL)
 sb2_cache_stuck_PRE   := python3 dv/unit/sb2/sb2_cases.py basic $(BUILD)/test/sb2_cache_stuck
 sb2_cache_stuck_ARGS  := +dir=build/test/sb2_cache_stuck +scenario=cache_stuck
+
+# Invalid window beats of four beams streamed back to back while the count port
+# is busy, with the counts checked per beam
+UNIT_TESTS += sb2_invalid_beams
+
+sb2_invalid_beams_TOP   := tb_sb2
+sb2_invalid_beams_FILES := $(SB2_FILES)
+sb2_invalid_beams_RTL   := $(SB2_RTL)
+sb2_invalid_beams_PRE   := python3 dv/unit/sb2/sb2_cases.py invalid_beams $(BUILD)/test/sb2_invalid_beams
+sb2_invalid_beams_ARGS  := +dir=build/test/sb2_invalid_beams +scenario=invalid_beams
