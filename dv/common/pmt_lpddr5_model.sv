@@ -54,6 +54,7 @@ module pmt_lpddr5_model #(
   localparam int FAULT_DECERR = 2;
   localparam int FAULT_DROP = 3;
   localparam int FAULT_LATE = 4;
+  localparam int FAULT_HOLD = 5;
 
   typedef struct {
     logic [ADDR_W-1:0] address;
@@ -67,6 +68,7 @@ module pmt_lpddr5_model #(
     logic [ID_W-1:0]   id;
     logic [ADDR_W-1:0] address;
     int                beats;
+    bit                held;
   } write_address_t;
 
   typedef struct {
@@ -79,6 +81,7 @@ module pmt_lpddr5_model #(
     longint     ready_time;
     logic [1:0] resp;
     bit         dropped;
+    bit         held;
   } write_response_t;
 
   typedef struct {
@@ -98,19 +101,38 @@ module pmt_lpddr5_model #(
     int                seen;
   } address_fault_t;
 
-  // Memory holds only written beats, and others read as a hash of the address
-  logic            [DATA_W-1:0] memory             [longint];
+  // Last W beat of one burst held back, counted in W beats since reset
+  typedef struct {
+    int     id;
+    longint last_beat;
+    int     delay;
+    bit     started;
+    longint release_time;
+  } write_hold_t;
 
-  read_burst_t                  read_queue         [IDS]     [$];
-  write_address_t               write_addresses    [  $];
-  write_beat_t                  write_beats        [  $];
-  write_response_t              response_queue     [IDS]     [$];
-  fault_t                       read_faults        [IDS]     [$];
-  fault_t                       write_faults       [IDS]     [$];
-  int                           read_accepted      [IDS];
-  int                           write_accepted     [IDS];
-  address_fault_t               address_faults     [  $];
+  // Memory holds only written beats, and others read as a hash of the address
+  logic            [DATA_W-1:0] memory              [longint];
+
+  read_burst_t                  read_queue          [IDS]     [$];
+  write_address_t               write_addresses     [  $];
+  write_beat_t                  write_beats         [  $];
+  write_response_t              response_queue      [IDS]     [$];
+  fault_t                       read_faults         [IDS]     [$];
+  fault_t                       write_faults        [IDS]     [$];
+  int                           read_accepted       [IDS];
+  int                           write_accepted      [IDS];
+  address_fault_t               address_faults      [  $];
   int                           address_faults_hit;
+
+  // Held W beats, and addresses of the held ID presented after the hold and
+  // before the held burst's response
+  write_hold_t                  write_holds         [  $];
+  longint                       write_beats_claimed;
+  longint                       write_beats_taken;
+  bit                           hold_watch;
+  int                           hold_watch_id;
+  bit                           hold_watch_reported;
+  int                           hold_overtakes;
 
   longint                       cycle;
   longint unsigned              random_state;
@@ -122,8 +144,8 @@ module pmt_lpddr5_model #(
 
   // Stray response beats for IDs with nothing outstanding, sent by a faulty
   // controller
-  int                           stray_reads        [  $];
-  int                           stray_writes       [  $];
+  int                           stray_reads         [  $];
+  int                           stray_writes        [  $];
   bit                           read_stray;
   bit                           write_stray;
   int                           strays_sent;
@@ -186,7 +208,10 @@ module pmt_lpddr5_model #(
   endtask
 
   // One fault per line: R or W, ID, hex byte address, occurrence from 1, kind
-  // (SLVERR, DECERR, DROP or LATE) and the extra delay of a LATE response
+  // (SLVERR, DECERR, DROP, LATE or HOLD) and the extra delay of a LATE
+  // response. HOLD keeps WREADY low for the last W beat of a write burst for
+  // that many cycles, counted from the beat before it, so its response comes
+  // late as well.
   task automatic load_address_faults(input string path);
     int             fd;
     string          line;
@@ -217,23 +242,29 @@ module pmt_lpddr5_model #(
         "DECERR": fault.kind = FAULT_DECERR;
         "DROP":   fault.kind = FAULT_DROP;
         "LATE":   fault.kind = FAULT_LATE;
+        "HOLD":   fault.kind = FAULT_HOLD;
         default:  $fatal(1, "lpddr5 model: unknown fault kind %s in %s", kind, path);
       endcase
       if (channel != "R" && channel != "W")
         $fatal(1, "lpddr5 model: bad channel %s in %s", channel, path);
+      if (fault.kind == FAULT_HOLD && channel != "W")
+        $fatal(1, "lpddr5 model: HOLD on a read in %s", path);
       address_faults.push_back(fault);
     end
     $fclose(fd);
     $display("lpddr5 model: %0d address faults from %s", address_faults.size(), path);
   endtask
 
-  // Kind of the address fault that hits this burst, 0 for none
+  // Kind of the address fault that hits this burst, 0 for none. HOLD faults
+  // are looked up when the write address is taken, the others when the burst
+  // is complete.
   function automatic int address_fault(input bit write, input int id,
                                        input logic [ADDR_W-1:0] address, input int beats,
-                                       output int delay);
+                                       output int delay, input bit hold = 1'b0);
     int kind = 0;
     delay = 0;
     foreach (address_faults[index]) begin
+      if ((address_faults[index].kind == FAULT_HOLD) != hold) continue;
       if (address_faults[index].write == write && address_faults[index].id == id &&
           address_faults[index].address >= address &&
           address_faults[index].address < address + ADDR_W'(beats * BEAT_BYTES)) begin
@@ -325,9 +356,13 @@ module pmt_lpddr5_model #(
       end
       write_addresses.delete();
       write_beats.delete();
-      read_busy   = 1'b0;
-      read_stray  = 1'b0;
-      write_stray = 1'b0;
+      write_holds.delete();
+      write_beats_claimed = 0;
+      write_beats_taken   = 0;
+      hold_watch          = 1'b0;
+      read_busy           = 1'b0;
+      read_stray          = 1'b0;
+      write_stray         = 1'b0;
       arready <= 1'b0;
       awready <= 1'b0;
       wready  <= 1'b0;
@@ -383,6 +418,20 @@ module pmt_lpddr5_model #(
         request.id      = awid;
         request.address = awaddr;
         request.beats   = int'(awlen) + 1;
+        request.held    = 1'b0;
+        begin
+          write_hold_t hold;
+          if (address_fault(
+                  1'b1, int'(awid), awaddr, request.beats, hold.delay, 1'b1
+              ) == FAULT_HOLD) begin
+            hold.id        = int'(awid);
+            hold.last_beat = write_beats_claimed + request.beats - 1;
+            hold.started   = 1'b0;
+            request.held   = 1'b1;
+            write_holds.push_back(hold);
+          end
+        end
+        write_beats_claimed += request.beats;
         write_addresses.push_back(request);
       end
       if (wvalid && wready) begin
@@ -392,6 +441,7 @@ module pmt_lpddr5_model #(
         beat.last   = wlast;
         write_beats.push_back(beat);
         write_beats_total++;
+        write_beats_taken++;
       end
 
       // Complete write bursts in address order
@@ -419,6 +469,7 @@ module pmt_lpddr5_model #(
         response.ready_time = cycle + WRITE_LATENCY;
         response.resp       = 2'd0;
         response.dropped    = 1'b0;
+        response.held       = request.held;
         begin
           int delay;
           case (address_fault(
@@ -505,6 +556,10 @@ module pmt_lpddr5_model #(
       if (bvalid && bready && write_stray) begin
         write_stray = 1'b0;
       end else if (bvalid && bready) begin
+        if (response_queue[bid][0].held) begin
+          hold_watch = 1'b0;
+          $display("lpddr5 model: response of the held burst on ID %0d at cycle %0d", bid, cycle);
+        end
         void'(response_queue[bid].pop_front());
       end
       if (!(bvalid && !bready)) begin
@@ -539,9 +594,36 @@ module pmt_lpddr5_model #(
         end
       end
 
+      // Held last W beat. Once the hold ends, the ID has timed out, so no
+      // address of it may be presented before the held burst's response.
+      if (hold_watch && awvalid && int'(awid) == hold_watch_id && !hold_watch_reported) begin
+        hold_watch_reported = 1'b1;
+        hold_overtakes++;
+        $display(
+            "lpddr5 model: address 0x%h on ID %0d presented at cycle %0d, before the held burst's response",
+            awaddr, awid, cycle);
+      end
+      if (write_holds.size() > 0 && !write_holds[0].started) begin
+        if (write_beats_taken > write_holds[0].last_beat) begin
+          $fatal(1, "lpddr5 model: the last W beat of the held burst passed before its address");
+        end
+        if (write_beats_taken == write_holds[0].last_beat) begin
+          write_holds[0].started = 1'b1;
+          write_holds[0].release_time = cycle + write_holds[0].delay;
+          $display("lpddr5 model: last W beat on ID %0d held for %0d cycles at cycle %0d",
+                   write_holds[0].id, write_holds[0].delay, cycle);
+        end
+      end
+      if (write_holds.size() > 0 && write_holds[0].started && cycle >= write_holds[0].release_time) begin
+        hold_watch          = 1'b1;
+        hold_watch_id       = write_holds[0].id;
+        hold_watch_reported = 1'b0;
+        void'(write_holds.pop_front());
+      end
+
       arready <= !stall();
       awready <= !stall();
-      wready  <= !stall();
+      wready  <= !stall() && !(write_holds.size() > 0 && write_holds[0].started);
     end
   end
 
