@@ -1380,6 +1380,13 @@ module tb_pmt_top #(
     if (dram.stray_reads.size() + dram.stray_writes.size() != 0) begin
       pmt_tb_log::error("test", "a stray DRAM response was never sent");
     end
+    if (dram.hold_overtakes != 0 || dram.write_holds.size() != 0) begin
+      pmt_tb_log::error("test", $sformatf(
+                        "%0d held bursts overtaken on their ID before the late response, %0d holds not ended",
+                        dram.hold_overtakes,
+                        dram.write_holds.size()
+                        ));
+    end
     if (dram.address_faults_hit != dram.address_faults.size()) begin
       pmt_tb_log::error("test", $sformatf(
                         "%0d of %0d DRAM faults of the case found their burst",
