@@ -978,7 +978,7 @@ def recommit(spec: dict, config: Config, model: Model, first_seq: int, packets) 
             + [f"write {address:04x} {data & 0xFFFFFFFF:08x}" for address, data in writes] + ["resume"])
 
 
-FAULT_COUNTERS = ((UNIT_MEM, (3, 4, 6, 7, 10, 11, 12, 13)), (UNIT_SB1, (1,)), (UNIT_SB2, (1,)))
+FAULT_COUNTERS = ((UNIT_MEM, (3, 4, 6, 7, 10, 11, 12, 13)), (UNIT_SB1, (1, 8)), (UNIT_SB2, (1, 8)))
 SRAM_FAULT_COUNTERS = ((UNIT_ROB, (5, 8, 12, 13)), (UNIT_NRM, (1, 4)), (UNIT_MEM, (1, 10, 11)), (UNIT_SB1, (1,)),
                        (UNIT_SB2, (1,)), (UNIT_CND, (3,)))
 
@@ -992,6 +992,7 @@ def write_log(folder: str, entries: List[LogEntry]):
 
 def write_fault_files(folder: str, model: Model, counter_values: Dict[tuple, int]):
     """LPDDR5 fault list and expected error log; fault counters of every beam are checked, zero or not."""
+    counter_values.update(model.memory.read_counts)
     with open(os.path.join(folder, "dram_faults.txt"), "w") as handle:
         handle.write("".join(line + "\n" for line in model.memory.fault_lines()))
 

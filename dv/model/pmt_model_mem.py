@@ -24,7 +24,11 @@ model's fault file: the byte address of the burst and how many bursts of its
 ID cover that address up to and including the one that fails.
 
 Any fault may instead have ``resp`` LATE (its response comes ``delay``
-cycles late, after the response timeout) or DROP (it never comes). Every burst
+cycles late, after the response timeout) or DROP (it never comes). A write
+fault may be HOLD: the LPDDR5 model keeps WREADY low for the last beat of the
+burst for ``delay`` cycles, which must lie between the response timeout and
+twice the timeout less the write latency, so the ID times out while the burst
+is still on the write channel and the next spectrum waits for it. Every burst
 outstanding on the ID at the timeout fails. The LPDDR5 model answers an ID in
 order, so these are the failing burst and the ``outstanding`` - 1 bursts of
 the ID issued after it, which a fault early in a tile, a window group or a
@@ -45,6 +49,17 @@ outcome that depends on timing and is refused.
 
 A stray response is a response beat that the LPDDR5 model sends for an ID
 with nothing outstanding, while the pipeline is drained (``stray``).
+
+A fault spec may name several beams (``beams``) and a run of ``spectra``
+consecutive spectra from ``spectrum``, which stands for one fault per beam
+and spectrum, as in a window of time in which the subordinate fails every
+write.
+
+INVALID_READS of pmt_sb1 and pmt_sb2 count the response beats with
+rsp_invalid on the beam of the request: four for every tile request answered
+invalid or failed, and for a window request every beat of a segment outside
+the guard or in a bad slot and every beat of a failed burst. They are kept
+apart (``read_counts``) and compared in the cases with DRAM faults.
 """
 
 import dataclasses
@@ -58,7 +73,8 @@ INPUT_WRITE_ERROR, SERIES_WRITE_ERROR, TILE_READ_ERROR, WINDOW_READ_ERROR = 3, 4
 TILE_BAD_SLOT, WINDOW_BAD_SLOT, TILE_GUARD, WINDOW_GUARD = 10, 11, 12, 13
 INVALID_UNITS = 1
 INVALID_UNIT_CODE = 0x06
-RESPONSES = {"SLVERR": 2, "DECERR": 3, "LATE": 0, "DROP": 0, "SLOW": 0}
+RESPONSES = {"SLVERR": 2, "DECERR": 3, "LATE": 0, "DROP": 0, "SLOW": 0, "HOLD": 0}
+TIMEOUTS = ("LATE", "DROP", "HOLD")
 TIMEOUT_ID0, LATE_ID0, FATAL = 14, 18, 24
 RECOVERED_ID0 = 18
 IDS = {"input": 0, "series": 1, "tile": 2, "window": 3}
@@ -69,6 +85,9 @@ TILE_BYTES = 128
 BLOCK_MASK = 0x7FFFFFF
 UNEXPECTED_RESPONSE = 22
 SB1_OVERRUNS, SB1_OVERRUN_CODE = 2, 0x01
+INVALID_READS = 8
+TILE_BEATS = 4
+WRITE_LATENCY = 40
 
 
 @dataclasses.dataclass
@@ -110,12 +129,13 @@ class Memory:
         self.subband_bad: List[Set[int]] = [set() for _ in range(beams)]
         self.grants = [0] * beams
         self.accesses: Dict[Tuple[int, int], int] = {}
-        self.faults = [Fault(client=spec["client"], beam=spec["beam"],
+        self.faults = [Fault(client=spec["client"], beam=beam,
                              block=(first_block + spec["block"]) & BLOCK_MASK, resp=RESPONSES[spec["resp"]],
-                             kind=spec["resp"],
-                             **{key: spec[key] for key in ("spectrum", "tile", "subband", "trial", "group", "delay",
+                             kind=spec["resp"], spectrum=spec.get("spectrum", 0) + offset,
+                             **{key: spec[key] for key in ("tile", "subband", "trial", "group", "delay",
                                                            "outstanding") if key in spec})
-                       for spec in faults]
+                       for spec in faults for beam in spec.get("beams", [spec.get("beam")])
+                       for offset in range(spec.get("spectra", 1))]
         # Bursts of each ID still to fail after a timeout
         self.failing = {identifier: 0 for identifier in IDS.values()}
         self.fatal = False
@@ -123,13 +143,23 @@ class Memory:
         for fault in self.faults:
             if fault.client not in IDS:
                 raise ValueError(f"unknown DRAM client {fault.client}")
+            if fault.kind == "HOLD" and (fault.client not in ("input", "series") or not
+                                         config.response_timeout < fault.delay
+                                         < 2 * config.response_timeout - 2 * WRITE_LATENCY):
+                raise ValueError("a HOLD fault needs a write and a delay between the response timeout and twice "
+                                 "the timeout less the write latency")
         self.counts: Dict[Tuple[int, int, int], int] = {}
+        self.read_counts: Dict[Tuple[int, int, int], int] = {}
         self.log: List[LogEntry] = []
 
     # Bookkeeping
     def _count(self, unit: int, counter: int, beam: int, amount: int = 1):
         key = (unit, counter, beam)
         self.counts[key] = self.counts.get(key, 0) + amount
+
+    def _invalid_reads(self, unit: int, beam: int, beats: int = 1):
+        key = (unit, INVALID_READS, beam)
+        self.read_counts[key] = self.read_counts.get(key, 0) + beats
 
     def _access(self, client: str, address: int) -> int:
         key = (IDS[client], address)
@@ -171,7 +201,7 @@ class Memory:
             return
         self._hit(fault, address, occurrence)
         self.input_bad[beam].add(slot)
-        if fault.kind in ("LATE", "DROP"):
+        if fault.kind in TIMEOUTS:
             self._timeout(fault, beam, block)
             return
         self.touched.add(beam)
@@ -198,6 +228,7 @@ class Memory:
                 if back > INPUT_HISTORY_BLOCKS:
                     self._count(UNIT_MEM, TILE_GUARD, beam)
                     self.log.append(LogEntry(UNIT_MEM, TILE_GUARD, beam, seq >> 5))
+                    self._invalid_reads(UNIT_SB1, beam, TILE_BEATS)
                     invalid.add(tile)
                     continue
                 if first_valid_seq is not None and serial(seq, first_valid_seq) < 0:
@@ -205,26 +236,30 @@ class Memory:
                 read_slot = (slot - back) % INPUT_RING_BLOCKS
                 if read_slot in self.input_bad[beam]:
                     self._count(UNIT_MEM, TILE_BAD_SLOT, beam)
+                    self._invalid_reads(UNIT_SB1, beam, TILE_BEATS)
                     invalid.add(tile)
                     continue
                 address = self.input_address(beam, read_slot, seq) + TILE_BYTES * tile
                 occurrence = self._access("tile", address)
                 if self._cut("tile", beam, seq >> 5):
+                    self._invalid_reads(UNIT_SB1, beam, TILE_BEATS)
                     invalid.add(tile)
                     continue
                 fault = self._fault("tile", beam, block, spectrum=t, tile=tile)
                 if fault is not None and fault.kind == "SLOW":
                     self._hit(fault, address, occurrence)
                     self._slow_tile(fault, beam, block, tile == len(histories) - 1)
-                elif fault is not None and fault.kind in ("LATE", "DROP"):
+                elif fault is not None and fault.kind in TIMEOUTS:
                     self._hit(fault, address, occurrence)
                     self._timeout(fault, beam, seq >> 5)
+                    self._invalid_reads(UNIT_SB1, beam, TILE_BEATS)
                     invalid.add(tile)
                 elif fault is not None:
                     self._hit(fault, address, occurrence)
                     self.touched.add(beam)
                     self._count(UNIT_MEM, TILE_READ_ERROR, beam)
                     self.log.append(LogEntry(UNIT_MEM, TILE_READ_ERROR, beam, fault.resp << 30 | (seq >> 5)))
+                    self._invalid_reads(UNIT_SB1, beam, TILE_BEATS)
                     invalid.add(tile)
         return invalid
 
@@ -245,7 +280,7 @@ class Memory:
     def _timeout(self, fault: Fault, beam: int, block: int):
         identifier = IDS[fault.client]
         self.failing[identifier] = fault.outstanding
-        self._cut(fault.client, beam, block, logged=fault.kind == "LATE")
+        self._cut(fault.client, beam, block, logged=fault.kind != "DROP")
         self._count(UNIT_MEM, TIMEOUT_ID0 + identifier, 0)
         self.log.append(LogEntry(UNIT_MEM, TIMEOUT_ID0 + identifier, 0, fault.outstanding, mask=0xFFFF))
 
@@ -291,7 +326,7 @@ class Memory:
                 self.subband_bad[beam].add(slot)
                 continue
             fault = self._fault("series", beam, block, subband=subband, trial=trial)
-            if fault is not None and fault.kind in ("LATE", "DROP"):
+            if fault is not None and fault.kind in TIMEOUTS:
                 self._hit(fault, address, occurrence)
                 self.subband_bad[beam].add(slot)
                 self._timeout(fault, beam, block)
@@ -329,11 +364,13 @@ class Memory:
                         if not guard:
                             guard_block = read_block & BLOCK_MASK
                         guard = True
+                        self._invalid_reads(UNIT_SB2, beam)
                     elif first_valid_block is not None and serial(read_block & BLOCK_MASK, first_valid_block,
                                                                   27) < 0:
                         pass
                     elif read_slot in self.subband_bad[beam]:
                         bad = True
+                        self._invalid_reads(UNIT_SB2, beam)
                     else:
                         address = self.series_address(beam, subband, trial, read_slot) + 32 * (sample >> 4 & 1)
                         if segments and segments[-1][0] == read_block:
@@ -367,16 +404,19 @@ class Memory:
                 for index, (read_block, burst) in enumerate(bursts):
                     occurrences = [self._access("window", address) for address in burst]
                     if self.fatal or self._cut("window", beam, read_block):
+                        self._invalid_reads(UNIT_SB2, beam, len(burst))
                         invalid.add(group)
-                    elif index == 0 and fault is not None and fault.kind in ("LATE", "DROP"):
+                    elif index == 0 and fault is not None and fault.kind in TIMEOUTS:
                         self._hit(fault, burst[0], occurrences[0])
                         self._timeout(fault, beam, read_block)
+                        self._invalid_reads(UNIT_SB2, beam, len(burst))
                         invalid.add(group)
                     elif index == 0 and fault is not None:
                         self._hit(fault, burst[0], occurrences[0])
                         self.touched.add(beam)
                         self._count(UNIT_MEM, WINDOW_READ_ERROR, beam)
                         self.log.append(LogEntry(UNIT_MEM, WINDOW_READ_ERROR, beam, fault.resp << 30 | read_block))
+                        self._invalid_reads(UNIT_SB2, beam, len(burst))
                         invalid.add(group)
         return invalid
 
