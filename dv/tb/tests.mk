@@ -421,6 +421,21 @@ top_dram_timeout_input_ARGS  := +test=stream +case=$(call TB_DIR,top_dram_timeou
                                 +seed=41 +lpddr5_seed=41 +lpddr5_stall=20 \
                                 +lpddr5_faults=$(call TB_DIR,top_dram_timeout_input)/dram_faults.txt
 
+# Sixteen input-ring bursts, four of every beam, whose last W beat the LPDDR5 model holds for
+# 250 cycles (timeout 174): ID 0 times out while the next spectrum waits for the write channel,
+# and that spectrum must wait until the held burst's late response has returned the ID to service.
+# Frames are paced 140 cycles apart, so that the next spectrum is decided before the timeout.
+TOP_TESTS += top_dram_timeout_decided
+top_dram_timeout_decided_TOP   := $(TB_TOP)
+top_dram_timeout_decided_FILES := $(TB_FILES)
+top_dram_timeout_decided_RTL   := $(TB_RTL)
+top_dram_timeout_decided_SIZE  := reduced
+top_dram_timeout_decided_PRE   := $(TB_CASES) dv/tests/cases/top_dram_timeout_decided/case.json \
+                                  $(call TB_DIR,top_dram_timeout_decided)
+top_dram_timeout_decided_ARGS  := +test=stream +case=$(call TB_DIR,top_dram_timeout_decided) \
+                                  +truncated_count=0 +seed=81 +lpddr5_seed=81 +lpddr5_stall=20 \
+                                  +lpddr5_faults=$(call TB_DIR,top_dram_timeout_decided)/dram_faults.txt
+
 # -----------------------------------------------------------------------------
 # ECC errors in working SRAM
 # -----------------------------------------------------------------------------
