@@ -19,6 +19,7 @@ class pmt_tb_host_port;
 
   int unsigned                  aw_stall_percent;
   int unsigned                  w_stall_percent;
+  int unsigned                  b_delay_min;
   int unsigned                  b_delay_max;
 
   int unsigned                  reset_edges;
@@ -115,7 +116,7 @@ class pmt_tb_host_port;
         end
       end
       void'(bursts.pop_front());
-      response.delay = $urandom_range(b_delay_max, 0);
+      response.delay = $urandom_range(b_delay_max, b_delay_min);
       response.resp  = fault_response(burst.address);
       responses.push_back(response);
     end

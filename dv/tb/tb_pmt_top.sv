@@ -1226,6 +1226,7 @@ module tb_pmt_top #(
     string       case_c = "";
     int unsigned nested_frame = 60;
     int          truncated_max = -1;
+    int unsigned host_stall;
 
     void'($value$plusargs("test=%s", test));
     void'($value$plusargs("case=%s", case_a));
@@ -1263,6 +1264,14 @@ module tb_pmt_top #(
     env.built_zero_dm     = ENABLE_ZERO_DM;
     env.setup(seed, heavy != 0);
     if (trigger_ready >= 0) env.trigger.ready_percent = trigger_ready;
+
+    // Host port settings that replace the random ones
+    if ($value$plusargs("host_stall=%d", host_stall)) begin
+      env.host.aw_stall_percent = host_stall;
+      env.host.w_stall_percent  = host_stall;
+    end
+    void'($value$plusargs("host_b_delay_min=%d", env.host.b_delay_min));
+    void'($value$plusargs("host_b_delay_max=%d", env.host.b_delay_max));
     env.trigger.stalled = trigger_stall != 0;
     env.scoreboard.allow_drops = ring_drops != 0;
     if ($value$plusargs("host_faults=%s", host_fault_path)) env.host.load_faults(host_fault_path);
