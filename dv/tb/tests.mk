@@ -602,6 +602,22 @@ top_ring_full_PRE   := $(TB_CASES) dv/tests/cases/top_ring_full/case.json $(call
 top_ring_full_ARGS  := +test=stream +case=$(call TB_DIR,top_ring_full) +truncated_count=0 +seed=33 \
                        +lpddr5_seed=33 +lpddr5_stall=20 +ring_drops=1
 
+# Five blocks of noise at a candidate threshold of 1.56 sigma with cluster gaps 0
+# and no trigger, so that every beam-block closes up to 16 clusters and a block
+# releases about 30 records at once. The host takes every write at once and
+# answers it within 2 to 10 cycles, and the ring of 4,096 entries never fills,
+# so every record must reach it.
+TOP_TESTS += top_coi_record_burst
+top_coi_record_burst_TOP   := $(TB_TOP)
+top_coi_record_burst_FILES := $(TB_FILES)
+top_coi_record_burst_RTL   := $(TB_RTL)
+top_coi_record_burst_SIZE  := reduced
+top_coi_record_burst_PRE   := $(TB_CASES) dv/tests/cases/top_coi_record_burst/case.json \
+                              $(call TB_DIR,top_coi_record_burst)
+top_coi_record_burst_ARGS  := +test=stream +case=$(call TB_DIR,top_coi_record_burst) +truncated_count=0 \
+                              +seed=91 +lpddr5_seed=91 +lpddr5_stall=20 +host_stall=0 +host_b_delay_min=2 \
+                              +host_b_delay_max=10
+
 # -----------------------------------------------------------------------------
 # Corner cases of the requirements
 # -----------------------------------------------------------------------------
