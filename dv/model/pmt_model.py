@@ -386,7 +386,7 @@ class Model:
         # Stage 1 with its tile reads and series writes
         first_valid_seq = self.stage1.start(beam, epoch_start, state["first_seq"])
         invalid_tiles = self.memory.tile_reads(beam, block, state["slot"], None if plan is None else plan.histories,
-                                               first_valid_seq)
+                                               first_valid_seq, 0 if plan is None else plan.cost)
         if plan is not None:
             invalid_tiles |= self.word_faults.plan_tiles(beam, block, bank)
         coarse = self.stage1.block(beam, block, epoch_start, state["first_seq"], plan, invalid_tiles)

@@ -44,8 +44,10 @@ order, so the tiles read after it wait as well. On the last tile of a block,
 with a delay of at least two block periods, the compute of that beam-block
 overruns (dedispersion section 3.6): the burst is issued after the reads of
 tile 0, and tile 0 is loaded and has its first row within one block period,
-so the compute spans more than one block period. Any other SLOW fault has an
-outcome that depends on timing and is refused.
+so the compute spans more than one block period. A delay that stays below one
+block period by the plan cost and SLOW_MARGIN cycles cannot make the compute
+overrun, so it only holds the reads back. Any other SLOW fault has an outcome
+that depends on timing and is refused.
 
 A stray response is a response beat that the LPDDR5 model sends for an ID
 with nothing outstanding, while the pipeline is drained (``stray``).
@@ -85,6 +87,7 @@ TILE_BYTES = 128
 BLOCK_MASK = 0x7FFFFFF
 UNEXPECTED_RESPONSE = 22
 SB1_OVERRUNS, SB1_OVERRUN_CODE = 2, 0x01
+SLOW_MARGIN = 2000
 INVALID_READS = 8
 TILE_BEATS = 4
 WRITE_LATENCY = 40
@@ -214,7 +217,7 @@ class Memory:
         self._count(UNIT_MEM, INVALID_SPECTRA, beam)
 
     def tile_reads(self, beam: int, block: int, slot: int, histories: Optional[List[int]],
-                   first_valid_seq: Optional[int]) -> Set[int]:
+                   first_valid_seq: Optional[int], cost: int = 0) -> Set[int]:
         """Tiles of stage-1 block made invalid by a bad slot or an error response."""
         invalid = set()
         if histories is None:
@@ -248,7 +251,7 @@ class Memory:
                 fault = self._fault("tile", beam, block, spectrum=t, tile=tile)
                 if fault is not None and fault.kind == "SLOW":
                     self._hit(fault, address, occurrence)
-                    self._slow_tile(fault, beam, block, tile == len(histories) - 1)
+                    self._slow_tile(fault, beam, block, tile == len(histories) - 1, cost)
                 elif fault is not None and fault.kind in TIMEOUTS:
                     self._hit(fault, address, occurrence)
                     self._timeout(fault, beam, seq >> 5)
@@ -263,12 +266,15 @@ class Memory:
                     invalid.add(tile)
         return invalid
 
-    def _slow_tile(self, fault: Fault, beam: int, block: int, last_tile: bool):
+    def _slow_tile(self, fault: Fault, beam: int, block: int, last_tile: bool, cost: int):
         period = 256 * self.config.channels // 5
-        if not last_tile or fault.delay < 2 * period:
-            raise ValueError(f"a SLOW tile fault needs the last tile and a delay of at least {2 * period} cycles")
         if 0 < self.config.response_timeout <= fault.delay + 1000:
             raise ValueError("a SLOW tile fault must stay within the response timeout")
+        if fault.delay + cost + SLOW_MARGIN < period:
+            return
+        if not last_tile or fault.delay < 2 * period:
+            raise ValueError(f"a SLOW tile fault needs a delay under {period - cost - SLOW_MARGIN} cycles, or the "
+                             f"last tile and a delay of at least {2 * period} cycles")
         self._count(UNIT_SB1, SB1_OVERRUNS, beam)
         self.log.append(LogEntry(UNIT_SB1, SB1_OVERRUN_CODE, beam, block & BLOCK_MASK))
 

@@ -708,6 +708,7 @@ def test_window_guard_after_lowered_delay():
     delays = pmt_model_dd.DelayTable(np.zeros((1, 8), dtype=np.int64), np.zeros((8, 8), dtype=np.int64), base)
     assert memory.window_reads(1, 20, 4, delays, None) == {0}
     assert memory.counts == {(pmt_model_mem.UNIT_MEM, pmt_model_mem.WINDOW_GUARD, 1): 1}
+    assert memory.read_counts == {(pmt_model_mem.UNIT_SB2, pmt_model_mem.INVALID_READS, 1): 1}
     assert [(entry.code, entry.beam, entry.info) for entry in memory.log] == [(pmt_model_mem.WINDOW_GUARD, 1, 12)]
 
 
@@ -726,11 +727,47 @@ def test_slow_tile_read_overruns():
         except ValueError:
             continue
         raise AssertionError(f"SLOW fault {change} accepted")
+    # A delay too short to make the compute overrun only holds the reads back
+    memory = pmt_model_mem.Memory(config, 0, [dict(spec, tile=0, spectrum=-81, delay=2800)])
+    assert memory.tile_reads(1, 5, 5, [81, 65], None, 3868) == set() and memory.counts == {}
     try:
         pmt_model_mem.Memory(pmt_model.Config(), 0, [spec]).tile_reads(1, 5, 5, [81, 65], None)
     except ValueError:
         return
     raise AssertionError("SLOW fault past the response timeout accepted")
+
+
+def test_held_write_times_out_alone():
+    spec = dict(client="input", beam=2, block=3, spectrum=6, resp="HOLD", delay=250, outstanding=1)
+    config = pmt_model.Config(response_timeout=174)
+    memory = pmt_model_mem.Memory(config, 0, [spec])
+    memory.input_write(2, 3, 3, 3 * 32 + 6)
+    assert memory.input_bad[2] == {3}
+    assert memory.counts == {(pmt_model_mem.UNIT_MEM, pmt_model_mem.INPUT_WRITE_ERROR, 2): 1,
+                             (pmt_model_mem.UNIT_MEM, pmt_model_mem.TIMEOUT_ID0, 0): 1,
+                             (pmt_model_mem.UNIT_MEM, pmt_model_mem.LATE_ID0, 0): 1}
+    assert memory.fault_lines()[0].endswith(" 1 HOLD 250")
+
+    # The hold must end after the timeout and early enough to avoid the second one
+    for delay in (174, 300):
+        try:
+            pmt_model_mem.Memory(config, 0, [dict(spec, delay=delay)])
+        except ValueError:
+            continue
+        raise AssertionError(f"HOLD of {delay} cycles accepted")
+
+
+def test_fault_windows_and_invalid_reads():
+    spec = dict(client="input", beams=[0, 1], block=5, spectrum=10, spectra=2, resp="SLVERR")
+    memory = pmt_model_mem.Memory(pmt_model.Config(), 0, [spec])
+    assert [(fault.beam, fault.spectrum) for fault in memory.faults] == [(0, 10), (0, 11), (1, 10), (1, 11)]
+
+    # A bad slot in the current block fails its 32 requests of each tile, four beats each
+    memory = pmt_model_mem.Memory(pmt_model.Config(), 0, [])
+    memory.input_bad[1].add(5)
+    assert memory.tile_reads(1, 5, 5, [81, 65], None) == {0, 1}
+    assert memory.counts == {(pmt_model_mem.UNIT_MEM, pmt_model_mem.TILE_BAD_SLOT, 1): 64}
+    assert memory.read_counts == {(pmt_model_mem.UNIT_SB1, pmt_model_mem.INVALID_READS, 1): 256}
 
 
 # ------------------------------------------------------------------------------
