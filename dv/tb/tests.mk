@@ -436,6 +436,25 @@ top_dram_timeout_decided_ARGS  := +test=stream +case=$(call TB_DIR,top_dram_time
                                   +truncated_count=0 +seed=81 +lpddr5_seed=81 +lpddr5_stall=20 \
                                   +lpddr5_faults=$(call TB_DIR,top_dram_timeout_decided)/dram_faults.txt
 
+# Input-ring slots of beams 1 and 3 are bad from block X-3 to X, and those of
+# beams 0 and 2 from X-2 to X, for X = 7, 11 and 15, by SLVERR in windows of
+# two spectra and by one ID-0 timeout (block 10, 16 bursts, timeout 4,000). The
+# first tile-1 read of beams 0 and 2 in block X reads the good slot of X-3 and
+# is answered 1,700 to 2,450 cycles late, so that tile 0 is released while the
+# invalid answers of tile 1 leave, and these run on into the invalid answers of
+# the next beam's tile 0 without a gap. INVALID_READS of every beam is held to
+# the model.
+TOP_TESTS += top_dram_invalid_reads
+top_dram_invalid_reads_TOP   := $(TB_TOP)
+top_dram_invalid_reads_FILES := $(TB_FILES)
+top_dram_invalid_reads_RTL   := $(TB_RTL)
+top_dram_invalid_reads_SIZE  := reduced
+top_dram_invalid_reads_PRE   := $(TB_CASES) dv/tests/cases/top_dram_invalid_reads/case.json \
+                                $(call TB_DIR,top_dram_invalid_reads)
+top_dram_invalid_reads_ARGS  := +test=stream +case=$(call TB_DIR,top_dram_invalid_reads) +truncated_count=0 \
+                                +seed=82 +lpddr5_seed=82 +lpddr5_stall=20 \
+                                +lpddr5_faults=$(call TB_DIR,top_dram_invalid_reads)/dram_faults.txt
+
 # -----------------------------------------------------------------------------
 # ECC errors in working SRAM
 # -----------------------------------------------------------------------------
