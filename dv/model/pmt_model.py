@@ -16,7 +16,9 @@ S/N and clustering (pmt_model_detect), and the coincidence veto with its
 trigger messages (pmt_model_coi). Records leave in the order the host
 ring receives them per beam, with no drops, so a case must keep the ring
 large enough, or switch it off (host_ring_entries 0), in which case every
-record is dropped and counted. Timing-dependent behaviour is modelled only
+record is dropped and counted. pmt_coi holds its records until pmt_dma has
+room for them, so with the ring on neither a full ring nor a full record
+FIFO drops a record. Timing-dependent behaviour is modelled only
 where the case pins it down: DRAM error responses and timeouts
 (pmt_model_mem), double-bit errors in single words (pmt_model_ecc and the
 reorder and clustering faults here), the lost-beam timeout and pool overruns.
@@ -751,6 +753,7 @@ def descriptor_event(event: dict, model: Model, first_seq: int, packets, scrub_c
 # Host write errors of pmt_dma: counter id, log code and the bits of the
 # log info that the model knows (the ring index depends on timing)
 HOST_WRITE_ERROR = 4
+DMA_DROP_RING_FULL, DMA_DROP_FIFO_FULL = 1, 2
 HOST_WRITE_ERROR_CODE = 0x01
 HOST_RESPONSE_MASK = 0xC0000000
 NRM_BUFFER_ECC = 6
@@ -1263,6 +1266,10 @@ def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
             handle.write("\n".join(model.trace) + "\n")
     counter_values = model.counter_values()
     counter_values.update(scrub_counts)
+    if config.host_ring_entries:
+        for beam in range(config.beams):
+            for counter in (DMA_DROP_RING_FULL, DMA_DROP_FIFO_FULL):
+                counter_values.setdefault((UNIT_DMA, counter, beam), 0)
     if case.get("ring_drops"):
         # Which records a full ring drops depends on host timing, so the
         # testbench checks pmt_dma's counters against the records it sees
