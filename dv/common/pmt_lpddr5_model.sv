@@ -138,6 +138,7 @@ module pmt_lpddr5_model #(
   longint unsigned              random_state;
   int                           stall_percent;
   int                           seed;
+  bit                           fair_reads;
   bit                           read_busy;
   int                           read_id;
   int                           read_beat;
@@ -352,6 +353,7 @@ module pmt_lpddr5_model #(
   initial begin
     seed          = 1;
     stall_percent = 20;
+    fair_reads    = $test$plusargs("lpddr5_fair_reads");
     void'($value$plusargs("lpddr5_seed=%d", seed));
     void'($value$plusargs("lpddr5_stall=%d", stall_percent));
     random_state = mix(longint'(seed));
@@ -528,16 +530,26 @@ module pmt_lpddr5_model #(
         rvalid <= 1'b0;
         if (!read_busy) begin
           int start;
+          int ready_ids[$];
           start = int'(next_random() % IDS);
-          for (int step = 0; step < IDS && !read_busy; step++) begin
+          ready_ids.delete();
+          for (int step = 0; step < IDS; step++) begin
             int id;
             id = (start + step) % IDS;
             if (read_queue[id].size() > 0 && !read_queue[id][0].dropped &&
                 read_queue[id][0].ready_time <= cycle) begin
-              read_busy = 1'b1;
-              read_id   = id;
-              read_beat = 0;
+              ready_ids.push_back(id);
             end
+          end
+
+          // The first ready ID from a random start favours an ID that follows
+          // idle ones, which can starve the other read ID for 100 cycles and
+          // more. A case with a short response timeout picks among the ready
+          // IDs with equal chances.
+          if (ready_ids.size() > 0) begin
+            read_busy = 1'b1;
+            read_id   = fair_reads ? ready_ids[start%ready_ids.size()] : ready_ids[0];
+            read_beat = 0;
           end
         end
         if (read_busy && !stall()) begin

@@ -425,6 +425,8 @@ top_dram_timeout_input_ARGS  := +test=stream +case=$(call TB_DIR,top_dram_timeou
 # 250 cycles (timeout 174): ID 0 times out while the next spectrum waits for the write channel,
 # and that spectrum must wait until the held burst's late response has returned the ID to service.
 # Frames are paced 140 cycles apart, so that the next spectrum is decided before the timeout.
+# The LPDDR5 model serves the two read IDs with equal chances, because its default choice can
+# keep a window read waiting past so short a timeout.
 TOP_TESTS += top_dram_timeout_decided
 top_dram_timeout_decided_TOP   := $(TB_TOP)
 top_dram_timeout_decided_FILES := $(TB_FILES)
@@ -433,7 +435,7 @@ top_dram_timeout_decided_SIZE  := reduced
 top_dram_timeout_decided_PRE   := $(TB_CASES) dv/tests/cases/top_dram_timeout_decided/case.json \
                                   $(call TB_DIR,top_dram_timeout_decided)
 top_dram_timeout_decided_ARGS  := +test=stream +case=$(call TB_DIR,top_dram_timeout_decided) \
-                                  +truncated_count=0 +seed=81 +lpddr5_seed=81 +lpddr5_stall=20 \
+                                  +truncated_count=0 +seed=81 +lpddr5_seed=81 +lpddr5_stall=20 +lpddr5_fair_reads \
                                   +lpddr5_faults=$(call TB_DIR,top_dram_timeout_decided)/dram_faults.txt
 
 # Input-ring slots of beams 1 and 3 are bad from block X-3 to X, and those of
