@@ -16,7 +16,9 @@ S/N and clustering (pmt_model_detect), and the coincidence veto with its
 trigger messages (pmt_model_coi). Records leave in the order the host
 ring receives them per beam, with no drops, so a case must keep the ring
 large enough, or switch it off (host_ring_entries 0), in which case every
-record is dropped and counted. Timing-dependent behaviour is modelled only
+record is dropped and counted. pmt_coi holds its records until pmt_dma has
+room for them, so with the ring on neither a full ring nor a full record
+FIFO drops a record. Timing-dependent behaviour is modelled only
 where the case pins it down: DRAM error responses and timeouts
 (pmt_model_mem), double-bit errors in single words (pmt_model_ecc and the
 reorder and clustering faults here), the lost-beam timeout and pool overruns.
@@ -391,7 +393,7 @@ class Model:
         # Stage 1 with its tile reads and series writes
         first_valid_seq = self.stage1.start(beam, epoch_start, state["first_seq"])
         invalid_tiles = self.memory.tile_reads(beam, block, state["slot"], None if plan is None else plan.histories,
-                                               first_valid_seq)
+                                               first_valid_seq, 0 if plan is None else plan.cost)
         if plan is not None:
             invalid_tiles |= self.word_faults.plan_tiles(beam, block, bank)
         coarse = self.stage1.block(beam, block, epoch_start, state["first_seq"], plan, invalid_tiles)
@@ -772,6 +774,7 @@ def descriptor_event(event: dict, model: Model, first_seq: int, packets, scrub_c
 # Host write errors of pmt_dma: counter id, log code and the bits of the
 # log info that the model knows (the ring index depends on timing)
 HOST_WRITE_ERROR = 4
+DMA_DROP_RING_FULL, DMA_DROP_FIFO_FULL = 1, 2
 HOST_WRITE_ERROR_CODE = 0x01
 HOST_RESPONSE_MASK = 0xC0000000
 NRM_BUFFER_ECC = 6
@@ -999,7 +1002,7 @@ def recommit(spec: dict, config: Config, model: Model, first_seq: int, packets) 
             + [f"write {address:04x} {data & 0xFFFFFFFF:08x}" for address, data in writes] + ["resume"])
 
 
-FAULT_COUNTERS = ((UNIT_MEM, (3, 4, 6, 7, 10, 11, 12, 13)), (UNIT_SB1, (1,)), (UNIT_SB2, (1,)))
+FAULT_COUNTERS = ((UNIT_MEM, (3, 4, 6, 7, 10, 11, 12, 13)), (UNIT_SB1, (1, 8)), (UNIT_SB2, (1, 8)))
 SRAM_FAULT_COUNTERS = ((UNIT_ROB, (5, 8, 12, 13)), (UNIT_NRM, (1, 4)), (UNIT_MEM, (1, 10, 11)), (UNIT_SB1, (1,)),
                        (UNIT_SB2, (1,)), (UNIT_CND, (3,)))
 
@@ -1013,6 +1016,7 @@ def write_log(folder: str, entries: List[LogEntry]):
 
 def write_fault_files(folder: str, model: Model, counter_values: Dict[tuple, int]):
     """LPDDR5 fault list and expected error log; fault counters of every beam are checked, zero or not."""
+    counter_values.update(model.memory.read_counts)
     with open(os.path.join(folder, "dram_faults.txt"), "w") as handle:
         handle.write("".join(line + "\n" for line in model.memory.fault_lines()))
 
@@ -1287,6 +1291,10 @@ def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
             handle.write("\n".join(model.trace) + "\n")
     counter_values = model.counter_values()
     counter_values.update(scrub_counts)
+    if config.host_ring_entries:
+        for beam in range(config.beams):
+            for counter in (DMA_DROP_RING_FULL, DMA_DROP_FIFO_FULL):
+                counter_values.setdefault((UNIT_DMA, counter, beam), 0)
     if case.get("ring_drops"):
         # Which records a full ring drops depends on host timing, so the
         # testbench checks pmt_dma's counters against the records it sees

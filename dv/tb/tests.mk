@@ -421,6 +421,42 @@ top_dram_timeout_input_ARGS  := +test=stream +case=$(call TB_DIR,top_dram_timeou
                                 +seed=41 +lpddr5_seed=41 +lpddr5_stall=20 \
                                 +lpddr5_faults=$(call TB_DIR,top_dram_timeout_input)/dram_faults.txt
 
+# Sixteen input-ring bursts, four of every beam, whose last W beat the LPDDR5 model holds for
+# 250 cycles (timeout 174): ID 0 times out while the next spectrum waits for the write channel,
+# and that spectrum must wait until the held burst's late response has returned the ID to service.
+# Frames are paced 140 cycles apart, so that the next spectrum is decided before the timeout.
+# The LPDDR5 model serves the two read IDs with equal chances, because its default choice can
+# keep a window read waiting past so short a timeout.
+TOP_TESTS += top_dram_timeout_decided
+top_dram_timeout_decided_TOP   := $(TB_TOP)
+top_dram_timeout_decided_FILES := $(TB_FILES)
+top_dram_timeout_decided_RTL   := $(TB_RTL)
+top_dram_timeout_decided_SIZE  := reduced
+top_dram_timeout_decided_PRE   := $(TB_CASES) dv/tests/cases/top_dram_timeout_decided/case.json \
+                                  $(call TB_DIR,top_dram_timeout_decided)
+top_dram_timeout_decided_ARGS  := +test=stream +case=$(call TB_DIR,top_dram_timeout_decided) \
+                                  +truncated_count=0 +seed=81 +lpddr5_seed=81 +lpddr5_stall=20 +lpddr5_fair_reads \
+                                  +lpddr5_faults=$(call TB_DIR,top_dram_timeout_decided)/dram_faults.txt
+
+# Input-ring slots of beams 1 and 3 are bad from block X-3 to X, and those of
+# beams 0 and 2 from X-2 to X, for X = 7, 11 and 15, by SLVERR in windows of
+# two spectra and by one ID-0 timeout (block 10, 16 bursts, timeout 4,000). The
+# first tile-1 read of beams 0 and 2 in block X reads the good slot of X-3 and
+# is answered 1,700 to 2,450 cycles late, so that tile 0 is released while the
+# invalid answers of tile 1 leave, and these run on into the invalid answers of
+# the next beam's tile 0 without a gap. INVALID_READS of every beam is held to
+# the model.
+TOP_TESTS += top_dram_invalid_reads
+top_dram_invalid_reads_TOP   := $(TB_TOP)
+top_dram_invalid_reads_FILES := $(TB_FILES)
+top_dram_invalid_reads_RTL   := $(TB_RTL)
+top_dram_invalid_reads_SIZE  := reduced
+top_dram_invalid_reads_PRE   := $(TB_CASES) dv/tests/cases/top_dram_invalid_reads/case.json \
+                                $(call TB_DIR,top_dram_invalid_reads)
+top_dram_invalid_reads_ARGS  := +test=stream +case=$(call TB_DIR,top_dram_invalid_reads) +truncated_count=0 \
+                                +seed=82 +lpddr5_seed=82 +lpddr5_stall=20 \
+                                +lpddr5_faults=$(call TB_DIR,top_dram_invalid_reads)/dram_faults.txt
+
 # -----------------------------------------------------------------------------
 # ECC errors in working SRAM
 # -----------------------------------------------------------------------------
@@ -586,6 +622,22 @@ top_ring_full_SIZE  := reduced
 top_ring_full_PRE   := $(TB_CASES) dv/tests/cases/top_ring_full/case.json $(call TB_DIR,top_ring_full)
 top_ring_full_ARGS  := +test=stream +case=$(call TB_DIR,top_ring_full) +truncated_count=0 +seed=33 \
                        +lpddr5_seed=33 +lpddr5_stall=20 +ring_drops=1
+
+# Five blocks of noise at a candidate threshold of 1.56 sigma with cluster gaps 0
+# and no trigger, so that every beam-block closes up to 16 clusters and a block
+# releases about 30 records at once. The host takes every write at once and
+# answers it within 2 to 10 cycles, and the ring of 4,096 entries never fills,
+# so every record must reach it.
+TOP_TESTS += top_coi_record_burst
+top_coi_record_burst_TOP   := $(TB_TOP)
+top_coi_record_burst_FILES := $(TB_FILES)
+top_coi_record_burst_RTL   := $(TB_RTL)
+top_coi_record_burst_SIZE  := reduced
+top_coi_record_burst_PRE   := $(TB_CASES) dv/tests/cases/top_coi_record_burst/case.json \
+                              $(call TB_DIR,top_coi_record_burst)
+top_coi_record_burst_ARGS  := +test=stream +case=$(call TB_DIR,top_coi_record_burst) +truncated_count=0 \
+                              +seed=91 +lpddr5_seed=91 +lpddr5_stall=20 +host_stall=0 +host_b_delay_min=2 \
+                              +host_b_delay_max=10
 
 # -----------------------------------------------------------------------------
 # Corner cases of the requirements
