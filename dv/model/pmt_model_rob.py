@@ -14,10 +14,12 @@ could change is reported as ambiguous. The wait for a beam that is still
 finishing an earlier epoch before a resynchronization is left out.
 
 A commit takes effect when it is written (commit). While it is pending,
-tokens of its block and later carry the new bank, and it passes once every
-beam's next slot lies after the block. With NEW_EPOCH the first beam-block
-of every beam that starts with the new bank starts an epoch, so a block
-already passed takes effect at the next block boundary.
+tokens of its block and later carry the new bank, but a beam that is inside a
+block when the commit is written keeps the current bank to the end of that
+block, so a beam changes bank only at a block boundary. The commit passes once
+every beam's next slot lies after the first slot of its block and outside a
+block begun under the old bank. A block already passed therefore takes effect
+at the next block boundary, and with NEW_EPOCH that beam-block starts an epoch.
 
 The buffer pool is followed for overruns. A buffer is held from its packet
 until its token leaves the window, and pmt_nrm is taken to return it at
@@ -101,6 +103,8 @@ class BeamState:
 class Commit:
     block: int
     bank: int
+    # Beams still inside a block begun under the old bank
+    finishing: set = dataclasses.field(default_factory=set)
 
 
 def block_ceiling(seq: int) -> int:
@@ -158,7 +162,8 @@ class Reorder:
     # ------------------------------------------------------------------------------
     def commit(self, block: int, new_epoch: bool, bank: int):
         """COMMIT_CONTROL START written now with COMMIT_BLOCK block, for the inactive bank."""
-        self.commit_pending = Commit(block & 0x7FFFFFF, bank)
+        finishing = {beam for beam, state in enumerate(self.beams) if self.synced and state.head % BLOCK}
+        self.commit_pending = Commit(block & 0x7FFFFFF, bank, finishing)
         if new_epoch:
             self.epoch_due = {beam: bank for beam in range(self.num_beams)}
         self._commit_check()
@@ -169,16 +174,21 @@ class Reorder:
             return
         first = (commit.block << 5) & MASK
         # Before the first resynchronization the commit passes at once
-        if self.synced and any(serial(state.head, first) <= 0 for state in self.beams):
+        if self.synced and (commit.finishing or any(serial(state.head, first) <= 0 for state in self.beams)):
             return
         self.current_bank = commit.bank
         self.commit_pending = None
 
-    def _bank(self, seq: int) -> int:
+    def _bank(self, beam: int, seq: int) -> int:
         commit = self.commit_pending
-        if commit is not None and serial(seq >> 5, commit.block, 27) >= 0:
+        if commit is not None and beam not in commit.finishing and serial(seq >> 5, commit.block, 27) >= 0:
             return commit.bank
         return self.current_bank
+
+    def _block_boundary(self, beam: int):
+        """The beam's next slot starts a block, so a block begun under the old bank is over."""
+        if self.commit_pending is not None:
+            self.commit_pending.finishing.discard(beam)
 
     def aborted(self, beam: int):
         self._count(ABORTED, beam)
@@ -240,7 +250,7 @@ class Reorder:
         epoch = state.epoch_seq == seq
         if epoch:
             state.epoch_seq = None
-        bank = self._bank(seq)
+        bank = self._bank(beam, seq)
         if self.epoch_due.get(beam) == bank and (epoch or seq & (BLOCK - 1) == 0):
             epoch = True
             del self.epoch_due[beam]
@@ -248,6 +258,8 @@ class Reorder:
         if present != (1 << self.channel_blocks) - 1:
             self._count(SLOT_FLAGGED, beam)
         state.head = (seq + 1) & MASK
+        if state.head % BLOCK == 0:
+            self._block_boundary(beam)
         if state.rejoin is not None and serial(state.head, state.rejoin) > 0:
             state.rejoin = None
         self._commit_check()
@@ -301,6 +313,7 @@ class Reorder:
             state.lost = False
             state.rejoin = None
             state.last_accept = now
+            self._block_boundary(index)
         self.synced = True
         self.time_base = (start - 1) & MASK
         self._count(STREAM_RESYNC, beam)

@@ -367,15 +367,19 @@ def test_rob_commit_after_its_block():
     for beam in range(3):
         own = [token for token in tokens if token.beam == beam]
         assert [token.seq for token in own if token.epoch_start] == [64]
-        assert all(token.bank == 0 for token in own)
+        assert all(token.bank == (0 if token.seq >= 64 else 1) for token in own)
     beam3 = [token for token in tokens if token.beam == 3]
     assert [token.seq for token in beam3 if token.epoch_start] == [32]
     assert [token.bank for token in beam3[:3]] == [1, 1, 0]
-    # Once passed, the commit of a block behind the stream applies at the next boundary
+
+    # A commit of a block behind the stream waits for the next boundary
     rob.commit(2, True, 1)
-    tokens = _feed(rob, [(beam, seq) for seq in range(70, 100) for beam in range(4)])
+    tokens = _feed(rob, [(beam, seq) for seq in range(70, 95) for beam in range(4)])
+    assert rob.current_bank == 0 and all(token.bank == 0 for token in tokens)
+    tokens = _feed(rob, [(beam, seq) for seq in range(95, 100) for beam in range(4)])
+    assert rob.current_bank == 1
     assert [(token.seq, token.bank) for token in tokens if token.beam == 0 and token.epoch_start] == [(96, 1)]
-    assert all(token.bank == 1 for token in tokens)
+    assert all(token.bank == (1 if token.seq >= 96 else 0) for token in tokens)
 
 
 def test_fault_stays_in_beam():
