@@ -669,10 +669,12 @@ top_commit_band_PRE   := $(TB_CASES) dv/tests/cases/top_commit_band/case.json $(
 top_commit_band_ARGS  := +test=stream +case=$(call TB_DIR,top_commit_band) +truncated_count=0 +seed=42 \
                       +lpddr5_seed=42 +lpddr5_stall=20
 
-# Plan and delay tables of the 1,150-1,450 MHz band committed with a new epoch
-# from block 1, written while the stream is held before spectrum 40, after
-# every beam has sent its slot 32: block 2 is the first block of the new bank
-# and starts an epoch on every beam
+# Plan and delay tables of the 1,150-1,450 MHz band and a mask of channels 0
+# to 31 committed with a new epoch from block 1, written while the stream is
+# held before spectrum 40, after every beam has sent its slot 32. Block 2 is
+# the first block of the new bank and starts an epoch on every beam. The rest
+# of block 1 keeps the old bank, so beam 1's pulse at spectrum 58 is normalized
+# without the mask, which its record's valid fraction and S/N show.
 top_commit_passed_TOP   := $(TB_TOP)
 top_commit_passed_FILES := $(TB_FILES)
 top_commit_passed_RTL   := $(TB_RTL)
