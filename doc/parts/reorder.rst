@@ -76,7 +76,7 @@ commit_pending       in         a configuration commit is waiting for commit_blo
 commit_block         in         first block (sequence / 32) of the committed bank
 commit_new_epoch     in         the commit starts a new epoch at commit_block
 current_bank         in         bank in use before the commit
-commit_passed        out        one-cycle pulse, every beam has passed commit_block
+commit_passed        out        one-cycle pulse, the commit has passed (section 7.5)
 beam_lost            out        NUM_BEAMS bits, beam declared lost and not yet live again (section 8)
 beam_ahead           out        NUM_BEAMS bits, beam more than a window ahead of the time base (section 5)
 pkt                  sink       pmt_pkt_if, admitted packets
@@ -262,8 +262,9 @@ bank field (section 7.3) carries the new bank. The slot is commit_block x 32
 if the beam sends it in or after the cycle in which commit_pending rises,
 and otherwise the next block boundary of the beam. The beam owes the epoch
 start to that slot until it leaves, also after commit_pending has fallen, so
-a commit at a block that every beam has passed, which completes at once
-(section 7.5), still starts the epoch on the next block of every beam.
+a commit that completes when every beam is at a block boundary past
+commit_block (section 7.5) still starts the epoch on the next block of every
+beam.
 
 A rejoin does not mark R while an earlier epoch start of the beam has not
 been sent yet. That earlier start then covers the rejoin, because every slot
@@ -676,7 +677,7 @@ outage         outage with a dead beam, then a restart at sequence 0 (review cas
 model          M1 and M3, and a slide past slots that still hold buffers (T)
 commit         bank switch at a block with a new epoch, one commit_passed pulse
 commit_passed  commit with a new epoch at a block every beam has passed, two beams at its end and two
-               within it, bank switch before the next block
+               within it, no commit_passed until the two have sent the next block's first slot
 reset          reset in the middle of a packet, a packet in the first cycle after it
 ecc            double-bit errors in five queue entries in turn and in the queue copy alone, then a
                pool exhausted by a stalled consumer
