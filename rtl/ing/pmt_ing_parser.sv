@@ -71,12 +71,14 @@ module pmt_ing_parser
   logic                    done_sent;
   logic                    vlan_tagged;
   logic                    partial_seen;
+  logic                    count_over;
   logic [WORD_COUNT_W-1:0] word_count;
 
   logic                    frame_word;
   logic                    discard_word;
   logic [WORD_COUNT_W-1:0] index;
   logic                    frame_partial;
+  logic                    frame_over;
   logic                    frame_done_sent;
   logic [             7:0] last_keep;
   logic                    length_ok;
@@ -86,6 +88,7 @@ module pmt_ing_parser
   assign discard_word = word_valid && !word_start && !in_frame;
   assign index = word_start ? '0 : word_count;
   assign frame_partial = !word_start && partial_seen;
+  assign frame_over = !word_start && count_over;
   assign frame_done_sent = !word_start && done_sent;
   assign last_keep = vlan_tagged ? KEEP_LAST_TAGGED : KEEP_LAST_UNTAGGED;
   assign length_ok = (index == PAYLOAD_LAST) && (word_keep == last_keep) && !frame_partial;
@@ -98,6 +101,7 @@ module pmt_ing_parser
       done_sent    <= 1'b0;
       vlan_tagged  <= 1'b0;
       partial_seen <= 1'b0;
+      count_over   <= 1'b0;
       word_count   <= '0;
     end else if (abort) begin
       in_frame   <= 1'b0;
@@ -106,6 +110,7 @@ module pmt_ing_parser
       in_frame     <= !word_last;
       discarding   <= 1'b0;
       word_count   <= (&index) ? index : index + 1'b1;
+      count_over   <= frame_over || (&index);
       partial_seen <= frame_partial || (!word_last && word_keep != KEEP_FULL);
       done_sent    <= frame_done_sent || word_last || (index == PAYLOAD_LAST);
       if (index == TAG_WORD) begin
@@ -230,7 +235,7 @@ module pmt_ing_parser
 
   always_ff @(posedge clk) begin
     outcome_cut    <= abort;
-    outcome_length <= length_sum[16] ? 16'hFFFF : length_sum[15:0];
+    outcome_length <= (frame_over || length_sum[16]) ? 16'hFFFF : length_sum[15:0];
     outcome_beam   <= header_beam;
     outcome_entry  <= header_entry;
     outcome_vid    <= header_vid;

@@ -336,6 +336,11 @@ def build(out, seed, random_frames):
     w.frame(good(2, vid=30))
     w.frame(good(3, source=MAC_A, vid=None))
 
+    # Lengths at and past the 16-bit field: 65,536 bytes, then 65,537 and 65,543
+    for extra in (0, 1, 7):
+        base = good(0)
+        w.frame(base + bytes(65536 + extra - len(base)))
+
     # Several faults in one frame: the first in precedence order counts
     w.frame(good(0, patch=lambda raw, ip: raw.__setitem__(ip + 11, raw[ip + 11] ^ 1)), tuser=1)
     w.frame(good(0, destination=STATION_MAC ^ 0x100)[:-8])
