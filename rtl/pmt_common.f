@@ -9,7 +9,6 @@ rtl/common/pmt_ecc_ram_mirror.sv
 rtl/common/pmt_ecc_ram_granule.sv
 rtl/common/pmt_scrub_report.sv
 rtl/common/pmt_sync_bit.sv
-rtl/common/pmt_reset_sync.sv
 rtl/common/pmt_async_fifo.sv
 rtl/common/pmt_sync_fifo.sv
 rtl/common/pmt_ecc_fifo.sv

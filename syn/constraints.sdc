@@ -14,7 +14,7 @@ create_clock -name mac_clk  -period $mac_period  [get_ports mac_clk]
 # -----------------------------------------------------------------------------
 # Clock domain crossings
 # -----------------------------------------------------------------------------
-# Every crossing goes through pmt_sync_bit, pmt_reset_sync or the Gray-coded
+# Every crossing goes through pmt_sync_bit or the Gray-coded
 # pointers of pmt_async_fifo. Those paths are held to one core clock period, so
 # that a pointer word settles before it is sampled, and hold is not checked
 # between the two unrelated clocks.
