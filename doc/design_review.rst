@@ -20,8 +20,10 @@ kept. The second review's cases were found by reading and were not run when they
 Rows DR-1 to DR-17 come from the first review and rows DR-18 to DR-22 from the second. Rows DR-23 to DR-26
 were found while the coincidence unit, the table copies and the bank locks were designed and tested, rows
 DR-27 to DR-29 while the sensitivity loss and the top-level fault runs were worked through, rows DR-30 to
-DR-34 in a review of the landed RTL and the plan, and rows DR-35 to DR-39 while the units were sized for
-layout and the trigger rule was rebuilt. Each of these was
+DR-34 in a review of the landed RTL and the plan, rows DR-35 to DR-39 while the units were sized for
+layout and the trigger rule was rebuilt, rows DR-40 to DR-54 while layout, timing, coverage, the netlist
+runs and the proofs were worked through, and rows DR-55 to DR-61 in a second review of the landed RTL
+against the specification. Each of these was
 shown with a failing case. The findings are
 listed in the following table. The test column names the make target or test that covers the
 finding, as run on the design in this repository. A finding whose covering test does not exist yet says so.
@@ -305,4 +307,38 @@ finding, as run on the design in this repository. A finding whose covering test 
      - moderate
      - pmt_coi registers these inputs and drives its ready from its own flop. The trigger message leaves one cycle later (11 cycles after block_done instead of 10), which the Coincidence specification and coi_decide state.
      - make synth-unit UNIT=pmt_coi (763 ps, no record_in or offer port left unregistered), coi unit tests, top_coi_backpressure, top_coi_deadline, top_pulses
-
+   * - DR-55
+     - With fewer live beams than the quorum Q, the time base never moved again: a lost beam counted neither as reaching a sequence nor as agreeing, so every packet of the live beams was dropped as AHEAD and then as outside, and no resynchronization could restart the stream. With Q = NUM_BEAMS one dead beam was enough.
+     - serious
+     - The quorum in force is max(1, min(Q, L)), with L the beams whose beam_lost bit is clear, taken at the header lookup for both the time base and the resynchronization (Reorder, sections 5 and 9). A beam that jumps ahead still moves the time base only with Q - 1 others while Q beams are live.
+     - rob_quorum_reduced, top_quorum (Q = 2, 3 and 4 with all but Q - 1 beams silent), top_ahead, top_outage, top_lost, make model
+   * - DR-56
+     - A NEW_EPOCH commit whose COMMIT_BLOCK had already passed marked no slot with epoch_start, because only slot COMMIT_BLOCK x 32 was marked and only while the commit was pending, and the commit completed at once. The new tables then worked on statistics, history and clusters of the old epoch.
+     - serious
+     - Each beam owes the epoch start to its first block-boundary slot of the new bank until that slot leaves, also after the flip (Reorder, section 7.4).
+     - rob_commit_passed_reduced, top_commit_passed
+   * - DR-57
+     - In the same case the rest of the beams' current block carried the new bank while stage 1 kept the old bank for the block, so pmt_nrm changed its mask, clip level and zero-DM inside a block.
+     - serious
+     - A block that a beam has begun when commit_pending rises keeps the current bank to its end, and the commit passes only once no beam is inside such a block (Registers, section 4.2, Reorder, section 7.5). The checker asserts that a beam's bank changes only at a block boundary.
+     - rob_commit_passed_reduced (assertion bank_kept_within_block), top_commit_passed with a channel mask in the new bank and a pulse in the rest of the block
+   * - DR-58
+     - pmt_mem issued an input-ring burst that the input writer had decided before an ID-0 timeout on the quarantined ID in the cycle after the timeout.
+     - moderate
+     - The input writer's burst request is gated by the quarantine, as those of the series writer and the read ports are.
+     - mem_timeout_decided, top_dram_timeout_decided (assertion input_held_in_quarantine)
+   * - DR-59
+     - pmt_sb1 and pmt_sb2 kept one pending count per counter with the beam of the newest event, so increments of one beam were counted under the beam of a later event, and a pending count at 15 dropped further increments.
+     - moderate
+     - Pending increments of a per-beam counter wait as two runs in arrival order, each with its beam and a 6-bit count, and the count port serves the counters round robin (Dedispersion, section 6). A checker asserts that no increment is lost.
+     - sb1_invalid_beams, sb2_invalid_beams, top_dram_invalid_reads
+   * - DR-60
+     - pmt_coi released the records of a block one per cycle without any ready from pmt_dma, which writes a record every two cycles at best, so a block with more than about 32 records overflowed the record FIFO of 16 and lost records as FIFO_FULL while the host took every write.
+     - serious
+     - pmt_coi sends records on credits returned by pmt_dma and holds the rest in its record queue. A record goes without credit only when pmt_coi's own queues run short or it has waited 1,024 cycles, so a stalled host never holds the search (Coincidence, section 5, Host ring, section 3).
+     - coi_dma, top_coi_record_burst, make formal (dma: credits_match_room, credited_record_taken)
+   * - DR-61
+     - pmt_ing logged a frame of more than 65,536 bytes with a length of 65,528 plus its last beat, because the beat count saturates at 8,191.
+     - minor
+     - A flag marks a frame whose beats ran past the counter, and its length is logged as 0xFFFF (Ingest, section 3).
+     - ing_frames (frames of 65,536, 65,537 and 65,543 bytes)
