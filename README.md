@@ -25,7 +25,7 @@ Every unit below is built and runs at the top level.
 | Unit | What it does |
 |---|---|
 | pmt_ing | Asynchronous FIFO from the MAC clock with a four-phase cross-domain reset handshake that no reset of either side withdraws, a parser at one 64-bit word per cycle (Ethernet, 802.1Q with port VLAN ID, VID 0 priority-tagged, VID 4095 reserved, IPv4 with header checksum, UDP, beamformer header, FCS error from TUSER), fail-closed admission against a 16-entry binding table, source-move logging, a counter per drop reason |
-| pmt_rob | Reorder window of 16 spectra per beam over a shared pool of 17 buffers per beam with a held bit per buffer and a two-stage find-first allocation, duplicate, late, ahead and out-of-window drops, slides with flagged gaps, lost-beam timeout on the core clock with one declaration per loss, resync at a block boundary, a quorum time base computed as a pipelined tree, re-establishment after an outage or restart, overrun drops with the slot still leaving, lost and ahead status per beam, a queue entry in two SECDED copies on register-file macros (the copy holds beam and buffer) so that a damaged entry releases its buffer and its slot leaves flagged, repair of an entry lost in both copies once the queue has drained past it, every unwritten log entry counted in LOG_DROPPED |
+| pmt_rob | Reorder window of 16 spectra per beam over a shared pool of 17 buffers per beam with a held bit per buffer and a two-stage find-first allocation, duplicate, late, ahead and out-of-window drops, slides with flagged gaps, lost-beam timeout on the core clock with one declaration per loss, resync at a block boundary, a quorum time base computed as a pipelined tree with the quorum limited to the beams that are not lost, configuration banks that change only at a beam's block boundary with the epoch start of a NEW_EPOCH commit on every beam's first block of the new bank, re-establishment after an outage or restart, overrun drops with the slot still leaving, lost and ahead status per beam, a queue entry in two SECDED copies on register-file macros (the copy holds beam and buffer) so that a damaged entry releases its buffer and its slot leaves flagged, repair of an entry lost in both copies once the queue has drained past it, every unwritten log entry counted in LOG_DROPPED |
 | pmt_nrm | Per-beam, per-channel running mean and variance in ECC RAM, normalization to signed 8 bits (noise at 16 codes, -128 flagged), channel mask, clipping, zero-DM subtraction with a reciprocal table (build option), two channels per cycle |
 | pmt_mem | Input and subband rings in DRAM, 256-bit AXI4 manager with one ID per client and 32 reads outstanding (16 for stage 2), bursts split at the ring wrap and 4 KB, ring guards at the maximum delay, first valid block per epoch, bad-slot map, SLVERR/DECERR and timeout handling with ID quarantine and a fatal second timeout, read-port queues and series write data in SECDED register-file RAM behind FIFOs that keep the cycle behaviour of flops |
 | pmt_sb1 | Table-driven FDMT per subband on 16 lanes, double-buffered tiles of four subbands in two copies per bank, each beat encoded once and each lane decoding only its 32-bit granule, one scrub walker for the 32 tile copies, the sixteen first work copies in one wide RAM, the beat queue in SECDED register-file RAM, plan table in two banks with a cost check on load, each table word in two SECDED copies repaired from the good one, overrun detection |
@@ -151,11 +151,11 @@ after this integration.
 | Formal proofs | proved at small sizes | 10 proofs, all unbounded (abc pdr, induction), all passed at commit c48b906: SECDED at 13, 32 and 64 data bits with zero, one and two flipped bits, the FIFO at depths 2 and 3, the round-robin arbiter, pmt_dma's record input never stalled, the outstanding-read limit of a read port (with its burst count stated as the port's own, design review DR-49), reorder buffer ownership, and the asynchronous FIFO with both clocks and both resets free at every step (no entry read that was not written since the last reset of both sides, order kept, nothing read twice) | `make formal` |
 | Mutants (one-line RTL faults, half in control logic) | all killed, at most two waived | 43 rows at commit c48b906: 41 killed, 2 waived with written reasons (M15, M35), none open. M37 to M46 were drawn with the same script on the units restructured since the first draw (seed 37); M44 and M46 survived their first tests and are killed by the new sb2_cache_scrub and sb2_cache_stuck cases. Rows whose lines moved were re-pointed | `make mutants` |
 | CI time (.ci/run) | half an hour on eight cores, within 80 minutes on two | two cores (taskset -c 0,1, JOBS=2, clean clone, empty HOME, commit c48b906): 88.1 minutes, 157 passed, 0 failed, coverage met, 10 proofs passed, 41 mutants killed and 2 waived; about 175 CPU-minutes (builds 48, test runs 71, mutants 31, the rest formal, lint and elab). Five cores on the same commit: 34.4 minutes. Both beside other jobs on the same machine | `.ci/run` |
-| Cells per unit at the reduced size, after buffering | at most 50,000 per unit | 8 of 11 units within, every unit meets its 375 ps of slack. pmt_mem (66,282), pmt_sb1 (80,092) and pmt_box (94,466) stay over after two attempts each; pmt_box is cut into three partitions within the budget, pmt_sb1 and pmt_mem into partitions that fit the cells but not yet the boundary rule (tables below) | `make synth-unit` |
+| Cells per unit at the reduced size, after buffering | at most 50,000 per unit | 8 of 11 units within, every unit meets its 375 ps of slack. pmt_mem (66,671), pmt_sb1 (81,093) and pmt_box (94,466) stay over after two attempts each; pmt_box is cut into three partitions within the budget, pmt_sb1 and pmt_mem into partitions that fit the cells but not yet the boundary rule (tables below) | `make synth-unit` |
 | Static timing of pmt_top at the reduced size, slow corner, 15 % margin | every path meets 400 MHz | every unit meets inside pmt_top, worst u_csr 537 ps and u_rob 548 ps, 114,727 buffers, at commit 31eeec2 with the synthesis scripts of this repository | `make synth-reduced` |
 | Static timing at full size, slow corner, 15 % margin | every path meets 400 MHz | earlier state: every unit met, worst slack 416 ps (pmt_rob). A later run mapped and buffered the full size (144,604 buffers) but did not complete its timing step, and the merged tree was not synthesized at full size | `make synth-full` |
 | On-chip memory at full size, with check bits | about 75 Mbit (plan) | earlier state: 75.77 Mbit in RAM wrappers (boxcar history 60.82, reorder pool 5.01) | `make synth` |
-| Layout, unit by unit at the reduced size | routed, no DRC, no negative setup or hold slack at WC and BC | pmt_ing, at commit a7f9160 (its RTL is unchanged since): every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC, 18,038 cells, 2,574 um2, 43 % utilization, 4.0 mW, in 2.4 hours on one core with at most 5.8 GB. pmt_dma, at commit 9940a2e: every net routed, 0 router DRC violations, no negative hold slack, but setup misses by 50.8 ps at WC and 26.1 ps at BC on one path, reset to record.ready (design review DR-47); 27,946 cells, 3,903 um2, 42 % utilization, 9.6 mW, in 2.9 hours and 9.4 GB on a loaded machine. Its reset gate and ring-full compare changed since, and it was not laid out again. pmt_box.snr_high went through synthesis and floorplan only (28,068 instances, 3,546 um2 at 40 % utilization). No other unit or partition was laid out | `make pnr` |
+| Layout, unit by unit at the reduced size | routed, no DRC, no negative setup or hold slack at WC and BC | pmt_ing, at commit a7f9160 (before the change of its parser's length saturation): every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC, 18,038 cells, 2,574 um2, 43 % utilization, 4.0 mW, in 2.4 hours on one core with at most 5.8 GB. pmt_dma, at commit 9940a2e: every net routed, 0 router DRC violations, no negative hold slack, but setup misses by 50.8 ps at WC and 26.1 ps at BC on one path, reset to record.ready (design review DR-47); 27,946 cells, 3,903 um2, 42 % utilization, 9.6 mW, in 2.9 hours and 9.4 GB on a loaded machine. Its reset gate and ring-full compare changed since, and it was not laid out again. pmt_cnd, at commit 1af7cba (its logic is unchanged since, its record port has gained the credit input, which it leaves unused): every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC, 41,362 cells, 6,376 um2, 41 % utilization, 13.9 mW, in 2.2 hours on eight cores with at most 15.2 GB beside other jobs. pmt_box.snr_high went through synthesis and floorplan only (28,068 instances, 3,546 um2 at 40 % utilization). No other unit or partition was laid out | `make pnr` |
 | Netlist runs of every unit | every control output known after reset from X; one top-level test passes | Reset from X (Icarus, ASAP7 cell models, 512 cycles): every control output known for ten of the eleven units, on the buffered netlists of make synth-unit at commit a7f9160 and, for the eight units whose reset gates changed, again at ffa92ea. The later changes of pmt_sb1, pmt_box, pmt_dma and pmt_coi (the commits of the cells table) were not run from X. pmt_ing fails: s_axis_mac_tready turns X two MAC cycles after reset and stays X (known issue). top_pulses passes against the model with the netlist of pmt_rob (11 of 11 records, 89 counters) and of pmt_nrm (11 of 11 records) in place of its RTL inside pmt_top, at commit 8703874, and earlier with pmt_dma's layout netlist at commit 2e8e203. The other units' netlists were not run in pmt_top (about 40 minutes each), and pmt_top was not run as a whole netlist | `make netlist-reset netlist-test` |
 
 The cells of each unit at the reduced size, after buffering, are listed in the following table (`make
@@ -166,15 +166,15 @@ measured on the commit named, which holds the unit's final RTL, with the synthes
 | Unit | Cells | Flops | Worst slack | Budget | Commit |
 |---|---|---|---|---|---|
 | pmt_ing | 18,690 | 3,294 | 763 ps | within | a7f9160 |
-| pmt_rob | 45,864 | 3,558 | 548 ps | within | a7f9160 |
+| pmt_rob | 45,966 | 3,588 | 547 ps | within | bd8a034 |
 | pmt_nrm | 48,880 | 4,828 | 499 ps | within | a7f9160 |
-| pmt_mem | 66,282 | 12,044 | 516 ps | over | ffa92ea |
-| pmt_sb1 | 80,092 | 5,011 | 511 ps | over | 4ae54c7 |
+| pmt_mem | 66,671 | 12,044 | 516 ps | over | 548ca9b |
+| pmt_sb1 | 81,093 | 5,070 | 511 ps | over | 548ca9b |
 | pmt_sb2 | 47,804 | 2,823 | 519 ps | within | ffa92ea |
 | pmt_box | 94,466 | 8,587 | 592 ps | over | a566f96 |
-| pmt_cnd | 44,635 | 5,517 | 620 ps | within | ffa92ea |
-| pmt_coi | 33,531 | 7,069 | 763 ps | within | 727382c |
-| pmt_dma | 24,156 | 5,462 | 452 ps | within | 9672b20 |
+| pmt_cnd | 44,566 | 5,517 | 623 ps | within | 43f307a |
+| pmt_coi | 33,096 | 7,087 | 763 ps | within | 43f307a |
+| pmt_dma | 24,117 | 5,464 | 452 ps | within | 43f307a |
 | pmt_csr | 44,799 | 6,465 | 616 ps | within | ffa92ea |
 
 The three units over the budget are cut into layout partitions at submodule boundaries (syn/partitions.tsv,
@@ -229,7 +229,7 @@ Each line gives the issue and its reason.
   the precompiled header and mutants build at -O0, but ten mutant rows and one test were added. pmt_top's
   builds and 61 instrumented top-level runs take about 83 of the 175 CPU-minutes, and a profile of one run
   puts 88 % of its CPU in the design's own generated code, so the testbench offers little more to cut.
-- pmt_mem (66,282 cells), pmt_sb1 (80,092) and pmt_box (94,466) are over the 50,000-cell budget of one layout
+- pmt_mem (66,671 cells), pmt_sb1 (81,093) and pmt_box (94,466) are over the 50,000-cell budget of one layout
   run after two attempts each. In pmt_mem the series writer (17,300), the input writer (9,900) and the token
   queues (8,400) remain in cells, and the tracking and token queues stay in flops on purpose, because a
   double-bit error there would release a wrong block to stage 2 that nothing downstream could catch. In pmt_sb1
