@@ -336,6 +336,26 @@ Each line gives the issue and its reason.
 - pmt_rob moves the time base only when the quorum of beams has reached a sequence, so after one beam jumps the
   time base lags until a quorum beam's next packet. max_jump is sampled at the header lookup, so a change during
   a packet applies from the next packet.
+- While fewer beams than the quorum are live, a packet of a lost or rejoining beam still counts toward the
+  quorum in force, so a rejoining beam that runs ahead within max_jump can move the time base alone and push
+  the live beams' windows. Once every beam is lost, one beam's outside packets resynchronize the stream.
+- No top-level case reads COMMIT_CONTROL, CURRENT_BANK or IRQ_STATUS.COMMIT while a commit must still be
+  pending, so the time of the flip is checked by the reorder unit testbench and its checker only.
+- pmt_coi sends a record without a credit after it has waited 1,024 cycles, so behind a host that takes no
+  writes a trigger message can wait up to that long for each record queued ahead of it (about 5 ms at the
+  full size with the record queue just short of forcing, computed, not run). A record dropped as FIFO_FULL in
+  that case keeps its trigger message, whose record sequence then names a record that is not in the ring.
+- A probe of pmt_coi with two block_done pulses about four cycles apart into a beam-block queue holding 7 of
+  8, with every credit held, tripped the checker's group_queue_has_room, because a forced pop waits for the
+  head's records. Whether pmt_cnd can send beam-blocks that close together was not checked, and coi_dma
+  spaces them 100 cycles apart.
+- The stage-1 and stage-2 count ports take one increment per cycle. Two counters that count in every cycle
+  for a long stretch fill their waiting runs and lose increments, which the event checker reports.
+- top_dram_timeout_decided and top_dram_invalid_reads depend on the stream pace: the first needs the next
+  spectrum decided shortly before the timeout, the second a tile release inside a run of invalid answers.
+  The LPDDR5 model serves the tile ID three times in four when both read IDs are ready, and
+  top_dram_timeout_decided turns that off (+lpddr5_fair_reads) so that window reads do not time out at its
+  short timeout. mem_timeout_decided reads the state of the input writer by its number.
 - slang runs with its default and extra warning groups as errors; -Weverything still reports sign-compare,
   arithmetic-width and unused-variable warnings that are not waived.
 - pmt_mem.sv (654 lines) and pmt_mem_series_writer.sv (662 lines) are past the 600-line guide.
