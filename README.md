@@ -215,7 +215,7 @@ writes answered with SLVERR and DECERR, a host ring that overflows, frames with 
 source MAC move of a bound beam, plan and delay-table loads that fail their seal so that the stream starts with
 no valid table, an illegal ring geometry, register writes outside the map, into the current bank and into a
 busy table window, a commit while a commit is pending, a threshold change and a band change committed in
-mid-run, a commit followed by a stopped stream in which the old bank is released and loaded again, a reset of
+mid-run, a commit followed by a stopped stream in which the old bank is released and loaded again, a NEW_EPOCH commit at a block that every beam has passed with a channel mask in the new bank, a quorum of 2, 3 and 4 with every other beam silent past its timeout, ID-0 timeouts that meet a spectrum the input writer has already decided, runs of invalid tile answers of several beams back to back, a block whose records exceed the host-ring FIFO while the host takes every write, a reset of
 each clock domain alone in mid-traffic with a transfer in the first cycle after it (for the core, with a
 trigger message half sent), MAC resets inside and just after the reset handshake of the one before, and a
 core reset inside a MAC reset.
