@@ -13,12 +13,12 @@ bounded: abc bmc3
 unbounded: abc pdr
 
 [script]
-read_slang pmt_sync_bit.sv pmt_async_fifo.sv async_fifo_formal.sv --top async_fifo_formal -G DEPTH_LOG2=1
+read_slang pmt_sync_bit_skew.sv pmt_async_fifo.sv async_fifo_formal.sv --top async_fifo_formal -G DEPTH_LOG2=1
 prep -top async_fifo_formal
 memory_map
 opt -fast
 
 [files]
-../../rtl/common/pmt_sync_bit.sv
+pmt_sync_bit_skew.sv
 ../../rtl/common/pmt_async_fifo.sv
 async_fifo_formal.sv

@@ -73,9 +73,11 @@ module tb_async_fifo;
     end
   end
 
-  // Write side ready again after each reset. Cycle 1 is the first write clock
-  // cycle after the reset ends, and resets held for four cycles or more are
-  // held to the limit.
+  // ---------------------------------------------------------------------------
+  // Ready bound
+  // ---------------------------------------------------------------------------
+  // Cycle 1 is the first write clock cycle after the last reset ends, and
+  // resets held for four cycles or more are held to the limit
   localparam int READY_LIMIT = 14;
 
   logic write_reset_seen = 1'b0;
@@ -89,6 +91,7 @@ module tb_async_fifo;
   int latest_by_side[2] = '{0, 0};
   int earliest_by_side[2] = '{1000, 1000};
   int resets_timed = 0;
+  int late_resets = 0;
 
   always @(posedge wr_clk) begin
     write_reset_seen <= wr_reset;
@@ -111,7 +114,9 @@ module tb_async_fifo;
           if (ready_cycle < earliest_by_side[timing_write_side])
             earliest_by_side[timing_write_side] = ready_cycle;
           if (ready_cycle > READY_LIMIT) begin
-            $display("%t: ready again only in cycle %0d after a reset", $time, ready_cycle);
+            if (late_resets < 10)
+              $display("%t: ready again only in cycle %0d after a reset", $time, ready_cycle);
+            late_resets++;
             errors++;
           end
         end
@@ -143,6 +148,76 @@ module tb_async_fifo;
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Status skew
+  // ---------------------------------------------------------------------------
+  // One status bit of the read side is delayed on its way into the write
+  // side synchronizer, by at most the 2,500 ps that the constraints allow for
+  // each bit of the group. The delay is a force from here, so the product
+  // keeps no switch for it.
+  realtime status_skew = 0.0;
+  logic    skewed_bit;
+
+  always @(dut.read_holding) skewed_bit <= #(status_skew) dut.read_holding;
+
+  task automatic skew_status(input bit enable);
+    if (enable) force dut.u_read_side_sync.d = {skewed_bit, dut.reset_ack};
+    else release dut.u_read_side_sync.d;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Power-up values
+  // ---------------------------------------------------------------------------
+  // Every flop of the handshake and its synchronizers takes the bits of one
+  // pattern, and the pointers take random values
+  localparam int HANDSHAKE_BITS = 11;
+
+  task automatic deposit_power_up(input logic [HANDSHAKE_BITS-1:0] pattern);
+    dut.write_state[1:0] = pattern[1:0];
+    {dut.read_state} = pattern[2];
+    dut.reset_request = pattern[3];
+    dut.reset_ack = pattern[4];
+    dut.u_read_side_sync.stage[0] = pattern[6:5];
+    dut.u_read_side_sync.stage[1] = pattern[8:7];
+    dut.u_request_sync.stage[0] = pattern[9];
+    dut.u_request_sync.stage[1] = pattern[10];
+    dut.write_binary = 5'($urandom);
+    dut.write_gray = 5'($urandom);
+    dut.read_binary = 5'($urandom);
+    dut.read_gray = 5'($urandom);
+    dut.u_read_pointer_sync.stage[0] = 5'($urandom);
+    dut.u_read_pointer_sync.stage[1] = 5'($urandom);
+    dut.u_write_pointer_sync.stage[0] = 5'($urandom);
+    dut.u_write_pointer_sync.stage[1] = 5'($urandom);
+  endtask
+
+  // Both resets from the pattern's power-up, each held for 5 to 20 read
+  // clock cycles of time and released on its own clock
+  task automatic power_up(input logic [HANDSHAKE_BITS-1:0] pattern);
+    int write_hold;
+    int read_hold;
+    #($urandom_range(0, 2559) * 1ps);
+    write_hold = $urandom_range(5, 20);
+    read_hold  = $urandom_range(5, 20);
+    long_reset = 1'b1;
+    wr_reset   = 1'b1;
+    rd_reset   = 1'b1;
+    deposit_power_up(pattern);
+    fork
+      begin
+        #(write_hold * 2.5ns);
+        @(posedge wr_clk);
+        wr_reset <= 1'b0;
+      end
+      begin
+        #(read_hold * 2.5ns);
+        @(posedge rd_clk);
+        rd_reset <= 1'b0;
+      end
+    join
+    repeat (40) @(posedge wr_clk);
+  endtask
+
   task automatic pulse_reset(input bit write_side, input int cycles);
     long_reset = cycles >= 4;
     if (write_side) begin
@@ -158,6 +233,11 @@ module tb_async_fifo;
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  localparam int SKEW_RESETS = 200;
+
   initial begin
     wr_reset = 1'b1;
     rd_reset = 1'b1;
@@ -165,6 +245,8 @@ module tb_async_fifo;
     repeat (5) @(posedge rd_clk);
     wr_reset = 1'b0;
     rd_reset = 1'b0;
+
+    // Random resets of either side
     for (int round = 0; round < 40; round++) begin
       repeat ($urandom_range(20, 200)) @(posedge rd_clk);
       pulse_reset(round % 2 == 0, $urandom_range(1, 6));
@@ -178,16 +260,42 @@ module tb_async_fifo;
     $display("ready again in cycles %0d to %0d after a write reset, %0d to %0d after a read reset",
              earliest_by_side[1], latest_by_side[1], earliest_by_side[0], latest_by_side[0]);
     $display("ready again by read clock cycle %0d", latest_ready_read);
+
+    // Read resets with one status bit late
+    late_resets  = 0;
+    latest_ready = 0;
+    status_skew  = 0.6ns;
+    skew_status(1'b1);
+    for (int round = 0; round < SKEW_RESETS; round++) begin
+      repeat ($urandom_range(30, 60)) @(posedge rd_clk);
+      #($urandom_range(0, 2499) * 1ps);
+      pulse_reset(1'b0, 5);
+    end
+    repeat (40) @(posedge rd_clk);
+    skew_status(1'b0);
+    $display("status skew of 600 ps: %0d of %0d read resets late, ready by cycle %0d", late_resets,
+             SKEW_RESETS, latest_ready);
+
+    // Power-up from every pattern of the handshake flops
+    late_resets  = 0;
+    latest_ready = 0;
+    for (int pattern = 0; pattern < (1 << HANDSHAKE_BITS); pattern++) begin
+      power_up(HANDSHAKE_BITS'(pattern));
+    end
+    $display("power-up: %0d of %0d late, ready by cycle %0d", late_resets, 1 << HANDSHAKE_BITS,
+             latest_ready);
+
     if (errors != 0) begin
       $display("TEST FAILED: %0d errors", errors);
       $fatal(1);
     end
-    $display("TEST PASSED: %0d words across 40 resets", received);
+    $display("TEST PASSED: %0d words across 40 resets, %0d skewed resets and %0d power-ups",
+             received, SKEW_RESETS, 1 << HANDSHAKE_BITS);
     $finish;
   end
 
   initial begin
-    #200000;
+    #600000;
     $display("TEST FAILED: watchdog");
     $fatal(1);
   end
