@@ -25,68 +25,70 @@ module pmt_async_fifo #(
 
   localparam int DEPTH = 1 << DEPTH_LOG2;
   localparam int PTR_W = DEPTH_LOG2 + 1;
+  localparam int PHASE_W = 2;
 
   // Gray pointers a whole FIFO apart differ in their two top bits only
   localparam logic [PTR_W-1:0] FULL_DIFFERENCE = PTR_W'(3) << (PTR_W - 2);
+
+  // Phase distances seen by one side
+  localparam logic [PHASE_W-1:0] LEVEL = 2'd0;
+  localparam logic [PHASE_W-1:0] ONE_AHEAD = 2'd1;
+  localparam logic [PHASE_W-1:0] ONE_BEHIND = 2'd3;
 
   function automatic logic [PTR_W-1:0] to_gray(input logic [PTR_W-1:0] value);
     return value ^ (value >> 1);
   endfunction
 
+  function automatic logic [PHASE_W-1:0] phase_to_gray(input logic [PHASE_W-1:0] value);
+    return value ^ (value >> 1);
+  endfunction
+
+  function automatic logic [PHASE_W-1:0] phase_of(input logic [PHASE_W-1:0] gray);
+    return {gray[1], gray[1] ^ gray[0]};
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Reset handshake
   // ---------------------------------------------------------------------------
-  // The write side leads a four-phase handshake whenever it is reset or sees
-  // the read side hold. A reset returns only the state machine of its own side
-  // to the handshake and leaves request and acknowledge alone, because
-  // clearing either could withdraw half of a handshake that the other side
-  // has already answered, and a later request would then take that stale
-  // answer. Any power-up value of the two is a valid phase of the handshake.
-  typedef enum logic [1:0] {
-    WRITE_RUN,
-    WRITE_HANDSHAKE,
-    WRITE_RELEASE
-  } write_state_t;
+  // Each side counts its handshake steps in a Gray phase, and a side steps
+  // only in answer to the other, so every phase crosses one bit per step and
+  // neither side ever compares the order of two bits. An even phase runs and
+  // an odd one holds. A reset steers its own phase, never sets it, because a
+  // reset of one side alone must not put the phases out of step.
+  logic [PHASE_W-1:0] write_phase;
+  logic [PHASE_W-1:0] write_phase_sync;
+  logic [PHASE_W-1:0] read_phase;
+  logic [PHASE_W-1:0] read_phase_sync;
+  logic [PHASE_W-1:0] write_number;
+  logic [PHASE_W-1:0] read_number;
+  logic [PHASE_W-1:0] read_lead;
+  logic [PHASE_W-1:0] write_lead;
+  logic               write_step;
+  logic               read_step;
 
-  typedef enum logic {
-    READ_RUN,
-    READ_HOLD
-  } read_state_t;
+  logic [  PTR_W-1:0] write_binary;
+  logic [  PTR_W-1:0] write_gray;
+  logic [  PTR_W-1:0] write_gray_sync;
+  logic [  PTR_W-1:0] read_binary;
+  logic [  PTR_W-1:0] read_gray;
+  logic [  PTR_W-1:0] read_gray_sync;
 
-  write_state_t write_state;
-  read_state_t read_state;
-
-  logic reset_request;
-  logic reset_request_sync;
-  logic read_holding;
-  logic read_holding_sync;
-  logic reset_ack;
-  logic reset_ack_sync;
-  logic read_release;
-
-  logic [PTR_W-1:0] write_binary;
-  logic [PTR_W-1:0] write_gray;
-  logic [PTR_W-1:0] write_gray_sync;
-  logic [PTR_W-1:0] read_binary;
-  logic [PTR_W-1:0] read_gray;
-  logic [PTR_W-1:0] read_gray_sync;
-
-  logic write_fire;
-  logic write_clear;
-  logic read_fire;
-  logic full;
-  logic empty;
+  logic               write_fire;
+  logic               write_clear;
+  logic               read_fire;
+  logic               full;
+  logic               empty;
 
   // ---------------------------------------------------------------------------
   // Write domain
   // ---------------------------------------------------------------------------
   pmt_sync_bit #(
-      .WIDTH(2)
-  ) u_read_side_sync (
+      .WIDTH(PHASE_W)
+  ) u_read_phase_sync (
       .clk  (wr_clk),
       .reset(1'b0),
-      .d    ({read_holding, reset_ack}),
-      .q    ({read_holding_sync, reset_ack_sync})
+      .d    (read_phase),
+      .q    (read_phase_sync)
   );
 
   pmt_sync_bit #(
@@ -98,45 +100,56 @@ module pmt_async_fifo #(
       .q    (read_gray_sync)
   );
 
-  // Request rises only once the acknowledge of the last one is seen low
+  assign write_number = phase_of(write_phase);
+  assign read_lead = phase_of(read_phase_sync) - write_number;
+
+  // Step from an even phase in the first cycle after a reset or when the
+  // read side has stepped first, and from an odd phase once the read side
+  // holds in the same one. No step is taken in reset, because the
+  // synchronizers may still carry power-up values there.
+  logic write_reset_last;
+  logic far_apart;
+  logic far_seen;
+
   always_ff @(posedge wr_clk) begin
+    write_reset_last <= wr_reset;
+  end
+
+  // Phases two apart arise only from power-up values, and the odd write
+  // side then steps as if answered. A join and a release on two consecutive
+  // read edges can read once as two apart, so the lead must be seen twice.
+  assign far_apart = read_lead == PHASE_W'(2);
+
+  always_ff @(posedge wr_clk) begin
+    far_seen <= far_apart;
+  end
+
+  always_comb begin
     if (wr_reset) begin
-      write_state <= WRITE_HANDSHAKE;
+      write_step = 1'b0;
+    end else if (write_number[0]) begin
+      write_step = read_lead == LEVEL || (far_apart && far_seen);
     end else begin
-      case (write_state)
-        WRITE_RUN: begin
-          if (read_holding_sync) begin
-            write_state <= WRITE_HANDSHAKE;
-          end
-        end
-        WRITE_HANDSHAKE: begin
-          if (!reset_request) begin
-            reset_request <= !reset_ack_sync;
-          end else if (reset_ack_sync && read_gray_sync == '0 && write_binary == '0) begin
-            write_state   <= WRITE_RELEASE;
-            reset_request <= 1'b0;
-          end
-        end
-        default: begin
-          if (!reset_ack_sync && read_holding_sync) begin
-            write_state <= WRITE_HANDSHAKE;
-          end else if (!reset_ack_sync) begin
-            write_state <= WRITE_RUN;
-          end
-        end
-      endcase
+      write_step = read_lead == ONE_AHEAD || (read_lead == LEVEL && write_reset_last);
+    end
+  end
+
+  // The pointer clears on the step out of an odd phase, when the read side
+  // holds with its own pointer at zero, and in every cycle of an even phase
+  // that the read side has left, so that a phase pair from power-up which
+  // reads as a finished handshake also finds the pointer at zero
+  assign write_clear = write_number[0] ? write_step : read_lead != LEVEL;
+
+  always_ff @(posedge wr_clk) begin
+    if (write_step) begin
+      write_phase <= phase_to_gray(write_number + 1'b1);
     end
   end
 
   assign full = (write_gray ^ read_gray_sync) == FULL_DIFFERENCE;
-  assign wr_in_reset = wr_reset || write_state != WRITE_RUN || read_holding_sync;
+  assign wr_in_reset = wr_reset || write_reset_last || write_number[0] || read_lead != LEVEL;
   assign wr_ready = !wr_in_reset && !full;
   assign write_fire = wr_valid && wr_ready;
-
-  // An acknowledge means the read side holds with its pointer at zero until
-  // it sees this pointer at zero too, so the pointer may clear on it. The
-  // request drops an edge after the clear.
-  assign write_clear = write_state == WRITE_HANDSHAKE && reset_ack_sync;
 
   always_ff @(posedge wr_clk) begin
     if (write_clear) begin
@@ -161,12 +174,12 @@ module pmt_async_fifo #(
   // Read domain
   // ---------------------------------------------------------------------------
   pmt_sync_bit #(
-      .WIDTH(1)
-  ) u_request_sync (
+      .WIDTH(PHASE_W)
+  ) u_write_phase_sync (
       .clk  (rd_clk),
       .reset(1'b0),
-      .d    (reset_request),
-      .q    (reset_request_sync)
+      .d    (write_phase),
+      .q    (write_phase_sync)
   );
 
   pmt_sync_bit #(
@@ -178,41 +191,34 @@ module pmt_async_fifo #(
       .q    (write_gray_sync)
   );
 
-  // The read side answers only while holding, and holds until the request has
-  // dropped and the cleared write pointer has arrived
-  assign read_holding = read_state == READ_HOLD;
-  assign read_release = reset_ack && !reset_request_sync && write_gray_sync == '0;
+  assign read_number = phase_of(read_phase);
+  assign write_lead  = phase_of(write_phase_sync) - read_number;
+
+  // Hold on a reset or on a step of the write side, and release out of
+  // reset once the write side has stepped past the hold and its cleared
+  // pointer has arrived
+  always_comb begin
+    if (read_number[0]) begin
+      read_step = !rd_reset && write_lead == ONE_AHEAD && write_gray_sync == '0;
+    end else begin
+      read_step = rd_reset || write_lead == ONE_AHEAD;
+    end
+  end
 
   always_ff @(posedge rd_clk) begin
-    if (rd_reset) begin
-      read_state <= READ_HOLD;
-    end else begin
-      case (read_state)
-        READ_RUN: begin
-          if (reset_request_sync) begin
-            read_state <= READ_HOLD;
-          end
-        end
-        default: begin
-          if (!reset_ack) begin
-            reset_ack <= reset_request_sync;
-          end else if (read_release) begin
-            read_state <= READ_RUN;
-            reset_ack  <= 1'b0;
-          end
-        end
-      endcase
+    if (read_step) begin
+      read_phase <= phase_to_gray(read_number + 1'b1);
     end
   end
 
   assign empty = read_gray == write_gray_sync;
-  assign rd_valid = !rd_reset && (read_state == READ_RUN) && !reset_request_sync && !empty;
-  assign rd_in_reset = rd_reset || (read_state != READ_RUN) || reset_request_sync;
+  assign rd_in_reset = rd_reset || read_number[0] || write_lead != LEVEL;
+  assign rd_valid = !rd_in_reset && !empty;
   assign read_fire = rd_valid && rd_ready;
   assign rd_data = storage[read_binary[DEPTH_LOG2-1:0]];
 
   always_ff @(posedge rd_clk) begin
-    if (rd_reset || read_state != READ_RUN || reset_request_sync) begin
+    if (rd_in_reset) begin
       read_binary <= '0;
       read_gray   <= '0;
     end else if (read_fire) begin
