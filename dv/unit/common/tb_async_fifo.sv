@@ -151,36 +151,39 @@ module tb_async_fifo;
   // ---------------------------------------------------------------------------
   // Status skew
   // ---------------------------------------------------------------------------
-  // One status bit of the read side is delayed on its way into the write
-  // side synchronizer, by at most the 2,500 ps that the constraints allow for
-  // each bit of the group. The delay is a force from here, so the product
-  // keeps no switch for it.
+  // One bit of the read phase is delayed on its way into the write side
+  // synchronizer, by at most the 2,500 ps that the constraints allow for each
+  // bit of the group. The delay is a force from here, so the product keeps
+  // no switch for it.
   realtime status_skew = 0.0;
+  int      skewed_index = 0;
   logic    skewed_bit;
 
-  always @(dut.read_holding) skewed_bit <= #(status_skew) dut.read_holding;
+  always @(dut.read_phase) skewed_bit <= #(status_skew) dut.read_phase[skewed_index];
 
   task automatic skew_status(input bit enable);
-    if (enable) force dut.u_read_side_sync.d = {skewed_bit, dut.reset_ack};
-    else release dut.u_read_side_sync.d;
+    if (!enable) release dut.u_read_phase_sync.d;
+    else if (skewed_index == 0) force dut.u_read_phase_sync.d = {dut.read_phase[1], skewed_bit};
+    else force dut.u_read_phase_sync.d = {skewed_bit, dut.read_phase[0]};
   endtask
 
   // ---------------------------------------------------------------------------
   // Power-up values
   // ---------------------------------------------------------------------------
-  // Every flop of the handshake and its synchronizers takes the bits of one
-  // pattern, and the pointers take random values
-  localparam int HANDSHAKE_BITS = 11;
+  // Every flop of the handshake takes the bits of one pattern, and the
+  // synchronizers and pointers take random values
+  localparam int HANDSHAKE_BITS = 6;
+  localparam int POWER_UP_ROUNDS = 16;
 
   task automatic deposit_power_up(input logic [HANDSHAKE_BITS-1:0] pattern);
-    dut.write_state[1:0] = pattern[1:0];
-    {dut.read_state} = pattern[2];
-    dut.reset_request = pattern[3];
-    dut.reset_ack = pattern[4];
-    dut.u_read_side_sync.stage[0] = pattern[6:5];
-    dut.u_read_side_sync.stage[1] = pattern[8:7];
-    dut.u_request_sync.stage[0] = pattern[9];
-    dut.u_request_sync.stage[1] = pattern[10];
+    dut.write_phase = pattern[1:0];
+    dut.read_phase = pattern[3:2];
+    dut.write_reset_last = pattern[4];
+    dut.far_seen = pattern[5];
+    dut.u_read_phase_sync.stage[0] = 2'($urandom);
+    dut.u_read_phase_sync.stage[1] = 2'($urandom);
+    dut.u_write_phase_sync.stage[0] = 2'($urandom);
+    dut.u_write_phase_sync.stage[1] = 2'($urandom);
     dut.write_binary = 5'($urandom);
     dut.write_gray = 5'($urandom);
     dut.read_binary = 5'($urandom);
@@ -236,7 +239,7 @@ module tb_async_fifo;
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
-  localparam int SKEW_RESETS = 200;
+  localparam int SKEW_RESETS = 100;
 
   initial begin
     wr_reset = 1'b1;
@@ -261,36 +264,41 @@ module tb_async_fifo;
              earliest_by_side[1], latest_by_side[1], earliest_by_side[0], latest_by_side[0]);
     $display("ready again by read clock cycle %0d", latest_ready_read);
 
-    // Read resets with one status bit late
-    late_resets  = 0;
-    latest_ready = 0;
-    status_skew  = 0.6ns;
-    skew_status(1'b1);
-    for (int round = 0; round < SKEW_RESETS; round++) begin
-      repeat ($urandom_range(30, 60)) @(posedge rd_clk);
-      #($urandom_range(0, 2499) * 1ps);
-      pulse_reset(1'b0, 5);
+    // Read resets with one phase bit late, by 600 ps and by the full 2,500 ps
+    for (int bit_index = 0; bit_index < 2; bit_index++) begin
+      late_resets  = 0;
+      latest_ready = 0;
+      skewed_index = bit_index;
+      status_skew  = bit_index == 0 ? 0.6ns : 2.5ns;
+      skew_status(1'b1);
+      for (int round = 0; round < SKEW_RESETS; round++) begin
+        repeat ($urandom_range(30, 60)) @(posedge rd_clk);
+        #($urandom_range(0, 2499) * 1ps);
+        pulse_reset(1'b0, 5);
+      end
+      repeat (40) @(posedge rd_clk);
+      skew_status(1'b0);
+      $display("phase bit %0d late by %0.1f ns: %0d of %0d read resets late, ready by cycle %0d",
+               bit_index, status_skew, late_resets, SKEW_RESETS, latest_ready);
     end
-    repeat (40) @(posedge rd_clk);
-    skew_status(1'b0);
-    $display("status skew of 600 ps: %0d of %0d read resets late, ready by cycle %0d", late_resets,
-             SKEW_RESETS, latest_ready);
 
     // Power-up from every pattern of the handshake flops
     late_resets  = 0;
     latest_ready = 0;
-    for (int pattern = 0; pattern < (1 << HANDSHAKE_BITS); pattern++) begin
-      power_up(HANDSHAKE_BITS'(pattern));
+    for (int round = 0; round < POWER_UP_ROUNDS; round++) begin
+      for (int pattern = 0; pattern < (1 << HANDSHAKE_BITS); pattern++) begin
+        power_up(HANDSHAKE_BITS'(pattern));
+      end
     end
-    $display("power-up: %0d of %0d late, ready by cycle %0d", late_resets, 1 << HANDSHAKE_BITS,
-             latest_ready);
+    $display("power-up: %0d of %0d late, ready by cycle %0d", late_resets,
+             POWER_UP_ROUNDS << HANDSHAKE_BITS, latest_ready);
 
     if (errors != 0) begin
       $display("TEST FAILED: %0d errors", errors);
       $fatal(1);
     end
     $display("TEST PASSED: %0d words across 40 resets, %0d skewed resets and %0d power-ups",
-             received, SKEW_RESETS, 1 << HANDSHAKE_BITS);
+             received, 2 * SKEW_RESETS, POWER_UP_ROUNDS << HANDSHAKE_BITS);
     $finish;
   end
 
