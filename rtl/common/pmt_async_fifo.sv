@@ -108,27 +108,16 @@ module pmt_async_fifo #(
   // holds in the same one. No step is taken in reset, because the
   // synchronizers may still carry power-up values there.
   logic write_reset_last;
-  logic far_apart;
-  logic far_seen;
 
   always_ff @(posedge wr_clk) begin
     write_reset_last <= wr_reset;
-  end
-
-  // Phases two apart arise only from power-up values, and the odd write
-  // side then steps as if answered. A join and a release on two consecutive
-  // read edges can read once as two apart, so the lead must be seen twice.
-  assign far_apart = read_lead == PHASE_W'(2);
-
-  always_ff @(posedge wr_clk) begin
-    far_seen <= far_apart;
   end
 
   always_comb begin
     if (wr_reset) begin
       write_step = 1'b0;
     end else if (write_number[0]) begin
-      write_step = read_lead == LEVEL || (far_apart && far_seen);
+      write_step = read_lead == LEVEL;
     end else begin
       write_step = read_lead == ONE_AHEAD || (read_lead == LEVEL && write_reset_last);
     end
@@ -196,13 +185,29 @@ module pmt_async_fifo #(
 
   // Hold on a reset or on a step of the write side, and release out of
   // reset once the write side has stepped past the hold and its cleared
-  // pointer has arrived
+  // pointer has arrived. Only the step into the hold is taken in reset,
+  // because the synchronizers may still carry power-up values there.
+  logic far_apart;
+  logic far_seen;
+
   always_comb begin
     if (read_number[0]) begin
-      read_step = !rd_reset && write_lead == ONE_AHEAD && write_gray_sync == '0;
+      read_step = !rd_reset && ((write_lead == ONE_AHEAD && write_gray_sync == '0) ||
+                                (far_apart && far_seen));
     end else begin
       read_step = rd_reset || write_lead == ONE_AHEAD;
     end
+  end
+
+  // Phases two apart arise only from power-up values, and the read side
+  // then leaves its hold to answer the write side, which keeps reading the
+  // write side as ahead, so no word is read. A join and a clear on two
+  // consecutive write edges can read once as two apart, so the lead must be
+  // seen twice.
+  assign far_apart = write_lead == PHASE_W'(2);
+
+  always_ff @(posedge rd_clk) begin
+    far_seen <= far_apart;
   end
 
   always_ff @(posedge rd_clk) begin
