@@ -189,14 +189,36 @@ first beat after a beat with TLAST or after mac_reset. TREADY is high only
 while the FIFO write side is out of reset, out of its handshake and has room.
 The FIFO holds 16 words.
 
-A reset of either domain empties the FIFO through a four-phase handshake that
-the MAC side leads. The MAC side stops writing and raises a request, and the
-core side holds with its read pointer at zero and acknowledges. Only then does
-the MAC side clear its write pointer and drop the request, and each side runs
-again once it has seen the other finish. A reset that arrives during a
-handshake joins it, so no word written before the last reset of either domain
-is read once the handshake that follows that reset has ended. The outcome of
-each reset alone is given in the next table.
+A reset of either domain empties the FIFO through a handshake between its
+two sides. Each side keeps a two-bit Gray phase, which crosses to the other
+side in a synchronizer of its own, and advances it by one step only in
+answer to the other side. Every crossing therefore changes one bit at a time,
+and neither side acts on the order in which two bits arrive. A side runs in
+an even phase when it sees the other side in the same phase, and holds in an
+odd phase. The steps of a handshake that the MAC side starts are given in the
+next table.
+
+====  ==========  ====================================================================
+Step  Side        Action
+====  ==========  ====================================================================
+1     MAC         Stops writing and steps into the odd phase, in the first mac_clk
+                  cycle after mac_reset ends.
+2     Core        Sees the new phase, holds with its read pointer at zero and steps
+                  into the same odd phase. A core reset takes this step by itself.
+3     MAC         Sees the core side in its phase, clears the write pointer and steps
+                  into the next even phase.
+4     Core        Sees that step and the cleared pointer, steps into the same even
+                  phase and runs. It leaves its hold only once reset has ended.
+5     MAC         Sees the core side in its phase and runs.
+====  ==========  ====================================================================
+
+A reset that arrives during a handshake joins it, so no word written before
+the last reset of either domain is read once the handshake that follows that
+reset has ended. The two phases, the write pointer and the flag that follows
+the distance between the phases have no direct reset, because a reset of one
+side alone must not put them out of step with the other side. In reset each side takes at most the step into its odd phase, and
+from any power-up values the two sides come back into step within the bound
+given below. The outcome of each reset alone is given in the next table.
 
 ==============  =====================================================================================
 Reset           Outcome
@@ -221,11 +243,12 @@ Counting the first cycle after the last reset of either domain has ended as
 cycle 1, TREADY is high again no later than mac_clk cycle 14, which is also no
 later than clk cycle 15. It may rise in any cycle up to that bound. The bound
 holds when every reset is held for at least four cycles of both clocks and the
-clocks run at their nominal rates, from any phase (make test-common_async_fifo
-measures it). A beat offered in cycle 1 waits, with TVALID held, and is
-accepted in the first cycle in which TREADY is high. After mac_reset it is
-written with the start flag set. After a core reset alone it continues the
-frame position that the MAC side kept.
+clocks run at their nominal rates, from any phase, from any power-up value and
+with either bit of a phase up to 2,500 ps late against the other (make
+test-common_async_fifo measures it). A beat offered in cycle 1 waits, with
+TVALID held, and is accepted in the first cycle in which TREADY is high. After
+mac_reset it is written with the start flag set. After a core reset alone it
+continues the frame position that the MAC side kept.
 
 8. Counters
 -----------

@@ -33,7 +33,7 @@ module pmt_async_fifo #(
   // Phase distances seen by one side
   localparam logic [PHASE_W-1:0] LEVEL = 2'd0;
   localparam logic [PHASE_W-1:0] ONE_AHEAD = 2'd1;
-  localparam logic [PHASE_W-1:0] ONE_BEHIND = 2'd3;
+  localparam logic [PHASE_W-1:0] TWO_APART = 2'd2;
 
   function automatic logic [PTR_W-1:0] to_gray(input logic [PTR_W-1:0] value);
     return value ^ (value >> 1);
@@ -199,12 +199,12 @@ module pmt_async_fifo #(
     end
   end
 
-  // Phases two apart arise only from power-up values, and the read side
-  // then leaves its hold to answer the write side, which keeps reading the
-  // write side as ahead, so no word is read. A join and a clear on two
-  // consecutive write edges can read once as two apart, so the lead must be
-  // seen twice.
-  assign far_apart = write_lead == PHASE_W'(2);
+  // Phases two apart arise only from power-up values. The read side then
+  // leaves its hold and steps straight into the odd phase of the write side,
+  // which it still sees one ahead, so no word is read in between. A join and
+  // a clear on two consecutive write edges can read once as two apart, so
+  // the lead must be seen twice.
+  assign far_apart = write_lead == TWO_APART;
 
   always_ff @(posedge rd_clk) begin
     far_seen <= far_apart;

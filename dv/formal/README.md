@@ -44,7 +44,7 @@ The harnesses assume the following about their free inputs.
 | every proof | Reset is asserted in the first cycle. |
 | secded | The two flip positions lie inside the code word and differ. |
 | rob_owner | A take comes only with an offered candidate. No queue entry is lost in both copies, because the repair that follows releases buffers named only inside the owner. |
-| async_fifo | Both resets are asserted until each clock has ticked four times. The two clocks are otherwise free, so either may tick or not in any solver step, and both resets are free in every step. A synchronizer is its two flops, so a bit that resolves a cycle late is not modelled. |
+| async_fifo | Both resets are asserted until each clock has ticked four times. The two clocks are otherwise free, so either may tick or not in any solver step, and both resets are free in every step. Every synchronizer is the stand-in `pmt_sync_bit_skew.sv`, whose first flop of each bit may keep its old value for one edge after its input changed, but never on two edges in a row, so each bit of a group arrives two or three edges after its change, independently of the others. |
 
 ## 4. Checker twins
 
