@@ -31,9 +31,8 @@ CELL_LIBERTY   := $(foreach group,AO INVBUF OA SIMPLE,$(wildcard $(PLATFORM_HOME
 RAM_RTL        := rtl/common/pmt_ram_1r1w.sv rtl/common/pmt_ram_sp.sv
 
 # Known issues of the netlist runs, each with its reason
-# netlist_reset_pmt_ing: the reset request and acknowledge flops of the
-# asynchronous FIFO have no reset, so after an X start s_axis_mac_tready
-# leaves reset known low and turns unknown two MAC cycles later, and stays so
+# netlist_reset_pmt_ing: the handshake phases of the asynchronous FIFO have
+# no direct reset, so after an X start s_axis_mac_tready stays unknown
 KNOWN_ISSUES += netlist_reset_pmt_ing
 
 .PHONY: netlist-reset netlist-test
