@@ -148,7 +148,7 @@ after this integration.
 | Latency of the trigger | within 20 ms | 11.36 ms at the worst position at commit cd5333a: fill 8.43 ms (simulated input scaled to the full chip's per-beam rate), processing 0.44 ms (simulated at the throughput size and full-load pace), 2.49 ms computed for the beam-blocks of the other 28 beams at the measured stage-2 spacing of 35,517 cycles (cold start) | `make latency` |
 | Delay tables against the cold-plasma law | (no target) | mean error 0.240 samples, 76.0 % of channels exact, worst 1 sample at full size; 0.272 samples, 72.8 %, worst 2 at the reduced size | `make test-tables_selftest` |
 | Coverage of lines and branches per unit, cover points | 90 % in every unit, every cover point | every unit over 90 %: lines 98.9 % and branches 98.0 % over the design, lowest pmt_dma with 94.5 % of lines and 93.2 % of branches; 127 of 135 cover points hit, the other 8 excluded with their reasons; the two build-option tests are built without coverage (commit c48b906) | `make coverage` |
-| Formal proofs | proved at small sizes | 10 proofs, all unbounded (abc pdr, induction), all passed at commit c48b906: SECDED at 13, 32 and 64 data bits with zero, one and two flipped bits, the FIFO at depths 2 and 3, the round-robin arbiter, pmt_dma's record input never stalled, the outstanding-read limit of a read port (with its burst count stated as the port's own, design review DR-49), reorder buffer ownership, and the asynchronous FIFO with both clocks and both resets free at every step (no entry read that was not written since the last reset of both sides, order kept, nothing read twice) | `make formal` |
+| Formal proofs | proved at small sizes | 10 proofs, all unbounded (abc pdr, induction), all passed at commit c48b906: SECDED at 13, 32 and 64 data bits with zero, one and two flipped bits, the FIFO at depths 2 and 3, the round-robin arbiter, pmt_dma's record input never stalled, the outstanding-read limit of a read port (with its burst count stated as the port's own, design review DR-49), reorder buffer ownership, and the asynchronous FIFO with both clocks and both resets free at every step (no entry read that was not written since the last reset of both sides, order kept, nothing read twice). That last proof was of the earlier reset handshake with two-flop synchronizers. The present phase handshake, with a free delay on each synchronizer bit, passes the same properties bounded to depth 40, and its unbounded proof is undecided (known issue) | `make formal` |
 | Mutants (one-line RTL faults, half in control logic) | all killed, at most two waived | 43 rows at commit c48b906: 41 killed, 2 waived with written reasons (M15, M35), none open. M37 to M46 were drawn with the same script on the units restructured since the first draw (seed 37); M44 and M46 survived their first tests and are killed by the new sb2_cache_scrub and sb2_cache_stuck cases. Rows whose lines moved were re-pointed | `make mutants` |
 | CI time (.ci/run) | half an hour on eight cores, within 80 minutes on two | two cores (taskset -c 0,1, JOBS=2, clean clone, empty HOME, commit c48b906): 88.1 minutes, 157 passed, 0 failed, coverage met, 10 proofs passed, 41 mutants killed and 2 waived; about 175 CPU-minutes (builds 48, test runs 71, mutants 31, the rest formal, lint and elab). Five cores on the same commit: 34.4 minutes. Both beside other jobs on the same machine | `.ci/run` |
 | Cells per unit at the reduced size, after buffering | at most 50,000 per unit | 8 of 11 units within, every unit meets its 375 ps of slack. pmt_mem (66,282), pmt_sb1 (80,092) and pmt_box (94,466) stay over after two attempts each; pmt_box is cut into three partitions within the budget, pmt_sb1 and pmt_mem into partitions that fit the cells but not yet the boundary rule (tables below) | `make synth-unit` |
