@@ -254,7 +254,8 @@ Each line gives the issue and its reason.
   keeps the phases unknown, so s_axis_mac_tready stays X after reset (netlist_reset_pmt_ing, listed as a known
   issue of the netlist runs). The proofs of async_fifo let each synchronizer bit arrive one edge late, on
   its own. With that model the bounded task passes at depth 40 in 605 s of CPU, but the unbounded proof that
-  `make formal` runs was still undecided after 1,450 s of CPU, so it is not a pass.
+  `make formal` runs was still undecided after about 1,990 s of CPU, so it is not a pass. With two-flop
+  synchronizers in place of the free delay it was also undecided after about 1,800 s.
 - A double-bit error in the last granule of an entry of the pmt_sb1 beat queue, which holds the header fields,
   can send a beat with a wrong beam, block, subband or trial, or lose the done token of its block, so its
   damage is not held to its own beam-block. The specification states it.
