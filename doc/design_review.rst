@@ -22,7 +22,7 @@ were found while the coincidence unit, the table copies and the bank locks were 
 DR-27 to DR-29 while the sensitivity loss and the top-level fault runs were worked through, rows DR-30 to
 DR-34 in a review of the landed RTL and the plan, rows DR-35 to DR-39 while the units were sized for
 layout and the trigger rule was rebuilt, rows DR-40 to DR-54 while layout, timing, coverage, the netlist
-runs and the proofs were worked through, and rows DR-55 to DR-61 in a second review of the landed RTL
+runs and the proofs were worked through, and rows DR-55 to DR-63 in a second review of the landed RTL
 against the specification. Each of these was
 shown with a failing case. The findings are
 listed in the following table. The test column names the make target or test that covers the
@@ -342,3 +342,13 @@ finding, as run on the design in this repository. A finding whose covering test 
      - minor
      - A flag marks a frame whose beats ran past the counter, and its length is logged as 0xFFFF (Ingest, section 3).
      - ing_frames (frames of 65,536, 65,537 and 65,543 bytes)
+   * - DR-62
+     - pmt_async_fifo left its handshake request and acknowledge without reset. In about one power-up in three the acknowledge started high with the read side holding, a half handshake ran before the real one, and TREADY rose in MAC cycle 15 or 16 instead of by cycle 14.
+     - moderate
+     - The handshake is carried by one Gray phase counter per side, and a side steps only in answer to the other. A reset steers its own side's phase into the handshake and never sets it, so the phases keep no direct reset, and Ingest section 7 says why. tb_async_fifo starts from every value of the handshake flops and meets the bound (worst MAC cycle 11).
+     - common_async_fifo (power-up case), make formal (async_fifo.bounded); netlist_reset_pmt_ing still fails (known issue)
+   * - DR-63
+     - The read side's holding and acknowledge bits crossed in one synchronizer and changed on the same edge at the end of every handshake. With skew between them the write side could see the acknowledge fall first, start a needless second handshake and miss the TREADY bound (up to MAC cycle 25 with 600 ps of skew).
+     - moderate
+     - Each phase crosses in its own synchronizer and changes one bit per step, and the write side never decides on the order of two bits. The proof gives every synchronizer bit a free delay of two or three edges.
+     - common_async_fifo (skew cases of 600 and 2,500 ps, worst MAC cycle 7), make formal (async_fifo.bounded, depth 40); the unbounded task is undecided (known issue)

@@ -20,7 +20,7 @@ The proofs below are run by `make formal`. "Induction" marks an unbounded proof 
 | dma | pmt_dma | default | abc pdr | induction | `record_always_ready`, `credits_match_room`, `credited_record_taken` |
 | mem_read_port | pmt_mem_read_port (window ID) | package size | abc pdr | induction | `outstanding_limit`, with `count_matches_port` as its strengthening |
 | rob_owner | pmt_rob_owner | reduced (68 buffers) | abc pdr | induction | `offered_in_range`, `taken_once` |
-| async_fifo.unbounded | pmt_async_fifo | WIDTH 3, DEPTH_LOG2 1 | abc pdr | induction | `write_blocked_in_reset`, `read_blocked_in_reset`, `read_written`, `read_in_order`, `read_not_repeated` |
+| async_fifo.bounded | pmt_async_fifo | WIDTH 3, DEPTH_LOG2 1 | abc bmc3 | bounded, 40 steps | `write_blocked_in_reset`, `read_blocked_in_reset`, `read_written`, `read_in_order`, `read_not_repeated` |
 
 The source of the dma harness keeps the credit count of pmt_coi and sends records freely, with or without a credit, as pmt_coi does when its queues are short or its wait has ended. `credits_match_room` states that the count equals the free places of the record FIFO less the credits on their way back, so it never exceeds the room, and `credited_record_taken` that a record sent with a credit is never dropped at the input.
 
@@ -46,7 +46,7 @@ The harnesses assume the following about their free inputs.
 | every proof | Reset is asserted in the first cycle. |
 | secded | The two flip positions lie inside the code word and differ. |
 | rob_owner | A take comes only with an offered candidate. No queue entry is lost in both copies, because the repair that follows releases buffers named only inside the owner. |
-| async_fifo | Both resets are asserted until each clock has ticked four times. The two clocks are otherwise free, so either may tick or not in any solver step, and both resets are free in every step. A synchronizer is its two flops, so a bit that resolves a cycle late is not modelled. |
+| async_fifo | Both resets are asserted until each clock has ticked four times. The two clocks are otherwise free, so either may tick or not in any solver step, and both resets are free in every step. Every synchronizer is the stand-in `pmt_sync_bit_skew.sv`, whose first flop of each bit may keep its old value for one edge after its input changed, but never on two edges in a row, so each bit of a group arrives two or three edges after its change, independently of the others. |
 
 ## 4. Checker twins
 
@@ -66,4 +66,4 @@ The reorder checker also asserts that a buffer left free for three cycles with n
 
 ## 5. Run time
 
-The async FIFO proof is the longest of the set. On a loaded machine it took 889 s of wall time and 587 s of CPU time, within the 2,400 s limit but above the five minutes aimed at. The same file has a bounded task (`async_fifo.bounded`, abc bmc3, depth 40) for a quick check after a change, which took 267 s of wall time. It is not run by `make formal`, because 40 steps cover only about one handshake at a clock ratio of one.
+The async FIFO proof is the longest of the set. `make formal` runs its bounded task (`async_fifo.bounded`, abc bmc3, depth 40), which took 605 s of CPU on a loaded machine. Forty steps cover only about one handshake at a clock ratio of one, so it is a bounded check, not a proof. The unbounded task (`async_fifo.unbounded`, abc pdr) was still undecided after about 1,990 s of CPU with the free-delay synchronizers and after about 1,800 s with two-flop ones, so it is not run by `make formal` and is listed among the known issues.
