@@ -271,7 +271,7 @@ finding, as run on the design in this repository. A finding whose covering test 
      - The pmt_dma layout misses setup by 50.8 ps at WC and 26.1 ps at BC on reset to record.ready: the unit drives ready as !reset, and the boundary budget gives the reset port 40 % of the period and the ready port 60 %, which leaves nothing for the gate. The same pattern (a port valid or ready gated by !reset) stands in pmt_cnd, pmt_box, pmt_sb1, pmt_sb2, pmt_mem, pmt_csr and pmt_coi.
      - serious
      - Each output between units that reset closed through logic, and each take behind it, is gated by a flop of reset instead. A cone search from every unit's reset port found them in pmt_cnd, pmt_box, pmt_sb1, pmt_sb2, pmt_mem, pmt_csr and pmt_coi besides pmt_dma; pmt_rob and pmt_nrm had none. The output closes from the second cycle of reset and opens in the second cycle after it (Interface Specification, section 2). Chip ports keep their gate on the reset input, which is their ARESETn, within the chip share of the period. pmt_dma was not laid out again.
-     - dma_ring (a record offered in the first cycle after reset is taken one cycle later), formal dma, top_reset_core, top_reset_mac, top_reset_mac_twice, top_coi_reset, top_pulses
+     - dma_ring (a record offered in the first cycle after reset is taken one cycle later), formal dma, top_reset_core, top_reset_mac, top_reset_mac_twice, top_coi_reset, top_pulses, make pnr PNR_UNITS=pmt_dma (no negative setup or hold slack at WC or BC, also with pmt_cnd)
    * - DR-48
      - The simulation twin of the asynchronous FIFO proof took the tag of the first word after a read-side hold from the write count at the write side's release. A MAC reset right after a handshake, with the first new word not yet read, moved that count, so a correct read failed read_written in top_reset_mac_twice.
      - minor (checker)
