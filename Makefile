@@ -150,6 +150,11 @@ test-%:
 test: $(addprefix test-,$(TESTS))
 	@dv/summarize.sh "$(TESTS)" "$(KNOWN_ISSUES)"
 
+# CPU time of the last run by kind and the largest items, outside CI
+.PHONY: cpu-report
+cpu-report:
+	@python3 dv/cpu_report.py --build $(BUILD)
+
 # -----------------------------------------------------------------------------
 # Coverage
 # -----------------------------------------------------------------------------

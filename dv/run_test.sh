@@ -7,8 +7,9 @@
 # make builds it once with --build ahead of the tests that use it, and a test
 # run on its own builds it first. A run leaves PASS or FAIL in
 # build/test/NAME/result, the kind of failure in reason and the input, build
-# and run seconds in time. The build leaves its CPU time in build/obj/KEY/cpu
-# and the run its own in build/test/NAME/cpu (second line, user and system).
+# and run seconds in time. The build leaves its CPU time in build/obj/KEY/cpu,
+# the input generation its own in build/test/NAME/input_cpu and the run its own
+# in build/test/NAME/cpu (second line, user and system). make cpu-report ranks them.
 # TEST_TIMEOUT sets the wall-clock limit of a run, SIM_OPT the optimization of
 # the model's C++ (-O1 unless given), and COVERAGE=1 builds with line, branch
 # and covergroup coverage, which the run writes to build/test/NAME/coverage.dat.
@@ -65,6 +66,7 @@ build() {
     fi
     echo $((SECONDS - start)) > "$obj/seconds"
     times > "$obj/cpu"
+    echo "$name $top $opt coverage=$coverage" > "$obj/inputs"
   ) 9> "$obj.lock"
 }
 
@@ -101,7 +103,12 @@ run_failure() {
 }
 
 if [ -n "$pre" ]; then
-  if ! (BUILD="$dir" bash -c "$pre") > "$dir/pre.log" 2>&1; then
+  if ! (
+    BUILD="$dir" bash -c "$pre"
+    status=$?
+    times > "$dir/input_cpu"
+    exit $status
+  ) > "$dir/pre.log" 2>&1; then
     verdict FAIL "test input generation failed, see $dir/pre.log" input
   fi
 fi

@@ -4,7 +4,8 @@
 # =============================================================================
 # Usage: run_proof.sh PROOF BUILD_DIR, where PROOF is FILE or FILE.TASK of a
 # .sby file in dv/formal. The script exits 0 and leaves the verdict in
-# BUILD_DIR/PROOF/verdict, so that make can run every proof before judging.
+# BUILD_DIR/PROOF.verdict, so that make can run every proof before judging,
+# and its CPU time in BUILD_DIR/PROOF.cpu.
 set -u
 proof=$1
 build=$(realpath -m "$2")
@@ -33,6 +34,7 @@ if ! command -v sby > /dev/null; then
 else
   timeout "$limit" sby -f -d "$work" "$sby_file" $task > "$work.log" 2>&1
   status=$?
+  times > "$work.cpu"
   result=$(sed -n 's/.*DONE (\([A-Z]*\), rc=.*/\1/p' "$work.log" | tail -n 1)
   if [ "$status" -eq 124 ]; then
     result="TIMEOUT (${limit} s)"

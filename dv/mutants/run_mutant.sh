@@ -2,7 +2,8 @@
 # =============================================================================
 # run_mutant.sh : one mutant on a copy of the tree against its test
 # =============================================================================
-# Usage: run_mutant.sh ID. Leaves the outcome in build/mutants/ID/outcome.
+# Usage: run_mutant.sh ID. Leaves the outcome in build/mutants/ID/outcome and
+# the CPU time of copy, build and run in build/mutants/ID/cpu.
 # A kill is a failure that the test itself reports (compare, assertion or
 # cycle watchdog). A build error, time-out or crash is no kill.
 set -u
@@ -15,6 +16,7 @@ mkdir -p "$work/tree"
 IFS=$'\t' read -r _ unit _ _ file line old new test waiver < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
 outcome() {
   echo "$1" > "$work/outcome"
+  times > "$work/cpu"
   printf '%-4s %-4s %-20s %s\n' "$id" "$unit" "$test" "$1"
   exit 0
 }
