@@ -10,7 +10,7 @@ multiclock on
 
 [engines]
 bounded: abc bmc3
-unbounded: abc pdr
+unbounded: abc scorr; dc2; dretime; dc2; pdr
 
 [script]
 read_slang pmt_sync_bit.sv pmt_async_fifo.sv async_fifo_formal.sv --top async_fifo_formal -G DEPTH_LOG2=1

@@ -254,8 +254,8 @@ Each line gives the issue and its reason.
   rises (netlist_reset_pmt_ing, listed as a known issue of the netlist runs), and the two flops break the house
   rule that control state is reset. Resetting each flop with its own side's reset was tried and fails both the
   bounded and the unbounded proof. The proof async_fifo.unbounded
-  took 889 s of wall time (587 s of CPU) on a loaded machine, and its synchronizers are modelled as exactly
-  two flops.
+  takes about 6 minutes of CPU time (351 and 406 s in two runs on a loaded machine), and its synchronizers are
+  modelled as exactly two flops.
 - A double-bit error in the last granule of an entry of the pmt_sb1 beat queue, which holds the header fields,
   can send a beat with a wrong beam, block, subband or trial, or lose the done token of its block, so its
   damage is not held to its own beam-block. The specification states it.

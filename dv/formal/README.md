@@ -20,9 +20,11 @@ The proofs below are run by `make formal`. "Induction" marks an unbounded proof 
 | dma | pmt_dma | default | abc pdr | induction | `record_always_ready` |
 | mem_read_port | pmt_mem_read_port (window ID) | package size | abc pdr | induction | `outstanding_limit`, with `count_matches_port` as its strengthening |
 | rob_owner | pmt_rob_owner | reduced (68 buffers) | abc pdr | induction | `offered_in_range`, `taken_once` |
-| async_fifo.unbounded | pmt_async_fifo | WIDTH 3, DEPTH_LOG2 1 | abc pdr | induction | `write_blocked_in_reset`, `read_blocked_in_reset`, `read_written`, `read_in_order`, `read_not_repeated` |
+| async_fifo.unbounded | pmt_async_fifo | WIDTH 3, DEPTH_LOG2 1 | abc pdr after scorr, dc2, dretime | induction | `write_blocked_in_reset`, `read_blocked_in_reset`, `read_written`, `read_in_order`, `read_not_repeated` |
 
 The flip positions of the SECDED proof are free and distinct, and the data word is free. DEPTH 3 is included for the FIFO because the pointer wrap differs from a power of two. The read port is proved at the package size because `MAX_OUTSTANDING` and the queue depth are package constants. Each of the two read IDs is limited to 16 bursts, which bounds the total at 32.
+
+The async FIFO proof runs pdr on the model after ABC's signal correspondence (`scorr`), rewriting (`dc2`) and retiming with computed initial states (`dretime`). Each of them keeps every output of the model from reset, and `scorr` merges only signals that it has proved equal, so a pass proves the properties as stated. The reductions take the model from 117 to 89 flops. A counterexample found on the reduced model is replayed by smtbmc on the original one, as for every other proof.
 
 The async FIFO is proved at DEPTH_LOG2 1, because the reset handshake does not depend on the depth and the proof at DEPTH_LOG2 2 was still open after 15 minutes. Its harness writes a tag into every word, the count of words written before it, which never resets. Ages count the words written since an event and saturate, so that the proof needs no wide counters. The properties are the following.
 
@@ -64,4 +66,4 @@ The reorder checker also asserts that a buffer left free for three cycles with n
 
 ## 5. Run time
 
-The async FIFO proof is the longest of the set. On a loaded machine it took 889 s of wall time and 587 s of CPU time, within the 2,400 s limit but above the five minutes aimed at. The same file has a bounded task (`async_fifo.bounded`, abc bmc3, depth 40) for a quick check after a change, which took 267 s of wall time. It is not run by `make formal`, because 40 steps cover only about one handshake at a clock ratio of one.
+The async FIFO proof is the longest of the set. On a loaded machine pdr alone took 1,056 s and 2,180 s of CPU time in two runs on the same model, and one run under `make formal` ran into the 2,400 s limit. With the reductions the proof took 351 s and 406 s of CPU time. A planted fault (the read side released before the reset write pointer arrived) fails `read_written` with both engines within two seconds. The same file has a bounded task (`async_fifo.bounded`, abc bmc3, depth 40) for a quick check after a change, which took 267 s of wall time. It is not run by `make formal`, because 40 steps cover only about one handshake at a clock ratio of one.
