@@ -5,7 +5,8 @@
 module tb_cnd;
   import pmt_pkg::*;
 
-  localparam int WATCHDOG_CYCLES = 1_000_000;
+  // The longest case runs for 115,000 cycles (cnd_basic)
+  localparam int WATCHDOG_CYCLES = 400_000;
 
   logic        clk = 1'b0;
   logic        reset;

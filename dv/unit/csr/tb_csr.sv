@@ -1640,8 +1640,9 @@ module tb_csr;
     end
   end
 
+  // The longest case ends at 329 us (csr_counters)
   initial begin
-    #5ms;
+    #1ms;
     $display("TEST FAILED: watchdog");
     $fatal(1);
   end

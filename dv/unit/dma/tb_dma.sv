@@ -598,8 +598,9 @@ module tb_dma;
     end
   end
 
+  // The case ends at 78 us
   initial begin
-    #20ms;
+    #1ms;
     $display("TEST FAILED: watchdog");
     $fatal(1);
   end

@@ -6,7 +6,8 @@ module tb_sb2;
   import pmt_pkg::*;
   import pmt_sb_pkg::*;
 
-  localparam int WATCHDOG = 1_000_000;
+  // The longest wait for outputs is 34,090 cycles (sb2_throughput)
+  localparam int WATCHDOG = 200_000;
 
   logic clk = 1'b0;
   logic cleared;
