@@ -41,7 +41,11 @@ obj=build/obj/$key
 # build compiles alike. A model file is served only when the precompiled header
 # came from the cache too, which needs every header of the model unchanged, and
 # a mutated line often changes the class header. The precompiled header halves
-# the C++ CPU of a unit testbench, so every build uses it.
+# the C++ CPU of a unit testbench, so every build uses it. Each compiled file
+# loads it again, which for pmt_top is 130 MB and a second of CPU, so the
+# generated files are joined into four groups of each kind (--output-groups).
+# That takes a quarter off the CPU of a pmt_top build and a tenth off a unit
+# build, and the smallest models stay ungrouped.
 build() {
   local flist=() options=(OPT_FAST="$opt")
   for list in $lists; do flist+=(-f "$list"); done
@@ -56,7 +60,7 @@ build() {
     rm -f "$obj"/built.* "$obj"/failed.*
     start=$SECONDS
     if verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-        --x-assign unique --x-initial unique --verilate-jobs 2 --unroll-count 4096 --unroll-stmts 100000 \
+        --output-groups 4 --x-assign unique --x-initial unique --verilate-jobs 2 --unroll-count 4096 --unroll-stmts 100000 \
         $coverage_flags $defines $params -Irtl/pkg --top-module "$top" "${flist[@]}" $files \
         --Mdir "$obj" -o sim > "$obj/build.log" 2>&1 &&
       make -C "$obj" -f "V$top.mk" "${options[@]}" sim >> "$obj/build.log" 2>&1; then
