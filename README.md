@@ -150,7 +150,7 @@ after this integration.
 | Coverage of lines and branches per unit, cover points | 90 % in every unit, every cover point | every unit over 90 %: lines 98.9 % and branches 98.0 % over the design, lowest pmt_dma with 94.5 % of lines and 93.2 % of branches; 127 of 135 cover points hit, the other 8 excluded with their reasons; the two build-option tests are built without coverage (commit c48b906) | `make coverage` |
 | Formal proofs | proved at small sizes | 10 proofs, all unbounded (abc pdr, induction), all passed at commit c48b906: SECDED at 13, 32 and 64 data bits with zero, one and two flipped bits, the FIFO at depths 2 and 3, the round-robin arbiter, pmt_dma's record input never stalled, the outstanding-read limit of a read port (with its burst count stated as the port's own, design review DR-49), reorder buffer ownership, and the asynchronous FIFO with both clocks and both resets free at every step (no entry read that was not written since the last reset of both sides, order kept, nothing read twice) | `make formal` |
 | Mutants (one-line RTL faults, half in control logic) | all killed, at most two waived | 43 rows at commit c48b906: 41 killed, 2 waived with written reasons (M15, M35), none open. M37 to M46 were drawn with the same script on the units restructured since the first draw (seed 37); M44 and M46 survived their first tests and are killed by the new sb2_cache_scrub and sb2_cache_stuck cases. Rows whose lines moved were re-pointed | `make mutants` |
-| CI time (.ci/run) | half an hour on eight cores, within 80 minutes on two | two cores (taskset -c 0,1, JOBS=2, clean clone, empty HOME, commit c48b906): 88.1 minutes, 157 passed, 0 failed, coverage met, 10 proofs passed, 41 mutants killed and 2 waived; about 175 CPU-minutes (builds 48, test runs 71, mutants 31, the rest formal, lint and elab). Five cores on the same commit: 34.4 minutes. Both beside other jobs on the same machine | `.ci/run` |
+| CI time (.ci/run) | half an hour on eight cores, within 80 minutes on two | two cores (taskset -c 0,1, JOBS=2, clean clone, empty HOME, commit c48b906): 88.1 minutes, 157 passed, 0 failed, coverage met, 10 proofs passed, 41 mutants killed and 2 waived; about 175 CPU-minutes (builds 48, test runs 71, mutants 31, the rest formal, lint and elab). Five cores on the same commit: 34.4 minutes. Both beside other jobs on the same machine. Three cores (taskset -c 5,6,7, JOBS=3, clean clone) with no other job on the machine: 50.0 minutes and 149 CPU-minutes at commit 9ac4422 (builds 37, test runs 69, mutants 23, formal 12, test inputs 4, lint, elaboration and coverage merge 4), and 48.4 minutes and 144 CPU-minutes at commit aaeef7e (builds 29, test runs 80, mutants 22, formal 4, test inputs 5, the rest 4). Both passed every test, proof and mutant with coverage met. In the second run the test inputs and runs, which the changes between the two commits leave alone, took a fifth to a quarter more CPU, while one case run side by side on both pmt_top builds took the same CPU (56 s). The two-core time of aaeef7e was not measured | `.ci/run`, `make cpu-report` |
 | Cells per unit at the reduced size, after buffering | at most 50,000 per unit | 8 of 11 units within, every unit meets its 375 ps of slack. pmt_mem (66,282), pmt_sb1 (80,092) and pmt_box (94,466) stay over after two attempts each; pmt_box is cut into three partitions within the budget, pmt_sb1 and pmt_mem into partitions that fit the cells but not yet the boundary rule (tables below) | `make synth-unit` |
 | Static timing of pmt_top at the reduced size, slow corner, 15 % margin | every path meets 400 MHz | every unit meets inside pmt_top, worst u_csr 537 ps and u_rob 548 ps, 114,727 buffers, at commit 31eeec2 with the synthesis scripts of this repository | `make synth-reduced` |
 | Static timing at full size, slow corner, 15 % margin | every path meets 400 MHz | earlier state: every unit met, worst slack 416 ps (pmt_rob). A later run mapped and buffered the full size (144,604 buffers) but did not complete its timing step, and the merged tree was not synthesized at full size | `make synth-full` |
@@ -224,11 +224,13 @@ core reset inside a MAC reset.
 
 Each line gives the issue and its reason.
 
-- CI takes 88.1 minutes on two cores, past the 80 aimed at (101.4 minutes measured earlier, before ten more
-  tests). Most top-level cases now run the MAC clock on the core clock's edges, every testbench compiles with
-  the precompiled header and mutants build at -O0, but ten mutant rows and one test were added. pmt_top's
-  builds and 61 instrumented top-level runs take about 83 of the 175 CPU-minutes, and a profile of one run
-  puts 88 % of its CPU in the design's own generated code, so the testbench offers little more to cut.
+- CI took 88.1 minutes on two cores at commit c48b906, past the 80 aimed at, and its two-core time has not
+  been measured since. The asynchronous FIFO proof now runs pdr after ABC's reductions (11.4 against 3.3
+  CPU-minutes), the generated C++ is compiled in four groups per kind, three throughput and full-size unit
+  tests build without coverage, and four unit watchdogs stop hung mutants sooner. In the three-core runs of
+  the CI time row this brought the builds from 37 to 29 CPU-minutes and the proofs from 12 to 4. The 61
+  instrumented top-level runs remain the largest item (61 and 72 CPU-minutes in those runs), and coverage
+  adds 40 % to each of them (top_zero_dm 68 against 49 s), so a new top-level test costs about a CPU-minute.
 - pmt_mem (66,282 cells), pmt_sb1 (80,092) and pmt_box (94,466) are over the 50,000-cell budget of one layout
   run after two attempts each. In pmt_mem the series writer (17,300), the input writer (9,900) and the token
   queues (8,400) remain in cells, and the tracking and token queues stay in flops on purpose, because a
