@@ -229,8 +229,8 @@ Each line gives the issue and its reason.
   CPU-minutes), the generated C++ is compiled in four groups per kind, three throughput and full-size unit
   tests build without coverage, and four unit watchdogs stop hung mutants sooner. In the three-core runs of
   the CI time row this brought the builds from 37 to 29 CPU-minutes and the proofs from 12 to 4. The 61
-  instrumented top-level runs remain the largest item (61 and 72 CPU-minutes in those runs), and coverage
-  adds 40 % to each of them (top_zero_dm 68 against 49 s), so a new top-level test costs about a CPU-minute.
+  top-level runs remain the largest item (61 and 72 CPU-minutes in those runs), and coverage adds 40 % to
+  each instrumented one (top_zero_dm 68 against 49 s), so a new top-level test costs about a CPU-minute.
 - pmt_mem (66,282 cells), pmt_sb1 (80,092) and pmt_box (94,466) are over the 50,000-cell budget of one layout
   run after two attempts each. In pmt_mem the series writer (17,300), the input writer (9,900) and the token
   queues (8,400) remain in cells, and the tracking and token queues stay in flops on purpose, because a
