@@ -35,7 +35,7 @@ PARAMS_no_zero_dm     := -GENABLE_ZERO_DM=0
 
 # The longest proofs of a run that also does make formal start ahead of the
 # builds, so that they never run alone at the end
-EARLY_PROOFS := $(if $(filter formal,$(MAKECMDGOALS)),formal-async_fifo.bounded formal-mem_read_port)
+EARLY_PROOFS := $(if $(filter formal,$(MAKECMDGOALS)),formal-async_fifo.unbounded formal-mem_read_port)
 
 # Tests register themselves here (see dv/unit/*/tests.mk)
 UNIT_TESTS :=
@@ -149,6 +149,11 @@ test-%:
 # summary can depend on every test directly, in the same job pool as the builds
 test: $(addprefix test-,$(TESTS))
 	@dv/summarize.sh "$(TESTS)" "$(KNOWN_ISSUES)"
+
+# CPU time of the last run by kind and the largest items, outside CI
+.PHONY: cpu-report
+cpu-report:
+	@python3 dv/cpu_report.py --build $(BUILD)
 
 # -----------------------------------------------------------------------------
 # Coverage

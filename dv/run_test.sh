@@ -7,8 +7,9 @@
 # make builds it once with --build ahead of the tests that use it, and a test
 # run on its own builds it first. A run leaves PASS or FAIL in
 # build/test/NAME/result, the kind of failure in reason and the input, build
-# and run seconds in time. The build leaves its CPU time in build/obj/KEY/cpu
-# and the run its own in build/test/NAME/cpu (second line, user and system).
+# and run seconds in time. The build leaves its CPU time in build/obj/KEY/cpu,
+# the input generation its own in build/test/NAME/input_cpu and the run its own
+# in build/test/NAME/cpu (second line, user and system). make cpu-report ranks them.
 # TEST_TIMEOUT sets the wall-clock limit of a run, SIM_OPT the optimization of
 # the model's C++ (-O1 unless given), and COVERAGE=1 builds with line, branch
 # and covergroup coverage, which the run writes to build/test/NAME/coverage.dat.
@@ -40,7 +41,11 @@ obj=build/obj/$key
 # build compiles alike. A model file is served only when the precompiled header
 # came from the cache too, which needs every header of the model unchanged, and
 # a mutated line often changes the class header. The precompiled header halves
-# the C++ CPU of a unit testbench, so every build uses it.
+# the C++ CPU of a unit testbench, so every build uses it. Each compiled file
+# loads it again, which for pmt_top is 130 MB and a second of CPU, so the
+# generated files are joined into four groups of each kind (--output-groups).
+# That takes a quarter off the CPU of a pmt_top build and a tenth off a unit
+# build, and the smallest models stay ungrouped.
 build() {
   local flist=() options=(OPT_FAST="$opt")
   for list in $lists; do flist+=(-f "$list"); done
@@ -55,7 +60,7 @@ build() {
     rm -f "$obj"/built.* "$obj"/failed.*
     start=$SECONDS
     if verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-        --x-assign unique --x-initial unique --verilate-jobs 2 --unroll-count 4096 --unroll-stmts 100000 \
+        --output-groups 4 --x-assign unique --x-initial unique --verilate-jobs 2 --unroll-count 4096 --unroll-stmts 100000 \
         $coverage_flags $defines $params -Irtl/pkg --top-module "$top" "${flist[@]}" $files \
         --Mdir "$obj" -o sim > "$obj/build.log" 2>&1 &&
       make -C "$obj" -f "V$top.mk" "${options[@]}" sim >> "$obj/build.log" 2>&1; then
@@ -65,6 +70,7 @@ build() {
     fi
     echo $((SECONDS - start)) > "$obj/seconds"
     times > "$obj/cpu"
+    echo "$name $top $opt coverage=$coverage" > "$obj/inputs"
   ) 9> "$obj.lock"
 }
 
@@ -101,7 +107,12 @@ run_failure() {
 }
 
 if [ -n "$pre" ]; then
-  if ! (BUILD="$dir" bash -c "$pre") > "$dir/pre.log" 2>&1; then
+  if ! (
+    BUILD="$dir" bash -c "$pre"
+    status=$?
+    times > "$dir/input_cpu"
+    exit $status
+  ) > "$dir/pre.log" 2>&1; then
     verdict FAIL "test input generation failed, see $dir/pre.log" input
   fi
 fi

@@ -17,7 +17,5 @@ FORMAL_PROOFS += mem_read_port
 # Reorder buffer ownership at the reduced size, the smallest the package has
 FORMAL_PROOFS += rob_owner
 
-# Async FIFO across resets of either side, with both clocks free at any ratio.
-# The unbounded task stays undecided within 2,000 s of CPU, so only the
-# bounded one runs here.
-FORMAL_PROOFS += async_fifo.bounded
+# Async FIFO across resets of either side, with both clocks free at any ratio
+FORMAL_PROOFS += async_fifo.unbounded

@@ -4,7 +4,8 @@
 # =============================================================================
 # Usage: run_proof.sh PROOF BUILD_DIR, where PROOF is FILE or FILE.TASK of a
 # .sby file in dv/formal. The script exits 0 and leaves the verdict in
-# BUILD_DIR/PROOF/verdict, so that make can run every proof before judging.
+# BUILD_DIR/PROOF.verdict, so that make can run every proof before judging,
+# and its CPU time in BUILD_DIR/PROOF.cpu.
 set -u
 proof=$1
 build=$(realpath -m "$2")
@@ -25,14 +26,15 @@ engine=$(awk '/^\[engines\]/ {found = 1; next} found && NF && $0 !~ /^#/ {print;
 mode=$(awk '$1 == "mode" {print $2; exit}' <<< "$settings")
 depth=$(awk '$1 == "depth" {print $2; exit}' <<< "$settings")
 
-# A hung solver is stopped and counted as a failure. The bounded asynchronous
-# FIFO proof took 605 s of CPU on a loaded machine, so the limit leaves room for it.
+# A hung solver is stopped and counted as a failure. The asynchronous FIFO
+# proof took 664 s of CPU on a loaded machine, so the limit leaves room for it.
 limit=${FORMAL_TIMEOUT:-2400}
 if ! command -v sby > /dev/null; then
   result="ERROR (sby missing)"
 else
   timeout "$limit" sby -f -d "$work" "$sby_file" $task > "$work.log" 2>&1
   status=$?
+  times > "$work.cpu"
   result=$(sed -n 's/.*DONE (\([A-Z]*\), rc=.*/\1/p' "$work.log" | tail -n 1)
   if [ "$status" -eq 124 ]; then
     result="TIMEOUT (${limit} s)"

@@ -20,11 +20,13 @@ The proofs below are run by `make formal`. "Induction" marks an unbounded proof 
 | dma | pmt_dma | default | abc pdr | induction | `record_always_ready`, `credits_match_room`, `credited_record_taken` |
 | mem_read_port | pmt_mem_read_port (window ID) | package size | abc pdr | induction | `outstanding_limit`, with `count_matches_port` as its strengthening |
 | rob_owner | pmt_rob_owner | reduced (68 buffers) | abc pdr | induction | `offered_in_range`, `taken_once` |
-| async_fifo.bounded | pmt_async_fifo | WIDTH 3, DEPTH_LOG2 1 | abc bmc3 | bounded, 40 steps | `write_blocked_in_reset`, `read_blocked_in_reset`, `read_written`, `read_in_order`, `read_not_repeated` |
+| async_fifo.unbounded | pmt_async_fifo | WIDTH 3, DEPTH_LOG2 1 | abc pdr after scorr, dc2, dretime | induction | `write_blocked_in_reset`, `read_blocked_in_reset`, `read_written`, `read_in_order`, `read_not_repeated` |
 
 The source of the dma harness keeps the credit count of pmt_coi and sends records freely, with or without a credit, as pmt_coi does when its queues are short or its wait has ended. `credits_match_room` states that the count equals the free places of the record FIFO less the credits on their way back, so it never exceeds the room, and `credited_record_taken` that a record sent with a credit is never dropped at the input.
 
 The flip positions of the SECDED proof are free and distinct, and the data word is free. DEPTH 3 is included for the FIFO because the pointer wrap differs from a power of two. The read port is proved at the package size because `MAX_OUTSTANDING` and the queue depth are package constants. Each of the two read IDs is limited to 16 bursts, which bounds the total at 32.
+
+The async FIFO proof runs pdr on the model after ABC's signal correspondence (`scorr`), rewriting (`dc2`) and retiming with computed initial states (`dretime`). Each of them keeps every output of the model from reset, and `scorr` merges only signals that it has proved equal, so a pass proves the properties as stated. The reductions take the model from 117 to 89 flops. A counterexample found on the reduced model is replayed by smtbmc on the original one, as for every other proof.
 
 The async FIFO is proved at DEPTH_LOG2 1, because the reset handshake does not depend on the depth and the proof at DEPTH_LOG2 2 was still open after 15 minutes. Its harness writes a tag into every word, the count of words written before it, which never resets. Ages count the words written since an event and saturate, so that the proof needs no wide counters. The properties are the following.
 
@@ -66,4 +68,4 @@ The reorder checker also asserts that a buffer left free for three cycles with n
 
 ## 5. Run time
 
-The async FIFO proof is the longest of the set. `make formal` runs its bounded task (`async_fifo.bounded`, abc bmc3, depth 40), which took 605 s of CPU on a loaded machine. Forty steps cover only about one handshake at a clock ratio of one, so it is a bounded check, not a proof. The unbounded task (`async_fifo.unbounded`, abc pdr) was still undecided after about 1,990 s of CPU with the free-delay synchronizers and after about 1,800 s with two-flop ones, so it is not run by `make formal` and is listed among the known issues.
+The async FIFO proof is the longest of the set. With pdr alone it was undecided after about 1,990 s of CPU on the present phase handshake with the free-delay synchronizers. With ABC's reductions (scorr, dc2 and dretime) ahead of pdr it passed in 664 s of CPU. A planted fault (the read side released before the reset write pointer arrived, on the earlier handshake) fails `read_written` with both engines within two seconds. The same file has a bounded task (`async_fifo.bounded`, abc bmc3, depth 40, 605 s of CPU) for a quick check after a change. It is not run by `make formal`, because 40 steps cover only about one handshake at a clock ratio of one.
