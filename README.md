@@ -147,10 +147,10 @@ after this integration.
 | Robustness seeds 1 and 2 through the RTL | record for record against the model | both matched at the full-load pace: 5 of 5 and 6 of 6 records, 92 and 89 counters equal, at commit a7f9160 | `make robustness-rtl` |
 | Latency of the trigger | within 20 ms | 11.36 ms at the worst position at commit cd5333a: fill 8.43 ms (simulated input scaled to the full chip's per-beam rate), processing 0.44 ms (simulated at the throughput size and full-load pace), 2.49 ms computed for the beam-blocks of the other 28 beams at the measured stage-2 spacing of 35,517 cycles (cold start) | `make latency` |
 | Delay tables against the cold-plasma law | (no target) | mean error 0.240 samples, 76.0 % of channels exact, worst 1 sample at full size; 0.272 samples, 72.8 %, worst 2 at the reduced size | `make test-tables_selftest` |
-| Coverage of lines and branches per unit, cover points | 90 % in every unit, every cover point | every unit over 90 %: lines 99.0 % and branches 98.1 % over the design, lowest pmt_dma with 94.8 % of lines and 93.4 % of branches; 127 of 135 cover points hit, the other 8 excluded with their reasons; the two build-option tests are built without coverage (commit 4d05634, where perf_throughput, sb2_throughput and box_full were still instrumented; they are now built without coverage too, each with its reason in the exclusions) | `make coverage` |
-| Formal proofs | proved at small sizes | 10 proofs, all passed at commit 4d05634, nine unbounded (abc pdr, induction) and the asynchronous FIFO bounded to depth 40 in that run: SECDED at 13, 32 and 64 data bits with zero, one and two flipped bits, the FIFO at depths 2 and 3, the round-robin arbiter, pmt_dma's record input never stalled, the outstanding-read limit of a read port (with its burst count stated as the port's own, design review DR-49), reorder buffer ownership, and the asynchronous FIFO with both clocks and both resets free at every step (no entry read that was not written since the last reset of both sides, order kept, nothing read twice). That last proof was of the earlier reset handshake with two-flop synchronizers. The present phase handshake, with a free delay on each synchronizer bit, proves the same properties (pdr after ABC's reductions, 664 s of CPU, outside the CI run at 4d05634). The dma proof now also holds the record credits to the FIFO's room (credits_match_room, credited_record_taken) | `make formal` |
-| Mutants (one-line RTL faults, half in control logic) | all killed, at most two waived | 43 rows at commit 4d05634: 41 killed, 2 waived with written reasons (M15, M35), none open. M37 to M46 were drawn with the same script on the units restructured since the first draw (seed 37). Rows whose lines moved were re-pointed. No rows were drawn on the lines changed since (the reorder quorum and bank, the record credit, the stage counters, the phase handshake) | `make mutants` |
-| CI time (.ci/run) | half an hour on eight cores, within 80 minutes on two | eight cores (clean clone, empty HOME, commit 4d05634, beside a layout and other jobs): 34.0 minutes, 168 passed, 0 failed, coverage met, 10 proofs passed, 41 mutants killed and 2 waived, 205 CPU-minutes (11,752 s user and 564 s system). Two cores were not timed on this tree. At 205 CPU-minutes they need at least 103 minutes (computed), past the 80-minute target. The last two-core run, at commit c48b906 with 157 tests, took 88.1 minutes | `.ci/run` |
+| Coverage of lines and branches per unit, cover points | 90 % in every unit, every cover point | every unit over 90 %: lines 99.0 % and branches 98.1 % over the design, lowest pmt_dma with 94.8 % of lines and 93.4 % of branches; 127 of 135 cover points hit, the other 8 excluded with their reasons; the two build-option tests and perf_throughput, sb2_throughput and box_full are built without coverage, each with its reason in the exclusions (commit 5e557c0) | `make coverage` |
+| Formal proofs | proved at small sizes | 10 proofs, all passed and all unbounded (induction) at commit 5e557c0: SECDED at 13, 32 and 64 data bits with zero, one and two flipped bits, the FIFO at depths 2 and 3, the round-robin arbiter, pmt_dma's record input never stalled and its record credits held to the FIFO's room (credits_match_room, credited_record_taken), the outstanding-read limit of a read port (with its burst count stated as the port's own, design review DR-49), reorder buffer ownership, and the asynchronous FIFO with both clocks and both resets free at every step and a free delay on each synchronizer bit (no entry read that was not written since the last reset of both sides, order kept, nothing read twice). Nine run abc pdr, and the asynchronous FIFO runs pdr after ABC's scorr, dc2 and dretime reductions (12.2 CPU-minutes in that run, on a loaded machine) | `make formal` |
+| Mutants (one-line RTL faults, half in control logic) | all killed, at most two waived | 43 rows at commit 5e557c0: 41 killed, 2 waived with written reasons (M15, M35), none open. M37 to M46 were drawn with the same script on the units restructured since the first draw (seed 37). Rows whose lines moved were re-pointed. No rows were drawn on the lines changed since (the reorder quorum and bank, the record credit, the stage counters, the phase handshake) | `make mutants` |
+| CI time (.ci/run) | half an hour on eight cores, within 80 minutes on two | eight cores (clean clone, empty HOME, commit 5e557c0, beside a layout and other jobs, load average 13 to 21): 32.3 minutes, 168 passed, 0 failed, coverage met, 10 proofs passed, 41 mutants killed and 2 waived, 164.6 CPU-minutes (9,519 s user and 354 s system). Two cores were not timed on this tree. At 164.6 CPU-minutes they need at least 83 minutes (computed), past the 80-minute target. The last two-core run, at commit c48b906 with 157 tests, took 88.1 minutes | `.ci/run` |
 | Cells per unit at the reduced size, after buffering | at most 50,000 per unit | 8 of 11 units within, every unit meets its 375 ps of slack. pmt_mem (66,671), pmt_sb1 (81,093) and pmt_box (94,466) stay over after two attempts each; pmt_box is cut into three partitions within the budget, pmt_sb1 and pmt_mem into partitions that fit the cells but not yet the boundary rule (tables below) | `make synth-unit` |
 | Static timing of pmt_top at the reduced size, slow corner, 15 % margin | every path meets 400 MHz | every unit meets inside pmt_top, worst u_csr 537 ps and u_rob 548 ps, 114,727 buffers, at commit 31eeec2 with the synthesis scripts of this repository | `make synth-reduced` |
 | Static timing at full size, slow corner, 15 % margin | every path meets 400 MHz | earlier state: every unit met, worst slack 416 ps (pmt_rob). A later run mapped and buffered the full size (144,604 buffers) but did not complete its timing step, and the merged tree was not synthesized at full size | `make synth-full` |
@@ -224,18 +224,12 @@ core reset inside a MAC reset.
 
 Each line gives the issue and its reason.
 
-- CI misses its two-core target. The tree needs 205 CPU-minutes (eight cores, commit 4d05634), so two cores
-  need at least 103 minutes against the 80 aimed at (88.1 minutes were measured on two cores at commit c48b906,
-  before eleven more tests and the bounded proof of the phase handshake, which alone takes about 10
-  CPU-minutes). Most top-level cases run the MAC clock on the core clock's edges, every testbench compiles
-  with the precompiled header and mutants build at -O0. pmt_top's builds and its instrumented top-level runs
-  take about half of the CPU, and a profile of one run puts 88 % of its CPU in the design's own generated
-  code, so the testbench offers little more to cut.
-  The asynchronous FIFO proof runs pdr after ABC's reductions, the generated C++ is compiled in four groups
-  per kind, three throughput and full-size unit tests build without coverage, and four unit watchdogs stop hung
-  mutants sooner. Measured in matched three-core runs before the other changes of this tree, these cut about
-  20 CPU-minutes (builds 37 to 29, proofs 12 to 4). The top-level runs remain the largest item, and coverage
-  adds about 40 % to each instrumented one.
+- CI misses its two-core target. The tree needs 164.6 CPU-minutes (eight cores, commit 5e557c0), so two
+  cores need at least 83 minutes against the 80 aimed at. Most top-level cases run the MAC clock on the core
+  clock's edges, every testbench compiles with the precompiled header, the generated C++ is compiled in four
+  groups per kind, mutants build at -O0, and the throughput and full-size unit tests build without coverage.
+  The instrumented top-level runs are the largest item (83 of the 160 CPU-minutes that make cpu-report
+  counts), then the builds (32), the mutants (27) and the proofs (13, of which the asynchronous FIFO takes 12).
 - pmt_mem (66,671 cells), pmt_sb1 (81,093) and pmt_box (94,466) are over the 50,000-cell budget of one layout
   run after two attempts each. In pmt_mem the series writer (17,300), the input writer (9,900) and the token
   queues (8,400) remain in cells, and the tracking and token queues stay in flops on purpose, because a
@@ -260,10 +254,7 @@ Each line gives the issue and its reason.
   side alone must not put them out of step with the other side (Ingest, section 7). The testbench starts from
   every value of the handshake flops and meets the TREADY bound, but a gate-level run of pmt_ing started from X
   keeps the phases unknown, so s_axis_mac_tready stays X after reset (netlist_reset_pmt_ing, listed as a known
-  issue of the netlist runs). The proofs of async_fifo let each synchronizer bit arrive one edge late, on
-  its own. With that model the unbounded proof passes with pdr after ABC's reductions (664 s of CPU), and pdr
-  alone was undecided after about 1,990 s of CPU. With two-flop
-  synchronizers in place of the free delay it was also undecided after about 1,800 s.
+  issue of the netlist runs).
 - A double-bit error in the last granule of an entry of the pmt_sb1 beat queue, which holds the header fields,
   can send a beat with a wrong beam, block, subband or trial, or lose the done token of its block, so its
   damage is not held to its own beam-block. The specification states it.
