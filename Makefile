@@ -252,9 +252,12 @@ PARTITIONS  := $(shell awk '!/^\#/ { print $$1 }' syn/partitions.tsv)
 SIZE        ?= reduced
 
 .PHONY: synth synth-unit pnr
-# Every run goes on after another fails, so that the summary shows them all
+# Every run goes on after another fails, so that the summary shows them all.
+# The two pmt_top runs go one after the other, after the units, because the
+# timing step of the full size alone peaks at about 5 GB.
 synth:
-	-@$(MAKE) --no-print-directory -k -j2 $(addprefix synth-unit-,$(UNITS)) $(addprefix synth-,$(SYNTH_SIZES))
+	-@$(MAKE) --no-print-directory -k -j2 $(addprefix synth-unit-,$(UNITS))
+	-@$(MAKE) --no-print-directory -k -j1 $(addprefix synth-,$(SYNTH_SIZES))
 	@python3 syn/synth_summary.py $(BUILD)/synth $(UNITS) > $(BUILD)/synth/summary.txt; status=$$?; \
 	  cat $(foreach size,$(SYNTH_SIZES),$(BUILD)/synth/$(size)/report.txt) $(BUILD)/synth/summary.txt \
 	    > $(BUILD)/synth/report.txt; \
