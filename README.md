@@ -152,9 +152,9 @@ after this integration.
 | Mutants (one-line RTL faults, half in control logic) | all killed, at most two waived | 43 rows at commit 4d05634: 41 killed, 2 waived with written reasons (M15, M35), none open. M37 to M46 were drawn with the same script on the units restructured since the first draw (seed 37). Rows whose lines moved were re-pointed. No rows were drawn on the lines changed since (the reorder quorum and bank, the record credit, the stage counters, the phase handshake) | `make mutants` |
 | CI time (.ci/run) | half an hour on eight cores, within 80 minutes on two | eight cores (clean clone, empty HOME, commit 4d05634, beside a layout and other jobs): 34.0 minutes, 168 passed, 0 failed, coverage met, 10 proofs passed, 41 mutants killed and 2 waived, 205 CPU-minutes (11,752 s user and 564 s system). Two cores were not timed on this tree. At 205 CPU-minutes they need at least 103 minutes (computed), past the 80-minute target. The last two-core run, at commit c48b906 with 157 tests, took 88.1 minutes | `.ci/run` |
 | Cells per unit at the reduced size, after buffering | at most 50,000 per unit | 8 of 11 units within, every unit meets its 375 ps of slack. pmt_mem (66,671), pmt_sb1 (81,093) and pmt_box (94,466) stay over after two attempts each; pmt_box is cut into three partitions within the budget, pmt_sb1 and pmt_mem into partitions that fit the cells but not yet the boundary rule (tables below) | `make synth-unit` |
-| Static timing of pmt_top at the reduced size, slow corner, 15 % margin | every path meets 400 MHz | every unit meets inside pmt_top, worst u_csr 537 ps and u_rob 548 ps, 114,727 buffers, at commit 31eeec2 with the synthesis scripts of this repository | `make synth-reduced` |
-| Static timing at full size, slow corner, 15 % margin | every path meets 400 MHz | earlier state: every unit met, worst slack 416 ps (pmt_rob). A later run mapped and buffered the full size (144,604 buffers) but did not complete its timing step, and the merged tree was not synthesized at full size | `make synth-full` |
-| On-chip memory at full size, with check bits | about 75 Mbit (plan) | earlier state: 75.77 Mbit in RAM wrappers (boxcar history 60.82, reorder pool 5.01) | `make synth` |
+| Static timing of pmt_top at the reduced size, slow corner, 15 % margin | every path meets 400 MHz | every unit meets inside pmt_top at commit bebee64, worst u_sb1 510 ps, then u_csr 537 ps and u_rob 548 ps, 51,818 buffers. The run took 9.0 minutes with JOBS=2 and peaked at 2.7 GB | `make synth-reduced` |
+| Static timing at full size, slow corner, 15 % margin | every path meets 400 MHz | every unit meets at commit bebee64, worst u_rob 419 ps (57 levels, from the reorder walk into the queue write), then u_sb1 489 ps and u_csr 494 ps, every other unit 567 ps or more. 963,399 cells and 109,938 flops before buffering, 107,202 buffers. The run took 21.3 minutes with JOBS=2 (elaboration and mapping 11 minutes, buffering and timing 10.0 minutes) and peaked at 4.7 GB (4,970,252 KB by /usr/bin/time -v) in its timing step. pmt_ing is timed with the pmt_async_fifo of that commit | `make synth-full` |
+| On-chip memory at full size, with check bits | about 75 Mbit (plan) | 76.14 Mbit in RAM wrappers at commit bebee64, 1.02 times the plan: pmt_box 62.17 (boxcar history 60.82), pmt_rob 5.06 (pool 5.01), pmt_sb1 4.04, pmt_nrm 2.02, pmt_sb2 1.48, pmt_coi 0.83, pmt_csr 0.44, pmt_cnd 0.10 and pmt_mem 0.01. They tile onto 11,257 fakeregfile macros of 3.08 mm2 in all | `make synth-full` |
 | Layout, unit by unit at the reduced size | routed, no DRC, no negative setup or hold slack at WC and BC | pmt_ing, at commit a7f9160, before the reset handshake of pmt_async_fifo was redone and its parser's length saturation changed (not laid out again since): every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC, 18,038 cells, 2,574 um2, 43 % utilization, 4.0 mW, in 2.4 hours on one core with at most 5.8 GB. pmt_dma, at commit bd8a034 (its final RTL): every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC, 23,156 cells, 3,609 um2, 42 % utilization, 9.0 mW, in 1.3 hours on eight cores with at most 9.9 GB beside other jobs. Its earlier layout, before the reset-gate flop (design review DR-47), had missed setup by 50.8 ps at WC on reset to record.ready. pmt_cnd, at commit 1af7cba (its logic is unchanged since, its record port has gained the credit input, which it leaves unused): every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC, 41,362 cells, 6,376 um2, 41 % utilization, 13.9 mW, in 2.2 hours on eight cores with at most 15.2 GB beside other jobs. pmt_box.snr_high went through synthesis and floorplan only (28,068 instances, 3,546 um2 at 40 % utilization). No other unit or partition was laid out | `make pnr` |
 | Netlist runs of every unit | every control output known after reset from X; one top-level test passes | Reset from X (Icarus, ASAP7 cell models, 512 cycles): every control output known for ten of the eleven units, on the buffered netlists of make synth-unit at commit a7f9160 and, for the eight units whose reset gates changed, again at ffa92ea. The later changes of pmt_sb1, pmt_box, pmt_dma and pmt_coi (the commits of the cells table) were not run from X. pmt_ing fails: on the netlist of its present RTL (make synth-unit at commit 85d3664) s_axis_mac_tready is X in every cycle after reset (known issue). top_pulses passes against the model with the netlist of pmt_rob (11 of 11 records, 89 counters) and of pmt_nrm (11 of 11 records) in place of its RTL inside pmt_top, at commit 8703874, and earlier with pmt_dma's layout netlist at commit 2e8e203. The other units' netlists were not run in pmt_top (about 40 minutes each), and pmt_top was not run as a whole netlist | `make netlist-reset netlist-test` |
 
@@ -272,8 +272,7 @@ Each line gives the issue and its reason.
   word, so two single-bit errors in one word count once.
 - Static timing is an estimate before placement. `make synth` times the buffered netlist without wires and
   leaves out paths from the reset ports, which are buffered only in placement (design review DR-47 shows what
-  that hides). Neither the full size nor pmt_top at the reduced size was synthesized and timed on the merged
-  tree.
+  that hides).
 - Unit-to-unit signals that are combinational in both units remain (`make synth` lists them, last run before
   the restructuring): valid and ready between pmt_mem and pmt_sb1 and pmt_sb2, spectrum.ready of pmt_mem into
   pmt_nrm and pmt_nrm's spectrum and slot outputs, and the ready chain from pmt_cnd through pmt_box into
