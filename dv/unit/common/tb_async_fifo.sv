@@ -236,10 +236,38 @@ module tb_async_fifo;
     end
   endtask
 
+  // Both sides reset in mid-traffic, each from its own random time and for
+  // its own number of cycles, so that the two resets overlap by any amount
+  // and end in either order
+  task automatic overlap_resets(input int shortest, input int longest);
+    int write_cycles;
+    int read_cycles;
+    write_cycles = $urandom_range(shortest, longest);
+    read_cycles  = $urandom_range(shortest, longest);
+    long_reset   = write_cycles >= 5 && read_cycles >= 5;
+    fork
+      begin
+        #($urandom_range(0, 12_000) * 1ps);
+        @(posedge wr_clk);
+        wr_reset <= 1'b1;
+        repeat (write_cycles) @(posedge wr_clk);
+        wr_reset <= 1'b0;
+      end
+      begin
+        #($urandom_range(0, 12_000) * 1ps);
+        @(posedge rd_clk);
+        rd_reset <= 1'b1;
+        repeat (read_cycles) @(posedge rd_clk);
+        rd_reset <= 1'b0;
+      end
+    join
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   localparam int SKEW_RESETS = 100;
+  localparam int OVERLAP_RESETS = 400;
 
   initial begin
     wr_reset = 1'b1;
@@ -282,6 +310,17 @@ module tb_async_fifo;
                bit_index, status_skew, late_resets, SKEW_RESETS, latest_ready);
     end
 
+    // Overlapping resets of both sides, long enough for the bound and short
+    late_resets  = 0;
+    latest_ready = 0;
+    for (int round = 0; round < OVERLAP_RESETS; round++) begin
+      repeat ($urandom_range(10, 40)) @(posedge rd_clk);
+      overlap_resets(round % 2 == 0 ? 5 : 1, round % 2 == 0 ? 20 : 6);
+    end
+    repeat (40) @(posedge rd_clk);
+    $display("overlapping resets: %0d of %0d late, ready by cycle %0d", late_resets,
+             OVERLAP_RESETS / 2, latest_ready);
+
     // Power-up from every pattern of the handshake flops
     late_resets  = 0;
     latest_ready = 0;
@@ -297,8 +336,9 @@ module tb_async_fifo;
       $display("TEST FAILED: %0d errors", errors);
       $fatal(1);
     end
-    $display("TEST PASSED: %0d words across 40 resets, %0d skewed resets and %0d power-ups",
-             received, 2 * SKEW_RESETS, POWER_UP_ROUNDS << HANDSHAKE_BITS);
+    $display(
+        "TEST PASSED: %0d words across 40 resets, %0d skewed resets, %0d overlapping resets and %0d power-ups",
+        received, 2 * SKEW_RESETS, OVERLAP_RESETS, POWER_UP_ROUNDS << HANDSHAKE_BITS);
     $finish;
   end
 
