@@ -254,7 +254,12 @@ Each line gives the issue and its reason.
   side alone must not put them out of step with the other side (Ingest, section 7). The testbench starts from
   every value of the handshake flops and meets the TREADY bound, but a gate-level run of pmt_ing started from X
   keeps the phases unknown, so s_axis_mac_tready stays X after reset (netlist_reset_pmt_ing, listed as a known
-  issue of the netlist runs).
+  issue of the netlist runs). Four designs that set the phases to a known value while both sides are in reset
+  were tried, and each failed the async FIFO proof on read_written or read_in_order: with free clocks a side
+  cannot tell a stale view of the other side's reset from a current one, so a forced phase can meet a running
+  partner. The best of them passed the bounded proof to depth 30 and the unit test and failed the unbounded
+  proof at step 39, and its netlist still left s_axis_mac_tready X. Silicon starts from 0 or 1 in every flop,
+  and the testbench shows the bound from every such start.
 - A double-bit error in the last granule of an entry of the pmt_sb1 beat queue, which holds the header fields,
   can send a beat with a wrong beam, block, subband or trial, or lose the done token of its block, so its
   damage is not held to its own beam-block. The specification states it.
