@@ -250,7 +250,7 @@ finding, as run on the design in this repository. A finding whose covering test 
    * - DR-43
      - 25 cover points were excluded, most of them fault kinds that no end-to-end case reached, although a stimulus at the ports can cause them.
      - medium
-     - Top-level cases for each kind that the ports can cause (top_config_faults, top_port_faults, top_coi_chain_read). The eight exclusions left name either the unit case that raises the kind or the reason no stimulus at the ports can cause it.
+     - Top-level cases for each kind that the ports can cause (top_config_faults, top_port_faults, top_coi_chain_read, top_ring_geometry). The seven exclusions left name the unit case that raises the kind and the reason that no case at the ports reaches it.
      - make coverage
    * - DR-44
      - Every record offered to pmt_dma gives exactly one count event and the count port drains one event per cycle, so the three count queues together never hold more than nine events and the COUNT_LOST path of their 16 entries can never be taken.

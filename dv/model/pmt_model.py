@@ -117,7 +117,9 @@ table_errors      {plan, delay}: the bank 1 load of each table named true
                   takes a word outside its map and fails at the seal
 ring_config_errors
                   list of [K, D]: illegal ring geometries written before the
-                  configuration, which restores the legal one
+                  configuration, which restores the legal one. A K outside 2
+                  to SUBBAND_RING_BLOCKS given in config instead stays for
+                  the whole run
 commit.rejects    true to place rejected register writes and a rejected
                   commit around the writes of the mid-run commit
 pause             {before, cycles}: the stream is held before spectrum
@@ -220,11 +222,11 @@ from pmt_model_rob import POOL_PER_BEAM, Reorder  # noqa: E402
 # Sizes and configuration
 # ------------------------------------------------------------------------------
 SIZES = {
-    "reduced": dict(beams=4, channels=256, trials=128, ring_blocks=16, max_delay_blocks=8,
+    "reduced": dict(beams=4, channels=256, trials=128, ring_blocks=16, ring_blocks_limit=16, max_delay_blocks=8,
                     subband_ring_base=0x40000),
-    "throughput": dict(beams=4, channels=1024, trials=1024, ring_blocks=72, max_delay_blocks=64,
-                       subband_ring_base=0x100000),
-    "full": dict(beams=32, channels=1024, trials=1024, ring_blocks=72, max_delay_blocks=64,
+    "throughput": dict(beams=4, channels=1024, trials=1024, ring_blocks=72, ring_blocks_limit=72,
+                       max_delay_blocks=64, subband_ring_base=0x100000),
+    "full": dict(beams=32, channels=1024, trials=1024, ring_blocks=72, ring_blocks_limit=72, max_delay_blocks=64,
                  subband_ring_base=0x800000),
 }
 
@@ -242,6 +244,8 @@ class Config:
     input_ring_base: int = 0x0000000000
     subband_ring_base: int = 0x0000040000
     ring_blocks: int = 16
+    # SUBBAND_RING_BLOCKS of the build, the largest legal K
+    ring_blocks_limit: int = 16
     max_delay_blocks: int = 8
     # Maximum delay written after the delay table is loaded, 0 for none
     max_delay_after_load: int = 0
@@ -1115,6 +1119,9 @@ def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
     for key, value in load_counts.items():
         model.count(*key, value)
     pre_writes = ring_config_writes(case.get("ring_config_errors", []), model)
+    if model.memory.ring_out_of_range:
+        model.count(UNIT_MEM, CONFIG_ERROR, 0)
+        model.unit_log.append(LogEntry(UNIT_MEM, CONFIG_ERROR, 0, config.ring_blocks << 8 | config.max_delay_blocks))
     actions = []
     if "commit" in case:
         actions += second_commit(case["commit"], config, model, first_seq, packets)
@@ -1306,6 +1313,9 @@ def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
                     counter_values.setdefault((unit, counter, beam), 0)
     if dram_faults:
         write_fault_files(folder, model, counter_values)
+    elif model.memory.ring_out_of_range:
+        counter_values.update(model.memory.read_counts)
+        write_log(folder, model.memory.log + model.unit_entries())
     elif model.unit_entries():
         write_log(folder, model.unit_entries())
     if model.buffer_touched:

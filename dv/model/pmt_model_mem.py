@@ -73,6 +73,7 @@ UNIT_MEM, UNIT_SB1, UNIT_SB2 = 4, 5, 6
 INVALID_SPECTRA = 1
 INPUT_WRITE_ERROR, SERIES_WRITE_ERROR, TILE_READ_ERROR, WINDOW_READ_ERROR = 3, 4, 6, 7
 TILE_BAD_SLOT, WINDOW_BAD_SLOT, TILE_GUARD, WINDOW_GUARD = 10, 11, 12, 13
+SERIES_REJECTED = 5
 INVALID_UNITS = 1
 INVALID_UNIT_CODE = 0x06
 RESPONSES = {"SLVERR": 2, "DECERR": 3, "LATE": 0, "DROP": 0, "SLOW": 0, "HOLD": 0}
@@ -154,6 +155,10 @@ class Memory:
         self.counts: Dict[Tuple[int, int, int], int] = {}
         self.read_counts: Dict[Tuple[int, int, int], int] = {}
         self.log: List[LogEntry] = []
+
+        # K outside 2 to SUBBAND_RING_BLOCKS rejects every series write and
+        # fails every window read on the guard
+        self.ring_out_of_range = not 2 <= config.ring_blocks <= config.ring_blocks_limit
 
     # Bookkeeping
     def _count(self, unit: int, counter: int, beam: int, amount: int = 1):
@@ -325,6 +330,9 @@ class Memory:
         return slot
 
     def series_writes(self, beam: int, block: int, slot: int, series_keys):
+        if self.ring_out_of_range:
+            self._rejected_writes(beam, block, len(series_keys))
+            return
         for subband, trial in sorted(series_keys):
             address = self.series_address(beam, subband, trial, slot)
             occurrence = self._access("series", address)
@@ -343,6 +351,29 @@ class Memory:
                 self._count(UNIT_MEM, SERIES_WRITE_ERROR, beam)
                 self.log.append(LogEntry(UNIT_MEM, SERIES_WRITE_ERROR, beam, fault.resp << 30 | block))
 
+    def _rejected_writes(self, beam: int, block: int, writes: int):
+        """Series writes rejected while K is out of range, each counted and logged.
+
+        The log queue of pmt_mem sheds most of such a run, so only the first
+        entry of the run, which finds the queue empty, is required.
+        """
+        for _ in range(writes):
+            first = not any(entry.code == SERIES_REJECTED for entry in self.log)
+            self._count(UNIT_MEM, SERIES_REJECTED, beam)
+            self.log.append(LogEntry(UNIT_MEM, SERIES_REJECTED, beam, block & BLOCK_MASK, subset=not first))
+
+    def _guard_window(self, beam: int, block: int, delays) -> Set[int]:
+        """Every window request of the block fails the guard while K is out of range."""
+        for group in range(delays.coarse.shape[0]):
+            for subband in range(self.num_subbands):
+                start = 32 * block - int(delays.base[group, subband]) - 15
+                align = start % 16
+                self._count(UNIT_MEM, WINDOW_GUARD, beam)
+                self.log.append(LogEntry(UNIT_MEM, WINDOW_GUARD, beam, (start - align) >> 5 & BLOCK_MASK,
+                                         subset=True))
+                self._invalid_reads(UNIT_SB2, beam, 3 if align <= 1 else 4)
+        return set(range(delays.coarse.shape[0]))
+
     def window_reads(self, beam: int, block: int, slot: int, delays, first_valid_block: Optional[int]) -> Set[int]:
         """Groups of stage-2 block made invalid by the guard, a bad slot or an error response."""
         invalid = set()
@@ -350,6 +381,8 @@ class Memory:
             return invalid
         if self.fatal:
             return set(range(delays.coarse.shape[0]))
+        if self.ring_out_of_range:
+            return self._guard_window(beam, block, delays)
         depth = self.config.max_delay_after_load or self.config.max_delay_blocks
         for group in range(delays.coarse.shape[0]):
             for subband in range(self.num_subbands):

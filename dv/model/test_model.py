@@ -768,6 +768,28 @@ def test_window_guard_after_lowered_delay():
     assert [(entry.code, entry.beam, entry.info) for entry in memory.log] == [(pmt_model_mem.WINDOW_GUARD, 1, 12)]
 
 
+def test_ring_out_of_range():
+    # K = 17 at the reduced size: both series writes rejected, only the first log entry required.
+    # Block 20 with base 217 reads from sequence 400 (block 12, 4 beats), with base 194 from 416
+    # (block 13, 4 beats) and with base 0 from 624 (X = 625, a = 1, 3 beats).
+    config = pmt_model.Config(ring_blocks=17)
+    memory = pmt_model_mem.Memory(config, 0, [])
+    assert memory.ring_out_of_range and not pmt_model_mem.Memory(pmt_model.Config(), 0, []).ring_out_of_range
+    memory.series_writes(2, 20, 3, [(0, 5), (1, 7)])
+    assert memory.counts == {(pmt_model_mem.UNIT_MEM, pmt_model_mem.SERIES_REJECTED, 2): 2}
+    assert [(entry.code, entry.beam, entry.info, entry.subset) for entry in memory.log] == \
+        [(pmt_model_mem.SERIES_REJECTED, 2, 20, False), (pmt_model_mem.SERIES_REJECTED, 2, 20, True)]
+    assert memory.accesses == {}
+    base = np.zeros((1, 8), dtype=np.int64)
+    base[0, 0], base[0, 1] = 217, 194
+    delays = pmt_model_dd.DelayTable(np.zeros((1, 8), dtype=np.int64), np.zeros((8, 8), dtype=np.int64), base)
+    memory.log.clear()
+    assert memory.window_reads(2, 20, 3, delays, None) == {0}
+    assert memory.counts[(pmt_model_mem.UNIT_MEM, pmt_model_mem.WINDOW_GUARD, 2)] == 8
+    assert [entry.info for entry in memory.log[:2]] == [12, 13]
+    assert memory.read_counts == {(pmt_model_mem.UNIT_SB2, pmt_model_mem.INVALID_READS, 2): 4 + 4 + 6 * 3}
+
+
 def test_slow_tile_read_overruns():
     spec = dict(client="tile", beam=1, block=5, spectrum=-65, tile=1, resp="SLOW", delay=27000)
     config = pmt_model.Config(response_timeout=65535)

@@ -1343,7 +1343,7 @@ module tb_pmt_top #(
         end
       end
 
-      // Cases a, b and c in turn, each on a fresh core
+      // Cases a, b and, when given, c in turn, each on a fresh core
       "sequence": begin
         env.load_case(case_a);
         env.finish_traffic("case a");
@@ -1351,10 +1351,12 @@ module tb_pmt_top #(
         env.core_reset(24);
         env.load_case(case_b);
         env.finish_traffic("case b");
-        env.mac.hold = 1'b1;
-        env.core_reset(24);
-        env.load_case(case_c);
-        env.finish_traffic("case c");
+        if (case_c != "") begin
+          env.mac.hold = 1'b1;
+          env.core_reset(24);
+          env.load_case(case_c);
+          env.finish_traffic("case c");
+        end
       end
 
       // Stream at the full-load pace, then the trigger latency

@@ -760,7 +760,7 @@ top_quorum_ARGS  := +test=sequence +case=$(call TB_DIR,top_quorum)/q2 +case_b=$(
 # -----------------------------------------------------------------------------
 # Resets close together, bank release with the stream stopped, register faults
 # -----------------------------------------------------------------------------
-TOP_TESTS += top_reset_mac_twice top_bank_busy_stop top_config_faults
+TOP_TESTS += top_reset_mac_twice top_bank_busy_stop top_config_faults top_ring_geometry
 
 # MAC resets from frame 401 (beam 1, spectrum 100): at beat 12, two cycles
 # after it and five cycles after that, each while TREADY is still low, and
@@ -807,6 +807,23 @@ top_config_faults_SIZE  := reduced
 top_config_faults_PRE   := $(TB_CASES) dv/tests/cases/top_config_faults/case.json $(call TB_DIR,top_config_faults)
 top_config_faults_ARGS  := +test=stream +case=$(call TB_DIR,top_config_faults) +truncated_count=0 +seed=74 \
                            +lpddr5_seed=74 +lpddr5_stall=20
+
+# A subband ring of 17 slots, one past SUBBAND_RING_BLOCKS, written before the
+# first spectrum and kept. Case a sends one block per beam: stage 1 has every
+# series write rejected and stage 2 every window read refused by the guard, so
+# no record comes. Case b, a pulse of beam 1 on the fresh core with the legal
+# ring, gives its record.
+top_ring_geometry_TOP   := $(TB_TOP)
+top_ring_geometry_FILES := $(TB_FILES)
+top_ring_geometry_RTL   := $(TB_RTL)
+top_ring_geometry_SIZE  := reduced
+top_ring_geometry_PRE   := $(TB_CASES) dv/tests/cases/top_ring_geometry/case_a.json \
+                           $(call TB_DIR,top_ring_geometry)/a --no-records --mac-at-core-rate \
+                           && $(TB_CASES) dv/tests/cases/top_ring_geometry/case_b.json \
+                           $(call TB_DIR,top_ring_geometry)/b
+top_ring_geometry_ARGS  := +test=sequence +case=$(call TB_DIR,top_ring_geometry)/a \
+                           +case_b=$(call TB_DIR,top_ring_geometry)/b +truncated_count=0 +seed=77 \
+                           +lpddr5_seed=77 +lpddr5_stall=20
 
 # -----------------------------------------------------------------------------
 # Long runs outside CI
