@@ -126,11 +126,13 @@ pause             {before, cycles}: the stream is held before spectrum
                   before for cycles core cycles, as a silence of every beam.
                   Such a case fails to build when a beam timeout falls within
                   the model's margin of a packet that depends on it
-recommit          {block, stop_block, stop_spectrum, bound, new_epoch,
-                  config}: after the commit, the stream stops at spectrum
-                  stop_spectrum of stop_block, STATUS.BANK_BUSY must clear
-                  within bound cycles, and bank 1 is loaded again with the
-                  settings of config and committed from block
+recommit          {block, stop_block, stop_spectrum, crossing, bound,
+                  new_epoch, config}: after the commit, the stream stops at
+                  spectrum stop_spectrum of stop_block, STATUS.BANK_BUSY must
+                  clear within bound cycles, and bank 1 is loaded again with
+                  the settings of config and committed from block. crossing
+                  (0) counts the earlier times the stream has reached that
+                  spectrum, for a stream that jumps back
 ================  =============================================================
 
 Output folder
@@ -990,7 +992,9 @@ def recommit(spec: dict, config: Config, model: Model, first_seq: int, packets) 
     new_epoch = bool(spec.get("new_epoch", False))
     block = ((first_seq >> 5) + spec["block"]) & 0x7FFFFFF
     stop = (first_seq + 32 * spec["stop_block"] + spec.get("stop_spectrum", 8)) & 0xFFFFFFFF
-    hold = next(index for index, packet in enumerate(packets) if pmt_arith.serial(packet.seq, stop) >= 0)
+    crossings = [index for index, packet in enumerate(packets) if pmt_arith.serial(packet.seq, stop) >= 0
+                 and (index == 0 or pmt_arith.serial(packets[index - 1].seq, stop) < 0)]
+    hold = crossings[spec.get("crossing", 0)]
 
     def reload():
         model.plans[1] = load_plan(tables["plan_words"], config.channels, pmt_tables.plan_budget(config.channels))

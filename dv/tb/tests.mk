@@ -760,7 +760,7 @@ top_quorum_ARGS  := +test=sequence +case=$(call TB_DIR,top_quorum)/q2 +case_b=$(
 # -----------------------------------------------------------------------------
 # Resets close together, bank release with the stream stopped, register faults
 # -----------------------------------------------------------------------------
-TOP_TESTS += top_reset_mac_twice top_bank_busy_stop top_config_faults top_ring_geometry
+TOP_TESTS += top_reset_mac_twice top_bank_busy_stop top_bank_busy_resync top_config_faults top_ring_geometry
 
 # MAC resets from frame 401 (beam 1, spectrum 100): at beat 12, two cycles
 # after it and five cycles after that, each while TREADY is still low, and
@@ -793,6 +793,25 @@ top_bank_busy_stop_SIZE  := reduced
 top_bank_busy_stop_PRE   := $(TB_CASES) dv/tests/cases/top_bank_busy_stop/case.json $(call TB_DIR,top_bank_busy_stop)
 top_bank_busy_stop_ARGS  := +test=stream +case=$(call TB_DIR,top_bank_busy_stop) +truncated_count=0 +seed=73 \
                             +lpddr5_seed=73 +lpddr5_stall=20
+
+# Quorum of 4 and max_jump 32, frames at the full-load pace. Bank 0 is
+# committed from block 3, and the stream twice jumps back to block 2 while the
+# commit is pending: first with beam 3 left behind spectrum 96 while beams 0 to
+# 2 finish block 3 under bank 0, then with beam 0 left behind while beams 1 to
+# 3 do. Every beam has thus sent a beam-block of bank 0 before the third pass
+# sends block 2 under bank 1 again. Once every beam has passed spectrum 96 the
+# stream is held, STATUS.BANK_BUSY must clear, and bank 1 is loaded again,
+# each write expecting OKAY, while block 2 of the third pass is still in the
+# pipeline.
+top_bank_busy_resync_TOP   := $(TB_TOP)
+top_bank_busy_resync_FILES := $(TB_FILES)
+top_bank_busy_resync_RTL   := $(TB_RTL)
+top_bank_busy_resync_SIZE  := reduced
+top_bank_busy_resync_PRE   := $(TB_CASES) dv/tests/cases/top_bank_busy_resync/case.json \
+                              $(call TB_DIR,top_bank_busy_resync)
+top_bank_busy_resync_ARGS  := +test=stream +case=$(call TB_DIR,top_bank_busy_resync) +truncated_count=0 \
+                              +seed=78 +lpddr5_seed=78 +lpddr5_stall=20
+KNOWN_ISSUES += top_bank_busy_resync
 
 # Plan and delay loads of bank 1 that fail their seal, so blocks 0 to 4 run
 # without tables, an illegal ring geometry before the first spectrum, two

@@ -214,7 +214,8 @@ beyond the ring guard after the maximum delay is lowered, DRAM responses on IDs 
 writes answered with SLVERR and DECERR, a host ring that overflows, frames with a bad IPv4 header checksum, a
 source MAC move of a bound beam, plan and delay-table loads that fail their seal so that the stream starts with
 no valid table, an illegal ring geometry, a subband ring of more slots than SUBBAND_RING_BLOCKS kept through a
-stream (every series write rejected), register writes outside the map, into the current bank and into a
+stream (every series write rejected), a commit pending across two jumps of the stream back below its block,
+register writes outside the map, into the current bank and into a
 busy table window, a commit while a commit is pending, a threshold change and a band change committed in
 mid-run, a commit followed by a stopped stream in which the old bank is released and loaded again, a NEW_EPOCH commit at a block that every beam has passed with a channel mask in the new bank, a quorum of 2, 3 and 4 with every other beam silent past its timeout, ID-0 timeouts that meet a spectrum the input writer has already decided, runs of invalid tile answers of several beams back to back, a block whose records exceed the host-ring FIFO while the host takes every write, a reset of
 each clock domain alone in mid-traffic with a transfer in the first cycle after it (for the core, with a
@@ -306,11 +307,13 @@ Each line gives the issue and its reason.
   rejects need a window write in the cycle in which the unit takes a token of the bank it writes, which the
   bank lock rules out in every case of the suite (sb1_tables and sb2_tables raise them), and pmt_dma's count
   queues can never fill (design review DR-44).
-- The retirement rule of STATUS.BANK_BUSY (Registers, section 4.2) assumes that no beam sends a beam-block of
-  the old bank after one of the committed bank. Two resynchronizations back below COMMIT_BLOCK during a pending
-  commit, each leaving a different beam behind COMMIT_BLOCK x 32, can set every beam's mark before the flip, so
-  the lock would clear while beam-blocks of the old bank are still in flight and a table load could reach a bank
-  in use. This follows from the specification and was not run.
+- top_bank_busy_resync fails. The retirement rule of STATUS.BANK_BUSY (Registers, section 4.2) assumes that no
+  beam sends a beam-block of the old bank after one of the committed bank. Two resynchronizations back below
+  COMMIT_BLOCK during a pending commit, each leaving a different beam behind COMMIT_BLOCK x 32, set every beam's
+  mark before the flip. BANK_BUSY then reads 0 at the flip while beam-blocks of the old bank are still in the
+  pipeline, and 225 writes of the reload of that bank return SLVERR because PLAN_BUSY or DELAY_BUSY is still
+  set. The plan load ends with STATUS.PLAN_ERROR. A write that reaches the bank while only pmt_nrm, pmt_box or
+  pmt_cnd still hold such a beam-block would be accepted.
 - The specification does not say whether a frame cut by a MAC reset while all its words are still in the FIFO
   counts as truncated, and top_reset_mac_twice accepts either.
 - pmt_rob's and pmt_coi's unwritten log entries are counted (LOG_DROPPED per reorder beam, LOG_OVERFLOW for
