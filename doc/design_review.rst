@@ -22,11 +22,11 @@ were found while the coincidence unit, the table copies and the bank locks were 
 DR-27 to DR-29 while the sensitivity loss and the top-level fault runs were worked through, rows DR-30 to
 DR-34 in a review of the landed RTL and the plan, rows DR-35 to DR-39 while the units were sized for
 layout and the trigger rule was rebuilt, rows DR-40 to DR-54 while layout, timing, coverage, the netlist
-runs and the proofs were worked through, and rows DR-55 to DR-63 in a second review of the landed RTL
-against the specification. Each of these was
-shown with a failing case. The findings are
-listed in the following table. The test column names the make target or test that covers the
-finding, as run on the design in this repository. A finding whose covering test does not exist yet says so.
+runs and the proofs were worked through, rows DR-55 to DR-63 in a second review of the landed RTL
+against the specification, and row DR-64 while the bank lock was checked against resynchronizations.
+Each of these was shown with a failing case. The findings are listed in the following table. The test
+column names the make target or test that covers the finding, as run on the design in this repository. A
+finding whose covering test does not exist yet says so.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -150,8 +150,8 @@ finding, as run on the design in this repository. A finding whose covering test 
    * - DR-23
      - After a commit flip, blocks of the old bank already released by pmt_rob but not yet accepted by stage 1 or stage 2 are covered by neither PLAN_BUSY nor DELAY_BUSY, so software can overwrite settings they will still read.
      - serious
-     - STATUS.BANK_BUSY is set when a commit is accepted and clears once pmt_cnd, the last reader, has retired a beam-block of the committed bank on every beam. Writes to the inactive bank and a new commit are rejected and logged meanwhile.
-     - csr_regs
+     - STATUS.BANK_BUSY is set when a commit is accepted and clears once no slot token or beam-block of the old bank is left between the slot port of pmt_rob and the retirement in pmt_cnd, the last reader (Registers, section 4.2, and DR-64). Writes to the inactive bank and a new commit are rejected and logged meanwhile.
+     - csr_regs, csr_bank_lock
    * - DR-24
      - Interference from spectrum 156 to 163 in all four beams, strongest in beam 0, is vetoed on its main clusters, but the tail of beam 0's wide boxes opens a continuation cluster whose peak cell only beam 0 marks, and it triggers.
      - serious
@@ -240,7 +240,7 @@ finding, as run on the design in this repository. A finding whose covering test 
    * - DR-41
      - After a commit the stream stops between observations and no beam retires a beam-block of the new bank, so STATUS.BANK_BUSY never clears and the inactive bank cannot be loaded without a core reset.
      - serious
-     - pmt_csr counts each bank's beam-blocks from the slot port of pmt_rob to their retirement in pmt_cnd, and BANK_BUSY also clears three cycles after the old bank has nothing in flight (Registers, section 4.2). The retirement rule is kept as a second way to clear.
+     - pmt_csr counts each bank's beam-blocks from the slot port of pmt_rob to their retirement in pmt_cnd, and BANK_BUSY clears three cycles after the old bank has nothing in flight (Registers, section 4.2). A partial beam-block that pmt_mem abandons leaves the count when the next beam-block of its beam starts, so no beam-block is left counted that will never retire.
      - csr_bank_lock, top_commit_band, top_commit_threshold, top_bank_busy_stop
    * - DR-42
      - pmt_box could start a trial's history read with three of its four log entries queued. That read can log two entries and cannot be held once started, while the specification placed the hold only at four.
@@ -352,3 +352,8 @@ finding, as run on the design in this repository. A finding whose covering test 
      - moderate
      - Each phase crosses in its own synchronizer and changes one bit per step, and the write side never decides on the order of two bits. The proof gives every synchronizer bit a free delay of two or three edges.
      - common_async_fifo (skew cases of 600 and 2,500 ps, worst MAC cycle 7), make formal (async_fifo.bounded, depth 40); the unbounded task is undecided (known issue)
+   * - DR-64
+     - A commit of bank 0 from block 3 is pending, and the stream jumps back to block 2 twice, leaving beam 3 and then beam 0 behind spectrum 96. Every beam retires a beam-block of bank 0 before the flip, so the retirement rule cleared STATUS.BANK_BUSY at the flip while block 2 of the third pass, stamped with bank 1, was still in the pipeline. 225 writes of the reload of bank 1 returned SLVERR on PLAN_BUSY or DELAY_BUSY, and the plan load ended with PLAN_ERROR. A search-settings write reaching bank 1 while only pmt_nrm, pmt_box or pmt_cnd held such a beam-block would have been accepted.
+     - serious
+     - The retirement rule is removed, and only the in-flight count of the old bank clears BANK_BUSY (Registers, section 4.2). Reading each unit for the ways a beam-block leaves the pipeline found one that never retires, the partial beam-block that pmt_mem abandons, and the count already drops it. The pmt_csr checker asserts that the inactive bank has nothing in flight while the lock is clear, that a slot of the inactive bank is presented only while it is set, that the lock ends once the old bank has drained, that every spectrum that starts no beam-block follows its predecessor, and that pmt_cnd retires exactly the beam-blocks counted, in order per beam and under their bank.
+     - top_bank_busy_resync, top_bank_busy_stop, csr_regs (a slot of the old bank waiting behind retirements of the new bank on every beam), csr_bank_lock

@@ -525,4 +525,5 @@ is held once the queue is full. The output ``cleared`` of each unit rises when i
 
 pmt_cnd pulses ``block_retired`` for one cycle with ``retired_beam`` and ``retired_bank`` in the
 cycle in which it pulses ``block_done`` (the end of a beam-block, after its records and offers are
-queued). The register block uses it to unlock the inactive bank after a commit.
+queued). The register block takes the beam-block off the count of its bank in flight, which holds
+the bank lock after a commit (Registers, section 4.2).

@@ -310,11 +310,11 @@ current from a given block onward. The steps are:
 
 After the flip, the old bank (the one that was current when the commit was accepted) is the
 inactive bank, but work already in flight still uses it. STATUS.BANK_BUSY is set when a commit is
-accepted and guards the old bank until it is free. It clears by whichever of the two rules below is
-met first, and never before the flip. It resets to 0.
+accepted and stays set until nothing of the old bank is left in the pipeline. It never clears
+before the flip, and it resets to 0.
 
-The drain rule follows the work of each bank through the ports that pmt_csr observes, and a count
-per bank holds what is in the pipeline:
+pmt_csr follows the work of each bank through the ports that it observes, and a count per bank
+holds what is in the pipeline:
 
 * A slot token is in the pipeline from the first cycle in which pmt_rob presents it
   (``slot_valid`` high), under the bank of its ``bank`` field. It leaves when pmt_nrm hands the
@@ -325,7 +325,15 @@ per bank holds what is in the pipeline:
   the pipeline as that beam-block, under the bank of this spectrum.
 * A beam-block leaves when pmt_cnd retires it (``block_retired`` with its ``retired_bank``). It also
   leaves when the next beam-block of its beam starts before it has reached sequence index 31,
-  because pmt_mem never passes such a partial beam-block to stage 1.
+  because pmt_mem abandons such a partial beam-block and never passes it to stage 1.
+
+The count covers every unit that reads a bank. pmt_nrm reads the search settings of a slot until
+it hands over the last beat of the spectrum. pmt_sb1 and pmt_sb2 read the tables of a beam-block,
+and pmt_box and pmt_cnd its search settings, before pmt_cnd retires it. An abandoned partial
+beam-block is the only one that never retires. The count relies on the order that pmt_rob keeps
+(Reorder, section 7.2). The spectra of a beam reach pmt_mem in sequence, and every new epoch starts
+with ``epoch_start``, so pmt_mem never meets a break in sequence (DRAM ring manager, section 6.1)
+and starts and abandons exactly the beam-blocks counted here.
 
 The old bank is drained in cycle c when ``commit_pending`` is low in cycle c and, at the end of
 cycle c, pmt_rob presents no slot token of the old bank and the count of the old bank is zero. The
@@ -333,19 +341,17 @@ ports are registered inside pmt_csr, so BANK_BUSY reads 0 from cycle c + 3 on. A
 pmt_rob stamps every new token with the new bank, so a beam-block that arrives after the lock has
 cleared never uses the old bank and does not set BANK_BUSY again.
 
-The retirement rule covers a running stream. Every unit takes the beam-blocks of a beam in order,
-and pmt_cnd is the last unit that reads the search settings, so the old bank is also free once
-pmt_cnd has finished one beam-block of the committed bank on every beam. Each beam's mark is set
-when pmt_cnd retires a beam-block of that beam whose bank is the committed one, and a retirement
-that comes before the flip counts as well. BANK_BUSY then clears in the cycle after the last
-beam's mark is set, or in the cycle after the flip if every mark is already set.
+Retirements of the committed bank do not clear BANK_BUSY, even when every beam has retired one.
+A resynchronization back below COMMIT_BLOCK while the commit is pending makes a beam send
+beam-blocks of the old bank after beam-blocks of the committed bank, so such a retirement does not
+show that the old bank is free.
 
-When the stream stops after a flip, the drain rule clears BANK_BUSY once the last beam-block of the
-old bank has retired, so software can load the inactive bank between observations without a core
-reset. Note that a beam-block belongs to the bank of its first spectrum. If the stream stops in the
-middle of a beam-block that started under the old bank, which can happen when COMMIT_BLOCK was
-already passed at the commit, the old bank stays locked until that beam-block completes or the core
-is reset. In addition, pmt_sb1 and pmt_sb2 show on ``bank_busy`` of their table ports (PLAN_BUSY and
+When the stream stops after a flip, BANK_BUSY clears once the last beam-block of the old bank has
+retired, so software can load the inactive bank between observations without a core reset. Note
+that a beam-block belongs to the bank of its first spectrum. If the stream stops in the middle of a
+beam-block that started under the old bank, which can happen when COMMIT_BLOCK was already passed
+at the commit, the old bank stays locked until that beam-block completes or the core is reset. In
+addition, pmt_sb1 and pmt_sb2 show on ``bank_busy`` of their table ports (PLAN_BUSY and
 DELAY_BUSY) while a token accepted by them uses the inactive bank.
 
 4.3 Rejected writes

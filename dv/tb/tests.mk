@@ -800,9 +800,9 @@ top_bank_busy_stop_ARGS  := +test=stream +case=$(call TB_DIR,top_bank_busy_stop)
 # 2 finish block 3 under bank 0, then with beam 0 left behind while beams 1 to
 # 3 do. Every beam has thus sent a beam-block of bank 0 before the third pass
 # sends block 2 under bank 1 again. Once every beam has passed spectrum 96 the
-# stream is held, STATUS.BANK_BUSY must clear, and bank 1 is loaded again,
-# each write expecting OKAY, while block 2 of the third pass is still in the
-# pipeline.
+# stream is held, and bank 1 is loaded again as soon as STATUS.BANK_BUSY is
+# clear, each write expecting OKAY. The lock must hold until block 2 of the
+# third pass has retired, or PLAN_BUSY and DELAY_BUSY reject the load.
 top_bank_busy_resync_TOP   := $(TB_TOP)
 top_bank_busy_resync_FILES := $(TB_FILES)
 top_bank_busy_resync_RTL   := $(TB_RTL)
@@ -811,7 +811,6 @@ top_bank_busy_resync_PRE   := $(TB_CASES) dv/tests/cases/top_bank_busy_resync/ca
                               $(call TB_DIR,top_bank_busy_resync)
 top_bank_busy_resync_ARGS  := +test=stream +case=$(call TB_DIR,top_bank_busy_resync) +truncated_count=0 \
                               +seed=78 +lpddr5_seed=78 +lpddr5_stall=20
-KNOWN_ISSUES += top_bank_busy_resync
 
 # Plan and delay loads of bank 1 that fail their seal, so blocks 0 to 4 run
 # without tables, an illegal ring geometry before the first spectrum, two

@@ -37,9 +37,22 @@ bind pmt_csr_counters pmt_csr_counter_checker #(
 bind pmt_csr_commit pmt_csr_commit_checker #(
     .IN_FLIGHT_W(IN_FLIGHT_W)
 ) u_checker (
-    .clk           (clk),
-    .reset         (reset),
-    .in_flight     (in_flight),
-    .commit_pending(commit_pending),
-    .bank_locked   (bank_locked)
+    .clk                (clk),
+    .reset              (reset),
+    .in_flight          (in_flight),
+    .commit_pending     (commit_pending),
+    .current_bank       (current_bank),
+    .bank_locked        (bank_locked),
+    .old_bank_drained   (old_bank_drained),
+    .slot_valid         (slot_valid),
+    .slot_bank          (slot_bank),
+    .spectrum_done      (spectrum_done),
+    .spectrum_done_beam (spectrum_done_beam),
+    .spectrum_done_index(spectrum_done_index),
+    .spectrum_done_bank (spectrum_done_bank),
+    .block_start        (block_start),
+    .open_bank          (open_bank),
+    .block_retired      (block_retired),
+    .retired_beam       (retired_beam),
+    .retired_bank       (retired_bank)
 );

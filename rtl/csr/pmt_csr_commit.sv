@@ -156,11 +156,12 @@ module pmt_csr_commit
   // ---------------------------------------------------------------------------
   // The counts lag the ports by two cycles, so the held slot and the commit
   // state are delayed to match. A fresh commit also blocks the check until its
-  // own pending state has come through.
+  // own pending state has come through, after which the old bank is the
+  // inactive one.
   logic [1:0] settling;
   logic       held_late;
   logic       held_late_bank;
-  logic       target_bank;
+  logic       old_bank;
   logic       old_bank_drained;
 
   always_ff @(posedge clk) begin
@@ -177,34 +178,23 @@ module pmt_csr_commit
     held_late_bank <= slot_held_bank;
   end
 
-  assign old_bank_drained = settling == '0 && in_flight[!target_bank] == '0 &&
-      !(held_late && held_late_bank != target_bank);
+  assign old_bank = !current_bank;
+  assign old_bank_drained = settling == '0 && in_flight[old_bank] == '0 &&
+      !(held_late && held_late_bank == old_bank);
 
   // ---------------------------------------------------------------------------
   // Lock of the old bank
   // ---------------------------------------------------------------------------
-  // The lock also ends once every beam has retired a beam-block of the new
-  // bank, which covers a count that some fault left too high.
-  logic [NUM_BEAMS-1:0] retired_marks;
-
+  // Only the drain ends the lock. Retirements of the new bank prove nothing,
+  // because a resynchronization below commit_block while the commit is
+  // pending sends old-bank beam-blocks behind new-bank ones on the same beam.
   always_ff @(posedge clk) begin
     if (reset) begin
-      retired_marks <= '1;
-      target_bank   <= 1'b0;
-      bank_locked   <= 1'b0;
-    end else begin
-      if (commit_accept) begin
-        retired_marks <= '0;
-        target_bank   <= !current_bank;
-        bank_locked   <= 1'b1;
-      end else begin
-        if (block_retired && retired_bank == target_bank) begin
-          retired_marks[retired_beam] <= 1'b1;
-        end
-        if (((&retired_marks) && !commit_pending) || old_bank_drained) begin
-          bank_locked <= 1'b0;
-        end
-      end
+      bank_locked <= 1'b0;
+    end else if (commit_accept) begin
+      bank_locked <= 1'b1;
+    end else if (old_bank_drained) begin
+      bank_locked <= 1'b0;
     end
   end
 

@@ -716,6 +716,15 @@ module tb_csr;
     pass_spectrum(beam, 31, 1'b1, bank);
   endtask
 
+  // Slots and their spectra for indices first to last of one beam
+  task automatic pass_spectra(input int beam, input int first, input int last,
+                              input logic epoch_start, input logic bank);
+    for (int index = first; index <= last; index++) begin
+      pass_slot(bank);
+      pass_spectrum(beam, index, epoch_start && index == first, bank);
+    end
+  endtask
+
   task automatic test_commit();
     logic [31:0] value;
     logic [31:0] rejected_writes;
@@ -747,8 +756,8 @@ module tb_csr;
     write_expect(PLAN_WINDOW, 32'h0000_0111, SLVERR);
 
     // Beam-blocks stamped before the flip: one of bank 0 and one of bank 1 on
-    // every beam. A slot of bank 0 then waits at the pmt_rob port, so only the
-    // marks can end the lock.
+    // every beam. A slot of bank 0 then waits at the pmt_rob port behind them,
+    // as after a resynchronization below COMMIT_BLOCK.
     enter_block(0, 1'b0);
     for (int beam = 0; beam < NUM_BEAMS; beam++) enter_block(beam, 1'b1);
     @(negedge clk);
@@ -768,29 +777,35 @@ module tb_csr;
     read_value(IRQ_STATUS, value);
     if (value[4] !== 1'b1) fail("COMMIT interrupt not set");
 
-    // Bank 0 stays locked until every beam has retired a beam-block of bank 1
+    // Every beam retiring a beam-block of bank 1 does not free bank 0, which
+    // the waiting slot still uses
     read_value(STATUS, value);
     if (value[9] !== 1'b1) fail("STATUS.BANK_BUSY low after the flip");
     write_expect(BANK0 + 16'h8, 32'h0000_0333, SLVERR);
     write_expect(MASK0, 32'h1, SLVERR);
     write_expect(COMMIT_CONTROL, 32'h1, SLVERR);
     retire(0, 1'b0);
-    for (int beam = 0; beam < NUM_BEAMS - 1; beam++) retire(beam, 1'b1);
+    for (int beam = 0; beam < NUM_BEAMS; beam++) retire(beam, 1'b1);
+    repeat (5) @(negedge clk);
     read_value(STATUS, value);
-    if (value[9] !== 1'b1) fail("STATUS.BANK_BUSY low before the last beam retired");
+    if (value[9] !== 1'b1) fail("STATUS.BANK_BUSY low with a slot of bank 0 waiting");
     write_expect(PLAN_WINDOW + 16'h10, 32'h5, SLVERR);
-    retire(NUM_BEAMS - 1, 1'b1);
-    repeat (2) @(negedge clk);
-    read_value(STATUS, value);
-    if (value[9] !== 1'b0) fail("STATUS.BANK_BUSY still set after every beam retired");
 
-    // The waiting slot goes through as a beam-block of its own and retires
+    // The waiting slot goes through as a beam-block of its own, and bank 0 is
+    // free once that beam-block retires
     slot_ready = 1'b1;
     @(negedge clk);
     slot_valid = 1'b0;
     slot_ready = 1'b0;
     pass_spectrum(1, 31, 1'b1, 1'b0);
+    repeat (5) @(negedge clk);
+    read_value(STATUS, value);
+    if (value[9] !== 1'b1) fail("STATUS.BANK_BUSY low with a beam-block of bank 0 in flight");
+    write_expect(BANK0 + 16'h8, 32'h0000_0333, SLVERR);
     retire(1, 1'b0);
+    repeat (2) @(negedge clk);
+    read_value(STATUS, value);
+    if (value[9] !== 1'b0) fail("STATUS.BANK_BUSY still set after bank 0 drained");
 
     // Bank 1 is now current, bank 0 takes writes unless a table bank is busy
     write_expect(BANK1 + 16'h4, 32'h0, SLVERR);
@@ -804,8 +819,8 @@ module tb_csr;
     write_expect(BANK0 + 16'h8, 32'h0000_0222, OKAY);
     read_expect(BANK0 + 16'h8, 32'h0000_0222);
 
-    // A commit without a new epoch back to bank 0; retirements of bank 0
-    // before the flip count, so the lock ends with the flip
+    // A commit without a new epoch back to bank 0. Nothing of bank 1 is in
+    // flight, so the lock ends just after the flip.
     write_expect(COMMIT_CONTROL, 32'h1, OKAY);
     if (commit_new_epoch !== 1'b0) fail("NEW_EPOCH not taken from the write");
     for (int beam = 0; beam < NUM_BEAMS; beam++) begin
@@ -821,12 +836,12 @@ module tb_csr;
     if (current_bank !== 1'b0) fail("second commit did not land");
     repeat (2) @(negedge clk);
     read_value(STATUS, value);
-    if (value[9] !== 1'b0) fail("STATUS.BANK_BUSY set after a flip with every beam retired");
+    if (value[9] !== 1'b0) fail("STATUS.BANK_BUSY set after a flip with bank 1 drained");
 
-    // Rejections counted: ten writes (one channel mask word earlier) and three commits
+    // Rejections counted: eleven writes (one channel mask word earlier) and three commits
     read_counter(11, 0, 0, rejected_writes);
-    if (rejected_writes !== 32'd10)
-      fail($sformatf("WRITE_REJECTED %0d, expected 10", rejected_writes));
+    if (rejected_writes !== 32'd11)
+      fail($sformatf("WRITE_REJECTED %0d, expected 11", rejected_writes));
     read_counter(11, 1, 0, value);
     if (value !== 32'd3) fail($sformatf("COMMIT_REJECTED %0d, expected 3", value));
     read_counter(11, 19, 0, value);
@@ -888,7 +903,14 @@ module tb_csr;
     pass_slot(1'b1);
     pass_spectrum(1, 0, 1'b1, 1'b1);
     repeat (20) @(negedge clk);
+    expect_bank_busy(1'b1, "BANK_BUSY low with a bank 0 beam-block before pmt_mem");
+
+    // The beam-block on beam 0 is completed and passes pmt_mem, and the bank
+    // stays locked while it is in the stages behind
+    pass_spectra(0, 2, 31, 1'b0, 1'b0);
+    repeat (20) @(negedge clk);
     expect_bank_busy(1'b1, "BANK_BUSY low with a bank 0 beam-block before pmt_cnd");
+    write_expect(BANK0 + 16'h8, 32'h0000_0150, SLVERR);
 
     // The last beam-block of bank 0 retires, and the lock ends two edges after
     // the retirement is sampled, although no beam has retired one of bank 1
@@ -921,10 +943,14 @@ module tb_csr;
     if (current_bank !== 1'b0) fail("second commit did not land");
     repeat (20) @(negedge clk);
     expect_bank_busy(1'b1, "BANK_BUSY low with bank 1 in flight");
+    pass_spectra(1, 1, 31, 1'b0, 1'b1);
     retire(1, 1'b1);
     pass_spectrum(2, 0, 1'b0, 1'b1);
     repeat (20) @(negedge clk);
     expect_bank_busy(1'b1, "BANK_BUSY low with a bank 1 beam-block on beam 2");
+    pass_spectra(2, 1, 31, 1'b0, 1'b1);
+    repeat (20) @(negedge clk);
+    expect_bank_busy(1'b1, "BANK_BUSY low with a bank 1 beam-block before pmt_cnd");
     retire(2, 1'b1);
     repeat (4) @(negedge clk);
     expect_bank_busy(1'b0, "BANK_BUSY set after bank 1 drained");

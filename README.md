@@ -34,7 +34,7 @@ Every unit below is built and runs at the top level.
 | pmt_cnd | Threshold and per-beam clustering over time, trial and width with 16 open clusters saved and restored per beam, closing one block after the peak's block, the joined cluster formed once through one read port shared by the save, ranking and release, records in peak-time order, trigger offers at close, a chain number on every record that links a continuation to its head |
 | pmt_coi | Event map of 4 blocks x 8 time bins x 64 trial bins in SECDED RAM, decision per beam-block once every beam that is not lost or ahead has finished the block (or at the deadline, late, or forced when its queues fill), beam-block queue in SECDED RAM with its record counts in flops, veto above OUT_VETO_BEAMS beams in the peak cell, a chain table (64 entries per beam, SECDED RAM) that carries the outcome, peak S/N and end of a head along its continuations and suppresses a continuation only within the chain's span and below its head's S/N, records sent to pmt_dma on credit, or without it when the queues run short or a record has waited 1,024 cycles, four-beat trigger messages with a per-beam holdoff and a four-message queue that drops and counts while TREADY is low, double-bit errors marked COUNT_UNKNOWN with the trigger suppressed (build option) |
 | pmt_dma | Record FIFO whose places pmt_coi holds as credits, 128-bit AXI4 writes into the host ring, per-beam drop counts carried in the beam's next record, interrupt coalescing; it never stalls the search |
-| pmt_csr | AXI4-Lite registers, two configuration banks with a commit at a block boundary, table-loading windows with bank locking, the old search-settings bank locked (STATUS.BANK_BUSY) until every beam has retired a beam-block of the committed bank or no beam-block of the old bank is left in the pipeline, STATUS.READY after the RAM clears that follow a core reset, counters per unit and beam with every count port registered on entry, error log in SECDED RAM with every unit's log port registered on entry, ECC reports added up per cycle, interrupts, scrubbing on from reset |
+| pmt_csr | AXI4-Lite registers, two configuration banks with a commit at a block boundary, table-loading windows with bank locking, the old search-settings bank locked (STATUS.BANK_BUSY) until no slot or beam-block of the old bank is left in the pipeline, STATUS.READY after the RAM clears that follow a core reset, counters per unit and beam with every count port registered on entry, error log in SECDED RAM with every unit's log port registered on entry, ECC reports added up per cycle, interrupts, scrubbing on from reset |
 
 Every RAM wrapper instance is protected by SECDED with a scrub port, and every unit clears its working RAMs after
 a core reset. The flop arrays that are still larger than 4,096 bits are listed under known issues. The
@@ -304,15 +304,8 @@ Each line gives the issue and its reason.
 - 7 cover points are excluded with their reasons in dv/coverage/exclusions.tsv: four need a faulty internal
   unit and are raised in unit cases (rob_free_error_reduced, mem_epoch, mem_errors, mem_dr11), two table-write
   rejects need a window write in the cycle in which the unit takes a token of the bank it writes, which the
-  bank lock rules out in every case of the suite (sb1_tables and sb2_tables raise them), and pmt_dma's count
-  queues can never fill (design review DR-44).
-- top_bank_busy_resync fails. The retirement rule of STATUS.BANK_BUSY (Registers, section 4.2) assumes that no
-  beam sends a beam-block of the old bank after one of the committed bank. Two resynchronizations back below
-  COMMIT_BLOCK during a pending commit, each leaving a different beam behind COMMIT_BLOCK x 32, set every beam's
-  mark before the flip. BANK_BUSY then reads 0 at the flip while beam-blocks of the old bank are still in the
-  pipeline, and 225 writes of the reload of that bank return SLVERR because PLAN_BUSY or DELAY_BUSY is still
-  set. The plan load ends with STATUS.PLAN_ERROR. A write that reaches the bank while only pmt_nrm, pmt_box or
-  pmt_cnd still hold such a beam-block would be accepted.
+  bank lock rules out (sb1_tables and sb2_tables raise them), and pmt_dma's count queues can never fill (design
+  review DR-44).
 - The specification does not say whether a frame cut by a MAC reset while all its words are still in the FIFO
   counts as truncated, and top_reset_mac_twice accepts either.
 - pmt_rob's and pmt_coi's unwritten log entries are counted (LOG_DROPPED per reorder beam, LOG_OVERFLOW for
