@@ -61,11 +61,14 @@ config            overrides of Config fields by name (max_jump, resync_beams,
                   trigger_holdoff, time_shift, trial_shift)
 trace             true to write trace.txt
 dram_faults       DRAM error responses, list as in pmt_model_mem
-commit            {block, new_epoch, f_low, f_high, config, written}: bank 0
-                  settings and tables (band f_low..f_high) committed from
-                  block (counted from the first block) by writes made while
-                  the stream is held before spectrum written (32 x (block -
-                  2) when absent), which may lie after the block
+commit            {block, new_epoch, f_low, f_high, config, written, poll}:
+                  bank 0 settings and tables (band f_low..f_high) committed
+                  from block (counted from the first block) by writes made
+                  while the stream is held before spectrum written (32 x
+                  (block - 2) when absent), which may lie after the block.
+                  With poll, START is written once the stream runs again,
+                  before the block, and the testbench reads the commit state
+                  until the flip (commit_poll)
 ecc               list of {block, rams, bits, scrub_interval, scrub_cycles}:
                   errors written into the RAMs (ECC_RAMS) while the stream
                   is held before block, into every word or, for the RAMs of
@@ -167,7 +170,8 @@ Output folder
 ``actions.txt``
     Only for cases with a mid-run commit or RAM errors: testbench steps, one
     per line (hold FRAME, drain BLOCKS, commit_wait, write ADDRESS DATA,
-    inject RAM BITS [WORD], wait CYCLES, resume), described in the testbench.
+    inject RAM BITS [WORD], wait CYCLES, resume, commit_poll CONTROL FIRST
+    PASSED BOUND), described in the testbench.
 ``window_fault.txt``, ``tile_fault.txt``
     Only for cases with a live fault: the request to follow and the word to
     corrupt, read by the testbench (+window_fault, +tile_fault).
@@ -537,6 +541,7 @@ class Model:
         if self.config.beam_timeout and times is None:
             raise ValueError("a beam timeout needs the frame times")
         for index, (frame, tuser) in enumerate(frames):
+            self.reorder.frame_index = index
             for hook in self.frame_hooks.get(index, []):
                 hook()
             admitted = self.ingest.receive(frame, tuser)
@@ -635,8 +640,39 @@ def second_commit(commit: dict, config: Config, model: Model, first_seq: int, pa
     hold = hold_spectrum(packets, first_seq, written)
     model.frame_hooks.setdefault(hold, []).append(lambda: model.reorder.commit(block, new_epoch, 0))
     writes = pmt_registers.bank_writes(0, second, tables["plan_words"], tables["delay_words"], block, new_epoch)
-    return ([f"hold {hold}", "commit_wait"]
-            + [f"write {address:04x} {data & 0xFFFFFFFF:08x}" for address, data in writes] + ["resume"])
+    lines = [f"write {address:04x} {data & 0xFFFFFFFF:08x}" for address, data in writes]
+    if not commit.get("poll"):
+        return [f"hold {hold}", "commit_wait"] + lines + ["resume"]
+
+    # START goes in once the stream runs again, ahead of the committed block.
+    # commit_poll gets the frames at which the model passes the commit after
+    # the run (commit_poll_frames).
+    if written >= 32 * commit["block"]:
+        raise SystemExit("a polled commit must be written before its block")
+    control = writes[-1][1]
+    return ([f"hold {hold}", "commit_wait"] + lines[:-1]
+            + ["resume", f"commit_poll {control:08x} {hold_frame(packets, first_seq, commit['block'])}"])
+
+
+def commit_poll_frames(actions: List[str], model: Model, packets, first_seq: int, commit: dict,
+                       config: Config) -> List[str]:
+    """Frame whose packet passes the polled commit, and the frame by which the flip must show.
+
+    The commit passes with the packet that completes the committed block's first
+    slot on the last beam. The bound allows the packets of one more spectrum on
+    every beam for the ingest and reorder latency.
+    """
+    if len(model.reorder.passed_frames) != 1 or model.reorder.passed_frames[0] is None:
+        raise SystemExit(f"the polled commit passes at frames {model.reorder.passed_frames}, expected one frame")
+    passed = model.reorder.passed_frames[0]
+    first = (first_seq + 32 * commit["block"]) & 0xFFFFFFFF
+    if packets[passed].seq != first:
+        raise SystemExit(f"the polled commit passes at frame {passed} (seq {packets[passed].seq:#x}), not in the "
+                         f"first spectrum of its block ({first:#x})")
+    bound = passed + config.beams * (config.channels // pmt_frames.CHANNELS_PER_PACKET)
+    print(f"commit of block {commit['block']} passes at frame {passed} (beam {packets[passed].beam}), "
+          f"flip due before frame {bound} ends")
+    return [f"{action} {passed} {bound}" if action.startswith("commit_poll") else action for action in actions]
 
 
 def stream_pause(pause: dict, packets, first_seq: int, times: List[float]) -> List[str]:
@@ -1162,6 +1198,8 @@ def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
     if case.get("trace"):
         model.trace = []
     records = model.run(frames, times)
+    if case.get("commit", {}).get("poll"):
+        actions = commit_poll_frames(actions, model, packets, first_seq, case["commit"], config)
     if case.get("log_ingest"):
         model.unit_log += [LogEntry(UNIT_ING, code, beam, info) for code, beam, info in model.ingest.entries]
     if config.coincidence_built:

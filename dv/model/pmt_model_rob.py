@@ -145,6 +145,9 @@ class Reorder:
         # Commit of the configuration before traffic passed at once with bank 1
         self.current_bank = 1
         self.commit_pending: Optional[Commit] = None
+        # Frame being received, and the frames at which commits passed
+        self.frame_index: Optional[int] = None
+        self.passed_frames: List[Optional[int]] = []
         # Beams whose first beam-block of a NEW_EPOCH bank is still to leave, {beam: bank}
         self.epoch_due: Dict[int, int] = {}
 
@@ -178,6 +181,7 @@ class Reorder:
             return
         self.current_bank = commit.bank
         self.commit_pending = None
+        self.passed_frames.append(self.frame_index)
 
     def _bank(self, beam: int, seq: int) -> int:
         commit = self.commit_pending

@@ -403,6 +403,9 @@ class pmt_tb_env;
   //                     is clear, for at most CYCLES core cycles
   //   log_drain CYCLES  empty the error log every 200 core cycles for CYCLES
   //                     cycles, while the ring service is paused
+  //   commit_poll CONTROL FIRST PASSED BOUND
+  //                     write COMMIT_CONTROL with the stream running and read
+  //                     the commit state until after the flip (commit_poll)
   // The ring service pauses from hold to resume.
   string       inject_ram;
   int unsigned inject_bits;
@@ -584,10 +587,232 @@ class pmt_tb_env;
                              "commit passed and STATUS.BANK_BUSY clear after %0d cycles", waited));
           end
         end
+        "commit_poll": begin
+          int unsigned first;
+          int unsigned passed;
+          int unsigned bound;
+          if ($sscanf(line, "commit_poll %h %d %d %d", data, first, passed, bound) != 4) begin
+            pmt_tb_log::error("env", $sformatf("bad line in %s: %s", path, line));
+          end else begin
+            commit_poll(data, first, passed, bound);
+          end
+        end
         default: pmt_tb_log::error("env", $sformatf("unknown step in %s: %s", path, line));
       endcase
     end
     $fclose(fd);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Commit state read while the stream runs
+  // ---------------------------------------------------------------------------
+  // START is written before frame FIRST, the first of the committed block, has
+  // been taken. The commit cannot pass before the MAC has taken frame PASSED,
+  // the last beam's packet of the block's first spectrum, so a read that
+  // returns after it is the earliest that may show the flip. A read issued
+  // once frame BOUND has been taken must show it. COMMIT_CONTROL, STATUS and
+  // IRQ_STATUS are read in turn until a round issued after frame BOUND has
+  // shown the flip in all three, and the reads must change from the old state
+  // to the new one exactly once, all fields together.
+  localparam int unsigned STATUS_COMMIT_PENDING = 1;
+  localparam int unsigned STATUS_CURRENT_BANK = 2;
+  localparam int unsigned CONTROL_START = 0;
+  localparam int unsigned CONTROL_NEW_EPOCH = 1;
+  localparam int unsigned CONTROL_CURRENT_BANK = 2;
+  localparam int unsigned IRQ_COMMIT = 4;
+  localparam int unsigned CSR_COMMIT_DONE = 19;
+  localparam int unsigned POLL_LIMIT = 30000;
+
+  typedef enum {
+    POLL_CONTROL,
+    POLL_STATUS,
+    POLL_IRQ
+  } poll_register_t;
+
+  function automatic string poll_name(poll_register_t polled);
+    case (polled)
+      POLL_CONTROL: return "COMMIT_CONTROL";
+      POLL_STATUS:  return "STATUS";
+      default:      return "IRQ_STATUS";
+    endcase
+  endfunction
+
+  // Whether one read shows the flip; a read with fields on both sides is an error
+  function automatic bit commit_flipped(poll_register_t polled, logic [31:0] value, logic old_bank,
+                                        logic [31:0] control);
+    bit old_state;
+    bit new_state;
+
+    case (polled)
+      POLL_CONTROL: begin
+        old_state = value[CONTROL_START] === 1'b1 && value[CONTROL_CURRENT_BANK] === old_bank;
+        new_state = value[CONTROL_START] === 1'b0 && value[CONTROL_CURRENT_BANK] === !old_bank;
+        if (value[CONTROL_NEW_EPOCH] !== control[CONTROL_NEW_EPOCH]) begin
+          pmt_tb_log::error("commit", $sformatf(
+                            "COMMIT_CONTROL reads 0x%08h, NEW_EPOCH differs from the commit", value
+                            ));
+        end
+      end
+      POLL_STATUS: begin
+        old_state = value[STATUS_COMMIT_PENDING] === 1'b1 && value[STATUS_CURRENT_BANK] === old_bank;
+        new_state = value[STATUS_COMMIT_PENDING] === 1'b0 &&
+            value[STATUS_CURRENT_BANK] === !old_bank;
+      end
+      default: begin
+        old_state = value[IRQ_COMMIT] === 1'b0;
+        new_state = value[IRQ_COMMIT] === 1'b1;
+      end
+    endcase
+    if (!old_state && !new_state) begin
+      pmt_tb_log::error("commit", $sformatf(
+                        "%s reads 0x%08h, neither the pending commit nor the flip to bank %0d",
+                        poll_name(
+                            polled
+                        ),
+                        value,
+                        !old_bank
+                        ));
+    end
+    return new_state;
+  endfunction
+
+  task automatic commit_poll(logic [31:0] control, int unsigned first, int unsigned passed,
+                             int unsigned bound);
+    logic           [31:0] value;
+    logic           [31:0] done_before;
+    logic           [31:0] done_after;
+    logic           [ 1:0] resp;
+    logic                  old_bank;
+    poll_register_t        polled;
+    int unsigned           issued;
+    int unsigned           returned;
+    int unsigned           reads = 0;
+    int unsigned           busy_reads = 0;
+    int unsigned           last_old = 0;
+    int unsigned           first_new = 0;
+    bit                    flipped = 1'b0;
+    bit                    round_flipped;
+    bit                    round_late;
+
+    // Old bank, and IRQ_STATUS.COMMIT of the configuration commit cleared
+    registers.read_okay(REG_COMMIT_CONTROL, value);
+    old_bank = value[CONTROL_CURRENT_BANK];
+    registers.write_okay(REG_IRQ_STATUS, 32'(1) << IRQ_COMMIT);
+    read_counter(UNIT_CSR, CSR_COMMIT_DONE, 0, done_before, resp);
+    registers.read_okay(REG_IRQ_STATUS, value);
+    if (value[IRQ_COMMIT] !== 1'b0) begin
+      pmt_tb_log::error("commit", $sformatf(
+                        "IRQ_STATUS reads 0x%08h after COMMIT was cleared", value));
+    end
+
+    // START ahead of the stream
+    registers.write_okay(REG_COMMIT_CONTROL, control);
+    pmt_tb_log::note("commit", $sformatf(
+                     "START written with %0d frames taken, bank %0d in use, block starts at frame %0d",
+                     mac.frames_done,
+                     old_bank,
+                     first
+                     ));
+    if (mac.frames_done > first) begin
+      pmt_tb_log::error("commit", $sformatf(
+                        "START took effect after frame %0d, the first of its block", first));
+    end
+
+    // Reads until a round issued after frame BOUND shows the flip
+    forever begin
+      round_flipped = 1'b1;
+      round_late    = mac.frames_done > bound;
+      for (int index = 0; index < 3; index++) begin
+        bit shows_flip;
+        polled = poll_register_t'(index);
+        issued = mac.frames_done;
+        case (polled)
+          POLL_CONTROL: registers.read_okay(REG_COMMIT_CONTROL, value);
+          POLL_STATUS:  registers.read_okay(REG_STATUS, value);
+          default:      registers.read_okay(REG_IRQ_STATUS, value);
+        endcase
+        returned = mac.frames_done;
+        reads++;
+        shows_flip = commit_flipped(polled, value, old_bank, control);
+        round_flipped &= shows_flip;
+
+        // Order and timing of the flip
+        if (flipped && !shows_flip) begin
+          pmt_tb_log::error("commit", $sformatf(
+                            "%s reads 0x%08h, the pending state again after the flip was seen",
+                            poll_name(
+                                polled
+                            ),
+                            value
+                            ));
+        end
+        if (shows_flip && !flipped) begin
+          flipped   = 1'b1;
+          first_new = returned;
+          pmt_tb_log::note("commit", $sformatf(
+                           "flip first seen in %s (0x%08h), read between frames %0d and %0d",
+                           poll_name(
+                               polled
+                           ),
+                           value,
+                           issued,
+                           returned
+                           ));
+          if (returned <= passed) begin
+            pmt_tb_log::error("commit", $sformatf(
+                              "flip seen before the MAC took frame %0d, which completes the block's first spectrum",
+                              passed
+                              ));
+          end
+        end
+        if (!shows_flip) begin
+          last_old = issued;
+          if (issued > bound) begin
+            pmt_tb_log::error("commit", $sformatf(
+                              "%s reads 0x%08h with %0d frames taken, the flip was due by frame %0d",
+                              poll_name(
+                                  polled
+                              ),
+                              value,
+                              issued,
+                              bound
+                              ));
+          end
+        end
+
+        // BANK_BUSY guards the old bank from START to the flip
+        if (polled == POLL_STATUS && !shows_flip) begin
+          busy_reads++;
+          if (value[STATUS_BANK_BUSY] !== 1'b1) begin
+            pmt_tb_log::error("commit", $sformatf(
+                              "STATUS reads 0x%08h, BANK_BUSY clear before the flip", value));
+          end
+        end
+      end
+      if (round_flipped && round_late) break;
+      if (mac.done() || reads > POLL_LIMIT) begin
+        pmt_tb_log::error("commit", $sformatf(
+                          "polling ended after %0d reads without a round that shows the flip after frame %0d",
+                          reads,
+                          bound
+                          ));
+        break;
+      end
+    end
+
+    // One commit applied and counted
+    read_counter(UNIT_CSR, CSR_COMMIT_DONE, 0, done_after, resp);
+    if (resp !== RESP_OKAY || done_after !== done_before + 1) begin
+      pmt_tb_log::error("commit", $sformatf(
+                        "COMMIT_DONE reads %0d (%b) after the flip, %0d before START",
+                        done_after,
+                        resp,
+                        done_before
+                        ));
+    end
+    $display(
+        "commit: %0d reads, %0d with BANK_BUSY before the flip, last pending read issued at frame %0d, flip first read by frame %0d; the model passes it at frame %0d, due by %0d",
+        reads, busy_reads, last_old, first_new, passed, bound);
   endtask
 
   task automatic wait_ready();

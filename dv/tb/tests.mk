@@ -700,7 +700,7 @@ top_ring_wrap_ARGS  := +test=stream +case=$(call TB_DIR,top_ring_wrap) +truncate
 # -----------------------------------------------------------------------------
 # Configuration changes in mid-run
 # -----------------------------------------------------------------------------
-TOP_TESTS += top_commit_threshold top_commit_band top_commit_passed
+TOP_TESTS += top_commit_threshold top_commit_band top_commit_passed top_commit_flip
 
 # Candidate threshold raised to 24 sigma from block 8, pulses on both sides of the
 # boundary
@@ -734,6 +734,21 @@ top_commit_passed_SIZE  := reduced
 top_commit_passed_PRE   := $(TB_CASES) dv/tests/cases/top_commit_passed/case.json $(call TB_DIR,top_commit_passed)
 top_commit_passed_ARGS  := +test=stream +case=$(call TB_DIR,top_commit_passed) +truncated_count=0 +seed=75 \
                            +lpddr5_seed=75 +lpddr5_stall=20
+
+# Channels 0 to 63 masked in bank 0, committed from block 2 with its tables
+# loaded while the stream is held before spectrum 56. START is written once
+# the stream runs again, and the commit state is read until the flip, which
+# must come after the packet of beam 3 at spectrum 64 and within the next
+# spectrum. Beam 1's pulse in block 1 keeps every channel and beam 2's in
+# block 2 loses a quarter of them (valid fraction 192). The run stops at 4
+# blocks, once beam 2's record has left.
+top_commit_flip_TOP   := $(TB_TOP)
+top_commit_flip_FILES := $(TB_FILES)
+top_commit_flip_RTL   := $(TB_RTL)
+top_commit_flip_SIZE  := reduced
+top_commit_flip_PRE   := $(TB_CASES) dv/tests/cases/top_commit_flip/case.json $(call TB_DIR,top_commit_flip)
+top_commit_flip_ARGS  := +test=stream +case=$(call TB_DIR,top_commit_flip) +truncated_count=0 +seed=77 \
+                         +lpddr5_seed=77 +lpddr5_stall=20
 
 # -----------------------------------------------------------------------------
 # Quorum of the reorder time base

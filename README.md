@@ -215,7 +215,8 @@ writes answered with SLVERR and DECERR, a host ring that overflows, frames with 
 source MAC move of a bound beam, plan and delay-table loads that fail their seal so that the stream starts with
 no valid table, an illegal ring geometry, register writes outside the map, into the current bank and into a
 busy table window, a commit while a commit is pending, a threshold change and a band change committed in
-mid-run, a commit followed by a stopped stream in which the old bank is released and loaded again, a NEW_EPOCH commit at a block that every beam has passed with a channel mask in the new bank, a quorum of 2, 3 and 4 with every other beam silent past its timeout, ID-0 timeouts that meet a spectrum the input writer has already decided, runs of invalid tile answers of several beams back to back, a block whose records exceed the host-ring FIFO while the host takes every write, a reset of
+mid-run, a channel mask committed ahead of its block with the stream running and the commit state read until
+it flips at the block's first spectrum, a commit followed by a stopped stream in which the old bank is released and loaded again, a NEW_EPOCH commit at a block that every beam has passed with a channel mask in the new bank, a quorum of 2, 3 and 4 with every other beam silent past its timeout, ID-0 timeouts that meet a spectrum the input writer has already decided, runs of invalid tile answers of several beams back to back, a block whose records exceed the host-ring FIFO while the host takes every write, a reset of
 each clock domain alone in mid-traffic with a transfer in the first cycle after it (for the core, with a
 trigger message half sent), MAC resets inside and just after the reset handshake of the one before, and a
 core reset inside a MAC reset.
@@ -342,8 +343,6 @@ Each line gives the issue and its reason.
 - While fewer beams than the quorum are live, a packet of a lost or rejoining beam still counts toward the
   quorum in force, so a rejoining beam that runs ahead within max_jump can move the time base alone and push
   the live beams' windows. Once every beam is lost, one beam's outside packets resynchronize the stream.
-- No top-level case reads COMMIT_CONTROL, CURRENT_BANK or IRQ_STATUS.COMMIT while a commit must still be
-  pending, so the time of the flip is checked by the reorder unit testbench and its checker only.
 - pmt_coi sends a record without a credit after it has waited 1,024 cycles, so behind a host that takes no
   writes a trigger message can wait up to that long for each record queued ahead of it (about 5 ms at the
   full size with the record queue just short of forcing, computed, not run). A record dropped as FIFO_FULL in
