@@ -112,6 +112,12 @@ in queue order from address 0. A RAM word holds the core cycle count since reset
 bits 31:0 and the block in bits 58:32. The beam and the record count of every descriptor are held in
 flops beside the RAM.
 
+The beam-block queue never overflows. Once fewer than 2 entries are free, rule 4 of section 3.2
+forces the decisions, and the records of the beam-block being sent go without credit. Those records
+(at most 16) are judged at the latest in the cycles without marks that end the beam-block which
+clustering is processing, so the next head leaves the queue before that beam-block's block_done
+arrives (Detection, section 4.5).
+
 For each beam c, pmt_coi keeps the block of the last block_done of c since reset. Beam c has reached
 block B when it has had a block_done since reset and that block is B or up to 15 blocks newer
 (0 <= d(last, B) <= 15 in serial arithmetic over 27 bits). The limit keeps a jump of the stream to an

@@ -392,6 +392,13 @@ Every event, including a dropped one, gives one event mark (beam, peak time, tri
 port in the cycle after it is clustered. Marks are never stalled. block_done pulses for one cycle
 per beam-block, after all records and offers of its close have been queued.
 
+Two block_done pulses are at least NUM_FINE_TRIALS x 32 + 23 cycles apart (4,119 at the reduced
+size), and a checker asserts it. A beam-block has NUM_FINE_TRIALS x 32 results and one is clustered
+per cycle, and the end of a block takes at least 23 further cycles in which no result is clustered
+and so no mark is sent. A beam-block releases at most OPEN_CLUSTERS (16) records, because an epoch
+start releases the open clusters before any result of its block is clustered, and the clusters
+opened after it all have their peaks in that block.
+
 5. Errors, counters and log
 ---------------------------
 

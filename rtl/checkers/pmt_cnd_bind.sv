@@ -28,5 +28,6 @@ bind pmt_cnd pmt_cnd_checker #(
     .flush_done        (state == STATE_FINISH && flush),
     .table_beam        (table_beam),
     .log_push          (log_push),
-    .log_room_now      (log_room_now)
+    .log_room_now      (log_room_now),
+    .block_done        (offer.block_done)
 );

@@ -31,7 +31,8 @@ module pmt_cnd_checker
     input logic                       flush_done,
     input beam_t                      table_beam,
     input logic                       log_push,
-    input logic                       log_room_now
+    input logic                       log_room_now,
+    input logic                       block_done
 );
 
   // ---------------------------------------------------------------------------
@@ -106,5 +107,30 @@ module pmt_cnd_checker
 
   input_count_in_range :
   assert property (@(posedge clk) disable iff (reset) input_count <= 2'd2);
+
+  // ---------------------------------------------------------------------------
+  // Beam-block ends are spaced by a whole block of results and its close
+  // ---------------------------------------------------------------------------
+  localparam int BLOCK_END_CYCLES = 23;
+  localparam int BLOCK_DONE_SPACING = NUM_FINE_TRIALS * BLOCK_SPECTRA + BLOCK_END_CYCLES;
+
+  logic        done_before;
+  logic [31:0] done_distance;
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      done_before   <= 1'b0;
+      done_distance <= '0;
+    end else if (block_done) begin
+      done_before   <= 1'b1;
+      done_distance <= 32'd1;
+    end else if (done_distance < 32'(BLOCK_DONE_SPACING)) begin
+      done_distance <= done_distance + 32'd1;
+    end
+  end
+
+  block_done_spacing :
+  assert property (@(posedge clk) disable iff (reset)
+                   block_done && done_before |-> done_distance >= 32'(BLOCK_DONE_SPACING));
 
 endmodule

@@ -14,9 +14,10 @@ module tb_coi_chain;
 
   logic                        clk = 1'b0;
   logic                        reset;
-  cfg_search_t                 cfg_search    [2];
+  cfg_search_t                 cfg_search      [2];
   cfg_output_t                 cfg_output;
   logic        [NUM_BEAMS-1:0] no_beams = '0;
+  logic        [NUM_BEAMS-1:0] lost_beams = '0;
   logic                        tvalid;
   logic        [         63:0] tdata;
   logic                        tlast;
@@ -51,7 +52,7 @@ module tb_coi_chain;
       .clk                  (clk),
       .reset                (reset),
       .cfg_output           (cfg_output),
-      .beam_lost            (no_beams),
+      .beam_lost            (lost_beams),
       .beam_ahead           (no_beams),
       .record_in            (record),
       .offer                (offer),
@@ -72,10 +73,32 @@ module tb_coi_chain;
   assign cnd_scrub.tick   = 1'b0;
   assign coi_scrub.tick   = 1'b0;
 
-  // The host ring returns each record's credit in the next cycle
-  always @(posedge clk) record_out.credit <= reset ? 2'd0 : 2'(record_out.valid);
+  // ---------------------------------------------------------------------------
+  // Host ring FIFO
+  // ---------------------------------------------------------------------------
+  // Without a stall each record's credit returns in the next cycle. A stalled
+  // host keeps the FIFO full, so a record sent without credit is dropped there
+  // and its credit returns at once, as pmt_dma does.
+  bit host_stalled = 1'b0;
+  int host_fifo = 0;
+
+  always @(posedge clk) begin
+    if (reset) begin
+      record_out.credit <= 2'd0;
+      host_fifo = 0;
+    end else if (!host_stalled) begin
+      record_out.credit <= 2'(record_out.valid) + 2'(host_fifo != 0);
+      if (host_fifo != 0) host_fifo--;
+    end else if (record_out.valid && host_fifo < RECORD_CREDITS) begin
+      record_out.credit <= 2'd0;
+      host_fifo++;
+    end else begin
+      record_out.credit <= 2'(record_out.valid);
+    end
+  end
 
   int errors = 0;
+  bit spacing = 1'b0;
 
   task automatic check(input bit ok, input string what);
     if (!ok) begin
@@ -161,7 +184,7 @@ module tb_coi_chain;
 
   always @(posedge clk) begin
     if (!reset) begin
-      if (record_out.valid) begin
+      if (record_out.valid && !spacing) begin
         record_t want;
         beam_t   beam;
         beam = beam_t'(record_out.record.beam);
@@ -259,6 +282,105 @@ module tb_coi_chain;
     endcase
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Beam-block ends at the shortest spacing
+  // ---------------------------------------------------------------------------
+  // Only beam 0 sends and the host takes no write, so every decision is forced
+  // and the beam-block queue runs at its limit. Each block with an epoch start
+  // releases the 16 clusters of the block before it. The blocks after them
+  // have an event in every result, so marks hold the map's read port in every
+  // cycle of their results, and a rising S/N keeps each peak in the newest
+  // block, so they release nothing and end as close together as clustering
+  // allows.
+  localparam int HEAVY_BLOCKS = 8;
+  localparam int LIGHT_BLOCKS = 12;
+  localparam int SPACING_FIRST_BLOCK = 4000;
+  localparam int SPACING_LEVEL = 8 * 128;
+  localparam int SHORTEST_SPACING = NUM_FINE_TRIALS * SAMPLES + 23;
+  localparam int DRAIN_LIMIT = 20_000;
+
+  record_t taken_records     [$];
+  int      records_taken = 0;
+  int      blocks_ended = 0;
+  int      since_end = -1;
+  int      spacing_min = 0;
+  int      group_peak = 0;
+
+  function automatic record_t pass_fields(input record_t record);
+    record_t fields = record;
+    fields.coincidence_count = '0;
+    fields.flags[RECORD_FLAG_VETOED] = 1'b0;
+    fields.flags[RECORD_FLAG_TRIGGERED] = 1'b0;
+    fields.flags[RECORD_FLAG_COUNT_UNKNOWN] = 1'b0;
+    return fields;
+  endfunction
+
+  // Every record that clustering releases leaves, in order and unchanged
+  always @(posedge clk) begin
+    if (!reset && spacing) begin
+      if (record.valid && record.ready) begin
+        taken_records.push_back(pass_fields(record.record));
+        records_taken++;
+      end
+      if (record_out.valid) begin
+        if (taken_records.size() == 0) begin
+          check(0, $sformatf("record %h never taken", record_out.record));
+        end else begin
+          check(pass_fields(record_out.record) === taken_records[0], $sformatf(
+                "record %h, expected %h", record_out.record, taken_records[0]));
+          void'(taken_records.pop_front());
+        end
+      end
+      if (offer.block_done) begin
+        if (since_end >= 0 && (spacing_min == 0 || since_end < spacing_min)) begin
+          spacing_min = since_end;
+        end
+        since_end = 1;
+        blocks_ended++;
+      end else if (since_end >= 0) begin
+        since_end++;
+      end
+      if (int'(u_coi.u_decide.group_count) > group_peak) begin
+        group_peak = int'(u_coi.u_decide.group_count);
+      end
+    end
+  end
+
+  task automatic run_spacing();
+    logic [31:0] events           [int];
+    int          drain_cycles = 0;
+
+    host_stalled = 1'b1;
+    for (int block = 0; block < HEAVY_BLOCKS + LIGHT_BLOCKS; block++) begin
+      int level = SPACING_LEVEL + (block < HEAVY_BLOCKS ? 0 : block);
+      for (int key = 0; key < NUM_FINE_TRIALS * SAMPLES; key++) begin
+        events[key] = {8'd0, 8'd255, 16'(level)};
+      end
+      send_block(0, SPACING_FIRST_BLOCK + block, block < HEAVY_BLOCKS, events);
+    end
+
+    // Drain: the host takes writes again and the silent beams are lost
+    repeat (100) @(negedge clk);
+    host_stalled = 1'b0;
+    lost_beams   = ~NUM_BEAMS'(1);
+    while ((u_coi.u_decide.group_count != '0 || taken_records.size() != 0) &&
+           drain_cycles < DRAIN_LIMIT) begin
+      @(negedge clk);
+      drain_cycles++;
+    end
+
+    $display("%0d beam-blocks ended, shortest spacing %0d cycles, queue peak %0d of %0d",
+             blocks_ended, spacing_min, group_peak, pmt_coi_pkg::GROUP_DEPTH);
+    $display("%0d records taken, %0d not sent", records_taken, taken_records.size());
+    check(blocks_ended == HEAVY_BLOCKS + LIGHT_BLOCKS, "beam-blocks missing at clustering");
+    check(taken_records.size() == 0, "records not sent");
+    check(records_taken == OPEN_CLUSTERS * (HEAVY_BLOCKS - 1), $sformatf(
+          "%0d records taken, expected %0d", records_taken, OPEN_CLUSTERS * (HEAVY_BLOCKS - 1)));
+    check(spacing_min == SHORTEST_SPACING, $sformatf(
+          "shortest spacing %0d, expected %0d", spacing_min, SHORTEST_SPACING));
+    check(group_peak >= pmt_coi_pkg::GROUP_DEPTH - 1, "beam-block queue never at its forced level");
+  endtask
+
   task automatic run_stimulus();
     int           handle;
     string        line;
@@ -320,7 +442,14 @@ module tb_coi_chain;
     cfg_output.time_shift      = 2'd0;
     cfg_output.trial_shift     = 4'd4;
     box.valid                  = 1'b0;
-    load_expected();
+    spacing                    = $test$plusargs("spacing");
+    if (spacing) begin
+      for (int bank = 0; bank < 2; bank++) begin
+        cfg_search[bank].detect.cluster_trial_gap = 16'd0;
+      end
+    end else begin
+      load_expected();
+    end
 
     reset = 1'b1;
     repeat (5) @(negedge clk);
@@ -329,7 +458,8 @@ module tb_coi_chain;
     // pmt_coi takes no mark during its map clear, and in pmt_top no result
     // reaches clustering that early
     repeat (CLEAR_CYCLES + 10) @(negedge clk);
-    run_stimulus();
+    if (spacing) run_spacing();
+    else run_stimulus();
     repeat (SETTLE_CYCLES) @(negedge clk);
 
     for (int beam = 0; beam < NUM_BEAMS; beam++) begin

@@ -47,3 +47,12 @@ coi_dma_FILES := dv/unit/coi/tb_coi_dma.sv
 coi_dma_RTL   := rtl/pmt_common.f rtl/pmt_common_checkers.f rtl/csr/pmt_csr.f \
                  rtl/coi/pmt_coi.f rtl/coi/pmt_coi_checkers.f rtl/dma/pmt_dma.f \
                  rtl/dma/pmt_dma_checkers.f
+
+# Beam-block ends of clustering at their shortest spacing into a full
+# beam-block queue, with every decision forced and the host stalled
+UNIT_TESTS += coi_chain_spacing
+
+coi_chain_spacing_TOP   := tb_coi_chain
+coi_chain_spacing_FILES := $(coi_chain_FILES)
+coi_chain_spacing_RTL   := $(coi_chain_RTL)
+coi_chain_spacing_ARGS  := +spacing

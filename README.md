@@ -343,10 +343,6 @@ Each line gives the issue and its reason.
   writes a trigger message can wait up to that long for each record queued ahead of it (about 5 ms at the
   full size with the record queue just short of forcing, computed, not run). A record dropped as FIFO_FULL in
   that case keeps its trigger message, whose record sequence then names a record that is not in the ring.
-- A probe of pmt_coi with two block_done pulses about four cycles apart into a beam-block queue holding 7 of
-  8, with every credit held, tripped the checker's group_queue_has_room, because a forced pop waits for the
-  head's records. Whether pmt_cnd can send beam-blocks that close together was not checked, and coi_dma
-  spaces them 100 cycles apart.
 - The stage-1 and stage-2 count ports take one increment per cycle. Two counters that count in every cycle
   for a long stretch fill their waiting runs and lose increments, which the event checker reports.
 - top_dram_timeout_decided and top_dram_invalid_reads depend on the stream pace: the first needs the next
