@@ -20,13 +20,13 @@ kept. The second review's cases were found by reading and were not run when they
 Rows DR-1 to DR-17 come from the first review and rows DR-18 to DR-22 from the second. Rows DR-23 to DR-26
 were found while the coincidence unit, the table copies and the bank locks were designed and tested, rows
 DR-27 to DR-29 while the sensitivity loss and the top-level fault runs were worked through, rows DR-30 to
-DR-34 in a review of the landed RTL and the plan, rows DR-35 to DR-39 while the units were sized for
-layout and the trigger rule was rebuilt, rows DR-40 to DR-54 while layout, timing, coverage, the netlist
-runs and the proofs were worked through, and rows DR-55 to DR-63 in a second review of the landed RTL
-against the specification. Each of these was
-shown with a failing case. The findings are
-listed in the following table. The test column names the make target or test that covers the
-finding, as run on the design in this repository. A finding whose covering test does not exist yet says so.
+DR-34 in a review of the landed RTL and the plan, rows DR-35 to DR-39 while the units were sized for layout
+and the trigger rule was rebuilt, rows DR-40 to DR-54 while layout, timing, coverage, the netlist runs and the
+proofs were worked through, rows DR-55 to DR-63 in a second review of the landed RTL against the
+specification, and row DR-64 while the known issues of the stage count ports were decided. Each of these was
+shown with a failing case. The findings are listed in the following table. The test column names the make
+target or test that covers the finding, as run on the design in this repository. A finding whose covering test
+does not exist yet says so.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -330,7 +330,7 @@ finding, as run on the design in this repository. A finding whose covering test 
    * - DR-59
      - pmt_sb1 and pmt_sb2 kept one pending count per counter with the beam of the newest event, so increments of one beam were counted under the beam of a later event, and a pending count at 15 dropped further increments.
      - moderate
-     - Pending increments of a per-beam counter wait as two runs in arrival order, each with its beam and a 6-bit count, and the count port serves the counters round robin (Dedispersion, section 6). A checker asserts that no increment is lost.
+     - Pending increments of a per-beam counter wait as two runs in arrival order, each with its beam and its count, and the count port serves the counters round robin (Dedispersion, section 6). A checker asserts that no increment is lost.
      - sb1_invalid_beams, sb2_invalid_beams, top_dram_invalid_reads
    * - DR-60
      - pmt_coi released the records of a block one per cycle without any ready from pmt_dma, which writes a record every two cycles at best, so a block with more than about 32 records overflowed the record FIFO of 16 and lost records as FIFO_FULL while the host took every write.
@@ -352,3 +352,8 @@ finding, as run on the design in this repository. A finding whose covering test 
      - moderate
      - Each phase crosses in its own synchronizer and changes one bit per step, and the write side never decides on the order of two bits. The proof gives every synchronizer bit a free delay of two or three edges.
      - common_async_fifo (skew cases of 600 and 2,500 ps, worst MAC cycle 7), make formal (async_fifo.bounded, depth 40); the unbounded task is undecided (known issue)
+   * - DR-64
+     - With every tile read of four beams answered invalid without a gap, and a plan word written outside a load every three cycles (the register block's pace), the run of 63 increments of INVALID_READS in pmt_sb1 filled within one tile and lost increments. A long backlog of one beam could also meet a third beam while two runs waited.
+     - moderate
+     - Every pending count holds 65,535 increments, and INVALID_READS, the only per-beam counter that can count in every cycle, keeps one count per beam (Dedispersion, section 6, which also gives the stretch that would still fill a count).
+     - sb1_invalid_stream, sb1_invalid_beams, sb2_invalid_beams, top_dram_invalid_reads

@@ -462,12 +462,28 @@ Id  Name                        pmt_sb1 / pmt_sb2 counts                        
 ==  ==========================  =========================================================  ========
 
 Increments wait in pending counts and leave on the count port one per cycle,
-the counters taken in round-robin order. A per-beam counter keeps its waiting
-increments as up to two runs in arrival order, each of one beam and up to 63
-increments. A new run starts when the beam changes or the newest run is full,
-and an increment that would need a third run is lost. A counter without beams
-keeps one count of up to 63, and an increment that finds it full is lost. An
-increment is never counted on another beam.
+the counters taken in round-robin order. INVALID_READS keeps one count per
+beam, and its lowest beam with increments waiting leaves first. The other
+per-beam counters keep their waiting increments as up to two runs in arrival
+order, each of one beam. A new run starts when the beam changes or the newest
+run is full, and an increment that would need a third run is lost. A counter
+without beams keeps one count. Every count and run holds up to 65,535
+increments, and an increment that finds it full is lost. An increment is never
+counted on another beam.
+
+The sources bound what can wait. INVALID_READS counts at most one response
+beat per cycle, for as long as the reads stream. The other per-beam counters
+count at most once per tile, trial group or beam-block. A tile is read in at
+least 128 beats and a trial group is summed in at least 256 cycles, while the
+round robin serves every waiting counter within COUNTERS (10) cycles, so their
+runs never fill and a third beam never meets two waiting runs. TABLE_REJECTS
+and LOAD_ERRORS count at most one table write, which the register block passes
+on at most once in three cycles, and the ECC counters count cycles with a
+report. A count therefore fills only when the counters together count more
+than once per cycle on average for a long stretch. With invalid beats in every
+cycle beside a table write in every third cycle, that stretch is 196,605
+cycles, the reads of 32 beam-blocks of pmt_sb1 at full size with the largest
+tile history (6,144 beats each).
 
 The log codes of both units are listed below. The info field is 32 bits.
 

@@ -389,10 +389,11 @@ module pmt_sb1 (
   assign unused_token_bits = tile_token.bank ^ tile_token.epoch_start ^ error_token.bank ^ error_token.epoch_start;
 
   pmt_sb_events #(
-      .UNIT    (UNIT_SB1),
-      .COUNTERS(COUNTERS),
-      .CODES   (LOG_CODES),
-      .PER_BEAM(COUNT_PER_BEAM)
+      .UNIT       (UNIT_SB1),
+      .COUNTERS   (COUNTERS),
+      .CODES      (LOG_CODES),
+      .PER_BEAM   (COUNT_PER_BEAM),
+      .BEAM_COUNTS(COUNT_BEAM_COUNTS)
   ) u_events (
       .clk        (clk),
       .reset      (reset),

@@ -7,7 +7,9 @@ module pmt_sb_events #(
     parameter int COUNTERS = 9,
     parameter int CODES = 6,
     // Counter ids counted per beam, the others count on beam 0
-    parameter logic [COUNTERS-1:0] PER_BEAM = '1
+    parameter logic [COUNTERS-1:0] PER_BEAM = '1,
+    // Per-beam ids that can count in every cycle, which keep a count per beam
+    parameter logic [COUNTERS-1:0] BEAM_COUNTS = '0
 ) (
     input logic clk,
     input logic reset,
@@ -34,41 +36,82 @@ module pmt_sb_events #(
     reset_held <= reset;
   end
 
-  localparam int PENDING_W = 6;
+  // 16 bits hold the invalid beats of over ten beam-blocks, so a count fills
+  // only after a long stretch in which the counters together count more than
+  // once per cycle
+  localparam int PENDING_W = 16;
   localparam int COUNTER_INDEX_W = (COUNTERS > 1) ? $clog2(COUNTERS) : 1;
   localparam int CODE_INDEX_W = (CODES > 1) ? $clog2(CODES) : 1;
 
   // ---------------------------------------------------------------------------
   // Pending increments
   // ---------------------------------------------------------------------------
-  // Increments wait in runs of one beam, oldest first. A per-beam id keeps two
-  // runs, so a burst of one beam still draining never takes the increments of
-  // the next beam. The other ids keep one run on beam 0.
   logic  [COUNTERS-1:0] waiting;
   beam_t                waiting_beam[COUNTERS];
   logic  [COUNTERS-1:0] drain;
   logic  [COUNTERS-1:0] lost;
 
   for (genvar id = 0; id < COUNTERS; id++) begin : g_counter
-    logic [PENDING_W-1:0] head_count;
-    logic [PENDING_W-1:0] head_left;
-    logic [PENDING_W-1:0] next_head_count;
-    logic                 increment_lost;
+    if (BEAM_COUNTS[id]) begin : g_beams
+      // One count per beam, the lowest waiting beam drained first
+      logic  [PENDING_W-1:0] beam_count   [NUM_BEAMS];
+      logic  [NUM_BEAMS-1:0] beam_waiting;
+      logic  [NUM_BEAMS-1:0] beam_lost;
+      beam_t                 first_beam;
 
-    assign head_left = head_count - PENDING_W'(drain[id]);
-    assign waiting[id] = head_count != '0;
-    assign lost[id] = increment_lost;
+      always_comb begin
+        first_beam = '0;
+        for (int b = NUM_BEAMS - 1; b >= 0; b--) begin
+          if (beam_waiting[b]) begin
+            first_beam = beam_t'(b);
+          end
+        end
+      end
 
-    if (PER_BEAM[id]) begin : g_beam
+      assign waiting[id]      = beam_waiting != '0;
+      assign waiting_beam[id] = first_beam;
+      assign lost[id]         = beam_lost != '0;
+
+      for (genvar b = 0; b < NUM_BEAMS; b++) begin : g_beam
+        logic pulse;
+        logic take;
+        logic add;
+
+        assign beam_waiting[b] = beam_count[b] != '0;
+        assign pulse = count_pulse[id] && count_beam[id] == beam_t'(b);
+        assign take = drain[id] && first_beam == beam_t'(b);
+        assign add = pulse && (beam_count[b] != '1 || take);
+        assign beam_lost[b] = pulse && !add;
+
+        always_ff @(posedge clk) begin
+          if (reset) begin
+            beam_count[b] <= '0;
+          end else if (add && !take) begin
+            beam_count[b] <= beam_count[b] + 1'b1;
+          end else if (take && !add) begin
+            beam_count[b] <= beam_count[b] - 1'b1;
+          end
+        end
+      end
+    end else if (PER_BEAM[id]) begin : g_runs
+      // Runs of one beam, oldest first. These ids count at most once per tile,
+      // trial group or beam-block, so a third beam never meets two waiting runs.
+      logic  [PENDING_W-1:0] head_count;
+      logic  [PENDING_W-1:0] head_left;
       beam_t                 head_beam;
       beam_t                 tail_beam;
       logic  [PENDING_W-1:0] tail_count;
+      logic  [PENDING_W-1:0] next_head_count;
       beam_t                 next_head_beam;
       beam_t                 next_tail_beam;
       logic  [PENDING_W-1:0] next_tail_count;
       logic                  promote;
+      logic                  increment_lost;
 
+      assign head_left        = head_count - PENDING_W'(drain[id]);
+      assign waiting[id]      = head_count != '0;
       assign waiting_beam[id] = head_beam;
+      assign lost[id]         = increment_lost;
 
       always_comb begin
         // Drain first: an emptied head takes over the tail run
@@ -113,15 +156,19 @@ module pmt_sb_events #(
         end
       end
     end else begin : g_shared
+      logic [PENDING_W-1:0] head_count;
+      logic [PENDING_W-1:0] head_left;
+
+      assign head_left        = head_count - PENDING_W'(drain[id]);
+      assign waiting[id]      = head_count != '0;
       assign waiting_beam[id] = '0;
-      assign increment_lost   = count_pulse[id] && head_left == '1;
-      assign next_head_count  = head_left + PENDING_W'(count_pulse[id] && head_left != '1);
+      assign lost[id]         = count_pulse[id] && head_left == '1;
 
       always_ff @(posedge clk) begin
         if (reset) begin
           head_count <= '0;
         end else begin
-          head_count <= next_head_count;
+          head_count <= head_left + PENDING_W'(count_pulse[id] && head_left != '1);
         end
       end
     end

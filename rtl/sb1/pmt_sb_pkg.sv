@@ -166,6 +166,9 @@ package pmt_sb_pkg;
       (1 << COUNT_INVALID_UNITS) | (1 << COUNT_OVERRUNS) | (1 << COUNT_NO_TABLE) |
       (1 << COUNT_INVALID_READS);
 
+  // Per-beam counters that can count in every cycle keep a count per beam
+  localparam logic [COUNTERS-1:0] COUNT_BEAM_COUNTS = 1 << COUNT_INVALID_READS;
+
   // Log code is index + 1
   localparam int LOG_OVERRUN = 0;
   localparam int LOG_REJECT = 1;

@@ -335,10 +335,11 @@ module pmt_sb2 (
   end
 
   pmt_sb_events #(
-      .UNIT    (UNIT_SB2),
-      .COUNTERS(COUNTERS),
-      .CODES   (LOG_CODES),
-      .PER_BEAM(COUNT_PER_BEAM)
+      .UNIT       (UNIT_SB2),
+      .COUNTERS   (COUNTERS),
+      .CODES      (LOG_CODES),
+      .PER_BEAM   (COUNT_PER_BEAM),
+      .BEAM_COUNTS(COUNT_BEAM_COUNTS)
   ) u_events (
       .clk        (clk),
       .reset      (reset),

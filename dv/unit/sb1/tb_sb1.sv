@@ -228,7 +228,7 @@ module tb_sb1;
   always @(posedge clk) cycle <= cycle + 1;
 
   always @(negedge clk) begin
-    tile_read.req_ready = !reset && ($urandom_range(99) >= stall_percent);
+    tile_read.req_ready = !reset && (streaming || $urandom_range(99) >= stall_percent);
   end
 
   always @(posedge clk) begin
@@ -300,6 +300,7 @@ module tb_sb1;
   event crossing_started;
 
   function automatic bit responds();
+    if (streaming) return 1'b1;
     return crossing_beams ? respond_crossing() : $urandom_range(9) != 0;
   endfunction
 
@@ -336,6 +337,60 @@ module tb_sb1;
       plan_table.write_valid = 1'b0;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Invalid responses without a gap beside table writes
+  // ---------------------------------------------------------------------------
+  // Every request is taken at once and every beat answered back to back, all
+  // invalid, while plan words are written outside a load as often as the
+  // register block can pass them on (one write in three cycles), so that two
+  // counters count for the whole stretch.
+  localparam int STREAM_WRITE_PERIOD = 3;
+
+  bit streaming = 1'b0;
+  bit stream_writes = 1'b0;
+  int stream_writes_sent = 0;
+  int stream_run = 0;
+  int stream_run_longest = 0;
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (stream_writes) begin
+        plan_table.write_valid   = 1'b1;
+        plan_table.write_bank    = !plan_table.active_bank;
+        plan_table.write_address = 16'h0080;
+        plan_table.write_data    = '0;
+        stream_writes_sent++;
+        @(negedge clk);
+        plan_table.write_valid = 1'b0;
+        repeat (STREAM_WRITE_PERIOD - 2) @(negedge clk);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!reset && tile_read.rsp_valid && tile_read.rsp_invalid) begin
+      stream_run <= stream_run + 1;
+      if (stream_run + 1 > stream_run_longest) stream_run_longest <= stream_run + 1;
+    end else begin
+      stream_run <= 0;
+    end
+  end
+
+  task automatic check_stream_counts();
+    int load_errors = counted[COUNT_LOAD_ERRORS][0];
+    $display("longest run of invalid beats %0d, %0d table writes outside a load, %0d counted",
+             stream_run_longest, stream_writes_sent, load_errors);
+    for (int beam = 0; beam < NUM_BEAMS; beam++) begin
+      $display("beam %0d: %0d invalid reads (%0d sent)", beam, counted[COUNT_INVALID_READS][beam],
+               invalid_beats_sent[beam]);
+      if (counted[COUNT_INVALID_READS][beam] != invalid_beats_sent[beam]) errors++;
+    end
+    if (load_errors != stream_writes_sent) errors++;
+    if (stream_run_longest < 4 * 32 * TILES) fail("invalid beats never streamed for a block");
+    if (errors != 0) fail("counts of the stream");
+  endtask
 
   // ---------------------------------------------------------------------------
   // Series and done checks
@@ -496,6 +551,7 @@ module tb_sb1;
     if (!$value$plusargs("dir=%s", directory)) directory = ".";
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "basic";
     crossing_beams = scenario == "invalid_beams";
+    streaming = scenario == "invalid_stream";
     read_inputs();
 
     token_in.valid           = 1'b0;
@@ -587,6 +643,11 @@ module tb_sb1;
           expect_load(1'b1, -1, "start into a bank in use");
         end
       join
+    end else if (scenario == "invalid_stream") begin
+      stream_writes = 1'b1;
+      send_tokens(0, token_beam.size());
+      wait_outputs(expected_data.size(), tokens_sent - done_base);
+      stream_writes = 1'b0;
     end else begin
       send_tokens(0, token_beam.size());
     end
@@ -601,6 +662,7 @@ module tb_sb1;
     end
     if (scenario == "invalid" && invalid_units == 0) fail("no invalid tile counted");
     if (scenario == "invalid_beams") check_beam_counts();
+    if (scenario == "invalid_stream") check_stream_counts();
     if (scenario == "queue_ecc") begin
       if (!queue_ecc_placed) fail("series queue error never placed");
       if (corrections == 0) fail("series queue correction not counted");

@@ -111,3 +111,14 @@ sb1_invalid_beams_FILES := $(SB1_FILES)
 sb1_invalid_beams_RTL   := $(SB1_RTL)
 sb1_invalid_beams_PRE   := python3 dv/unit/sb1/sb1_cases.py invalid_beams $(BUILD)/test/sb1_invalid_beams
 sb1_invalid_beams_ARGS  := +dir=build/test/sb1_invalid_beams +scenario=invalid_beams
+
+# Invalid reads of four beams answered without a gap while plan words are
+# written outside a load at the register block's pace, with every increment
+# checked
+UNIT_TESTS += sb1_invalid_stream
+
+sb1_invalid_stream_TOP   := tb_sb1
+sb1_invalid_stream_FILES := $(SB1_FILES)
+sb1_invalid_stream_RTL   := $(SB1_RTL)
+sb1_invalid_stream_PRE   := python3 dv/unit/sb1/sb1_cases.py invalid_beams $(BUILD)/test/sb1_invalid_stream
+sb1_invalid_stream_ARGS  := +dir=build/test/sb1_invalid_stream +scenario=invalid_stream

@@ -343,8 +343,11 @@ Each line gives the issue and its reason.
   writes a trigger message can wait up to that long for each record queued ahead of it (about 5 ms at the
   full size with the record queue just short of forcing, computed, not run). A record dropped as FIFO_FULL in
   that case keeps its trigger message, whose record sequence then names a record that is not in the ring.
-- The stage-1 and stage-2 count ports take one increment per cycle. Two counters that count in every cycle
-  for a long stretch fill their waiting runs and lose increments, which the event checker reports.
+- The stage-1 and stage-2 count ports take one increment per cycle, so pmt_sb1 and pmt_sb2 still lose
+  increments when their counters together count more than once per cycle on average for long enough to fill
+  a pending count of 65,535 (Dedispersion, section 6 gives the stretch). Only a catch-up of many beam-blocks
+  whose reads all fail, beside table writes at the register block's pace, comes near it. Increments of more
+  than one at the register block would remove the limit.
 - top_dram_timeout_decided and top_dram_invalid_reads depend on the stream pace: the first needs the next
   spectrum decided shortly before the timeout, the second a tile release inside a run of invalid answers.
   The LPDDR5 model serves the tile ID three times in four when both read IDs are ready, and
