@@ -299,12 +299,16 @@ module tb_coi_chain;
   localparam int SHORTEST_SPACING = NUM_FINE_TRIALS * SAMPLES + 23;
   localparam int DRAIN_LIMIT = 20_000;
 
-  record_t taken_records     [$];
+  record_t taken_records         [$];
   int      records_taken = 0;
   int      blocks_ended = 0;
   int      since_end = -1;
   int      spacing_min = 0;
   int      group_peak = 0;
+  longint  spacing_cycle = 0;
+  longint  forced_pop_cycle = -1;
+  int      forced_pops = 0;
+  int      forced_margin = 0;
 
   function automatic record_t pass_fields(input record_t record);
     record_t fields = record;
@@ -343,6 +347,21 @@ module tb_coi_chain;
       if (int'(u_coi.u_decide.group_count) > group_peak) begin
         group_peak = int'(u_coi.u_decide.group_count);
       end
+
+      // Margin between a head leaving the queue at its forced level and the
+      // next block end taken
+      spacing_cycle++;
+      if (u_coi.u_decide.group_pop &&
+          int'(u_coi.u_decide.group_count) == pmt_coi_pkg::GROUP_DEPTH - 1) begin
+        forced_pop_cycle = spacing_cycle;
+        forced_pops++;
+      end
+      if (u_coi.u_decide.done_take && forced_pop_cycle >= 0) begin
+        if (forced_margin == 0 || int'(spacing_cycle - forced_pop_cycle) < forced_margin) begin
+          forced_margin = int'(spacing_cycle - forced_pop_cycle);
+        end
+        forced_pop_cycle = -1;
+      end
     end
   end
 
@@ -372,13 +391,17 @@ module tb_coi_chain;
     $display("%0d beam-blocks ended, shortest spacing %0d cycles, queue peak %0d of %0d",
              blocks_ended, spacing_min, group_peak, pmt_coi_pkg::GROUP_DEPTH);
     $display("%0d records taken, %0d not sent", records_taken, taken_records.size());
+    $display(
+        "%0d heads left the queue at its forced level, the least %0d cycles before a block end",
+        forced_pops, forced_margin);
     check(blocks_ended == HEAVY_BLOCKS + LIGHT_BLOCKS, "beam-blocks missing at clustering");
     check(taken_records.size() == 0, "records not sent");
     check(records_taken == OPEN_CLUSTERS * (HEAVY_BLOCKS - 1), $sformatf(
           "%0d records taken, expected %0d", records_taken, OPEN_CLUSTERS * (HEAVY_BLOCKS - 1)));
     check(spacing_min == SHORTEST_SPACING, $sformatf(
           "shortest spacing %0d, expected %0d", spacing_min, SHORTEST_SPACING));
-    check(group_peak >= pmt_coi_pkg::GROUP_DEPTH - 1, "beam-block queue never at its forced level");
+    check(group_peak >= pmt_coi_pkg::GROUP_DEPTH - 1 && forced_pops >= HEAVY_BLOCKS - 2,
+          "beam-block queue not held at its forced level");
   endtask
 
   task automatic run_stimulus();
