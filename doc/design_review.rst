@@ -355,5 +355,5 @@ does not exist yet says so.
    * - DR-64
      - With every tile read of four beams answered invalid without a gap, and a plan word written outside a load every three cycles (the register block's pace), the run of 63 increments of INVALID_READS in pmt_sb1 filled within one tile and lost increments. A long backlog of one beam could also meet a third beam while two runs waited.
      - moderate
-     - Every pending count holds 65,535 increments, and INVALID_READS, the only per-beam counter that can count in every cycle, keeps one count per beam (Dedispersion, section 6, which also gives the stretch that would still fill a count).
+     - INVALID_READS, the only per-beam counter that can count in every cycle, keeps one count per beam, and it and the counters without beams hold 65,535 increments each (Dedispersion, section 6, which also gives the stretch that would still fill a count). The slow per-beam counters keep their two runs of 63.
      - sb1_invalid_stream, sb1_invalid_beams, sb2_invalid_beams, top_dram_invalid_reads

@@ -467,9 +467,9 @@ beam, and its lowest beam with increments waiting leaves first. The other
 per-beam counters keep their waiting increments as up to two runs in arrival
 order, each of one beam. A new run starts when the beam changes or the newest
 run is full, and an increment that would need a third run is lost. A counter
-without beams keeps one count. Every count and run holds up to 65,535
-increments, and an increment that finds it full is lost. An increment is never
-counted on another beam.
+without beams keeps one count. A count holds up to 65,535 increments and a run
+up to 63, and an increment that finds its count or run full is lost. An
+increment is never counted on another beam.
 
 The sources bound what can wait. INVALID_READS counts at most one response
 beat per cycle, for as long as the reads stream. The other per-beam counters

@@ -38,8 +38,9 @@ module pmt_sb_events #(
 
   // 16 bits hold the invalid beats of over ten beam-blocks, so a count fills
   // only after a long stretch in which the counters together count more than
-  // once per cycle
+  // once per cycle. A run holds the few increments of a slow counter.
   localparam int PENDING_W = 16;
+  localparam int RUN_W = 6;
   localparam int COUNTER_INDEX_W = (COUNTERS > 1) ? $clog2(COUNTERS) : 1;
   localparam int CODE_INDEX_W = (CODES > 1) ? $clog2(CODES) : 1;
 
@@ -96,19 +97,19 @@ module pmt_sb_events #(
     end else if (PER_BEAM[id]) begin : g_runs
       // Runs of one beam, oldest first. These ids count at most once per tile,
       // trial group or beam-block, so a third beam never meets two waiting runs.
-      logic  [PENDING_W-1:0] head_count;
-      logic  [PENDING_W-1:0] head_left;
-      beam_t                 head_beam;
-      beam_t                 tail_beam;
-      logic  [PENDING_W-1:0] tail_count;
-      logic  [PENDING_W-1:0] next_head_count;
-      beam_t                 next_head_beam;
-      beam_t                 next_tail_beam;
-      logic  [PENDING_W-1:0] next_tail_count;
-      logic                  promote;
-      logic                  increment_lost;
+      logic  [RUN_W-1:0] head_count;
+      logic  [RUN_W-1:0] head_left;
+      beam_t             head_beam;
+      beam_t             tail_beam;
+      logic  [RUN_W-1:0] tail_count;
+      logic  [RUN_W-1:0] next_head_count;
+      beam_t             next_head_beam;
+      beam_t             next_tail_beam;
+      logic  [RUN_W-1:0] next_tail_count;
+      logic              promote;
+      logic              increment_lost;
 
-      assign head_left        = head_count - PENDING_W'(drain[id]);
+      assign head_left        = head_count - RUN_W'(drain[id]);
       assign waiting[id]      = head_count != '0;
       assign waiting_beam[id] = head_beam;
       assign lost[id]         = increment_lost;
@@ -132,12 +133,12 @@ module pmt_sb_events #(
             end
           end else if (next_head_count == '0) begin
             next_head_beam  = count_beam[id];
-            next_head_count = PENDING_W'(1);
+            next_head_count = RUN_W'(1);
           end else if (count_beam[id] == next_head_beam && next_head_count != '1) begin
             next_head_count = next_head_count + 1'b1;
           end else begin
             next_tail_beam  = count_beam[id];
-            next_tail_count = PENDING_W'(1);
+            next_tail_count = RUN_W'(1);
           end
         end
       end
