@@ -151,12 +151,12 @@ after this integration.
 | Formal proofs | proved at small sizes | 10 proofs, all passed and all unbounded (induction) at commit 5e557c0: SECDED at 13, 32 and 64 data bits with zero, one and two flipped bits, the FIFO at depths 2 and 3, the round-robin arbiter, pmt_dma's record input never stalled and its record credits held to the FIFO's room (credits_match_room, credited_record_taken), the outstanding-read limit of a read port (with its burst count stated as the port's own, design review DR-49), reorder buffer ownership, and the asynchronous FIFO with both clocks and both resets free at every step and a free delay on each synchronizer bit (no entry read that was not written since the last reset of both sides, order kept, nothing read twice). Nine run abc pdr, and the asynchronous FIFO runs pdr after ABC's scorr, dc2 and dretime reductions (12.2 CPU-minutes in that run, on a loaded machine) | `make formal` |
 | Mutants (one-line RTL faults, half in control logic) | all killed, at most two waived | 43 rows at commit 5e557c0: 41 killed, 2 waived with written reasons (M15, M35), none open. M37 to M46 were drawn with the same script on the units restructured since the first draw (seed 37). Rows whose lines moved were re-pointed. No rows were drawn on the lines changed since (the reorder quorum and bank, the record credit, the stage counters, the phase handshake) | `make mutants` |
 | CI time (.ci/run) | half an hour on eight cores, within 80 minutes on two | eight cores (clean clone, empty HOME, commit 5e557c0, beside a layout and other jobs, load average 13 to 21): 32.3 minutes, 168 passed, 0 failed, coverage met, 10 proofs passed, 41 mutants killed and 2 waived, 164.6 CPU-minutes (9,519 s user and 354 s system). Two cores were not timed on this tree. At 164.6 CPU-minutes they need at least 83 minutes (computed), past the 80-minute target. The last two-core run, at commit c48b906 with 157 tests, took 88.1 minutes | `.ci/run` |
-| Cells per unit at the reduced size, after buffering | at most 50,000 per unit | 8 of 11 units within, every unit meets its 375 ps of slack. pmt_mem (66,671), pmt_sb1 (81,093) and pmt_box (94,466) stay over after two attempts each; pmt_box is cut into three partitions within the budget, pmt_sb1 and pmt_mem into partitions that fit the cells but not yet the boundary rule (tables below) | `make synth-unit` |
+| Cells per unit at the reduced size, after buffering | at most 50,000 per unit | 8 of 11 units within, every unit meets its 375 ps of slack. pmt_mem (66,671), pmt_sb1 (82,111) and pmt_box (94,466) stay over after two attempts each; pmt_box is cut into three partitions within the budget, pmt_sb1 and pmt_mem into partitions that fit the cells but not yet the boundary rule (tables below) | `make synth-unit` |
 | Static timing of pmt_top at the reduced size, slow corner, 15 % margin | every path meets 400 MHz | every unit meets inside pmt_top at commit bebee64, worst u_sb1 510 ps, then u_csr 537 ps and u_rob 548 ps, 51,818 buffers. The run took 9.0 minutes with JOBS=2 and peaked at 2.7 GB | `make synth-reduced` |
 | Static timing at full size, slow corner, 15 % margin | every path meets 400 MHz | every unit meets at commit bebee64, worst u_rob 419 ps (57 levels, from the reorder walk into the queue write), then u_sb1 489 ps and u_csr 494 ps, every other unit 567 ps or more. 963,399 cells and 109,938 flops before buffering, 107,202 buffers. The run took 21.3 minutes with JOBS=2 (elaboration and mapping 11 minutes, buffering and timing 10.0 minutes) and peaked at 4.7 GB (4,970,252 KB by /usr/bin/time -v) in its timing step. pmt_ing is timed with the pmt_async_fifo of that commit | `make synth-full` |
 | On-chip memory at full size, with check bits | about 75 Mbit (plan) | 76.14 Mbit in RAM wrappers at commit bebee64, 1.02 times the plan: pmt_box 62.17 (boxcar history 60.82), pmt_rob 5.06 (pool 5.01), pmt_sb1 4.04, pmt_nrm 2.02, pmt_sb2 1.48, pmt_coi 0.83, pmt_csr 0.44, pmt_cnd 0.10 and pmt_mem 0.01. They tile onto 11,257 fakeregfile macros of 3.08 mm2 in all | `make synth-full` |
 | Layout, unit by unit at the reduced size | routed, no DRC, no negative setup or hold slack at WC and BC | pmt_ing, at commit a7f9160, before the reset handshake of pmt_async_fifo was redone and its parser's length saturation changed (not laid out again since): every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC, 18,038 cells, 2,574 um2, 43 % utilization, 4.0 mW, in 2.4 hours on one core with at most 5.8 GB. pmt_dma, at commit bd8a034 (its final RTL): every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC, 23,156 cells, 3,609 um2, 42 % utilization, 9.0 mW, in 1.3 hours on eight cores with at most 9.9 GB beside other jobs. Its earlier layout, before the reset-gate flop (design review DR-47), had missed setup by 50.8 ps at WC on reset to record.ready. pmt_cnd, at commit 1af7cba (its logic is unchanged since, its record port has gained the credit input, which it leaves unused): every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC, 41,362 cells, 6,376 um2, 41 % utilization, 13.9 mW, in 2.2 hours on eight cores with at most 15.2 GB beside other jobs. pmt_box.snr_high went through synthesis and floorplan only (28,068 instances, 3,546 um2 at 40 % utilization). No other unit or partition was laid out | `make pnr` |
-| Netlist runs of every unit | every control output known after reset from X; one top-level test passes | Reset from X (Icarus, ASAP7 cell models, 512 cycles): every control output known for ten of the eleven units, on the buffered netlists of make synth-unit at commit a7f9160 and, for the eight units whose reset gates changed, again at ffa92ea. The later changes of pmt_sb1, pmt_box, pmt_dma and pmt_coi (the commits of the cells table) were not run from X. pmt_ing fails: on the netlist of its present RTL (make synth-unit at commit 85d3664) s_axis_mac_tready is X in every cycle after reset (known issue). top_pulses passes against the model with the netlist of pmt_rob (11 of 11 records, 89 counters) and of pmt_nrm (11 of 11 records) in place of its RTL inside pmt_top, at commit 8703874, and earlier with pmt_dma's layout netlist at commit 2e8e203. The other units' netlists were not run in pmt_top (about 40 minutes each), and pmt_top was not run as a whole netlist | `make netlist-reset netlist-test` |
+| Netlist runs of every unit | every control output known after reset from X; one top-level test passes | Reset from X (Icarus, ASAP7 cell models, 512 cycles): every control output known for ten of the eleven units, on the buffered netlists of make synth-unit at commit a7f9160 and, for the eight units whose reset gates changed, again at ffa92ea. The later changes of pmt_sb1, pmt_sb2, pmt_box, pmt_dma and pmt_coi (the commits of the cells table) were not run from X. pmt_ing fails: on the netlist of its present RTL (make synth-unit at commit 85d3664) s_axis_mac_tready is X in every cycle after reset (known issue). top_pulses passes against the model with the netlist of pmt_rob (11 of 11 records, 89 counters) and of pmt_nrm (11 of 11 records) in place of its RTL inside pmt_top, at commit 8703874, and earlier with pmt_dma's layout netlist at commit 2e8e203. The other units' netlists were not run in pmt_top (about 40 minutes each), and pmt_top was not run as a whole netlist | `make netlist-reset netlist-test` |
 
 The cells of each unit at the reduced size, after buffering, are listed in the following table (`make
 synth-unit UNIT=<unit>`, RAM wrappers over 4,096 bits and arrays that their instance places on register-file
@@ -169,8 +169,8 @@ measured on the commit named, which holds the unit's final RTL, with the synthes
 | pmt_rob | 45,966 | 3,588 | 547 ps | within | bd8a034 |
 | pmt_nrm | 48,880 | 4,828 | 499 ps | within | a7f9160 |
 | pmt_mem | 66,671 | 12,044 | 516 ps | over | 548ca9b |
-| pmt_sb1 | 81,093 | 5,070 | 511 ps | over | 548ca9b |
-| pmt_sb2 | 47,804 | 2,823 | 519 ps | within | ffa92ea |
+| pmt_sb1 | 82,111 | 5,168 | 510 ps | over | 8c3e72c |
+| pmt_sb2 | 49,620 | 2,980 | 519 ps | within | 8c3e72c |
 | pmt_box | 94,466 | 8,587 | 592 ps | over | a566f96 |
 | pmt_cnd | 44,566 | 5,517 | 623 ps | within | 43f307a |
 | pmt_coi | 33,096 | 7,087 | 763 ps | within | 43f307a |
@@ -230,7 +230,7 @@ Each line gives the issue and its reason.
   groups per kind, mutants build at -O0, and the throughput and full-size unit tests build without coverage.
   The instrumented top-level runs are the largest item (83 of the 160 CPU-minutes that make cpu-report
   counts), then the builds (32), the mutants (27) and the proofs (13, of which the asynchronous FIFO takes 12).
-- pmt_mem (66,671 cells), pmt_sb1 (81,093) and pmt_box (94,466) are over the 50,000-cell budget of one layout
+- pmt_mem (66,671 cells), pmt_sb1 (82,111) and pmt_box (94,466) are over the 50,000-cell budget of one layout
   run after two attempts each. In pmt_mem the series writer (17,300), the input writer (9,900) and the token
   queues (8,400) remain in cells, and the tracking and token queues stay in flops on purpose, because a
   double-bit error there would release a wrong block to stage 2 that nothing downstream could catch. In pmt_sb1
