@@ -20,13 +20,13 @@ kept. The second review's cases were found by reading and were not run when they
 Rows DR-1 to DR-17 come from the first review and rows DR-18 to DR-22 from the second. Rows DR-23 to DR-26
 were found while the coincidence unit, the table copies and the bank locks were designed and tested, rows
 DR-27 to DR-29 while the sensitivity loss and the top-level fault runs were worked through, rows DR-30 to
-DR-34 in a review of the landed RTL and the plan, rows DR-35 to DR-39 while the units were sized for
-layout and the trigger rule was rebuilt, rows DR-40 to DR-54 while layout, timing, coverage, the netlist
-runs and the proofs were worked through, rows DR-55 to DR-63 in a second review of the landed RTL
-against the specification, and row DR-64 while the bank lock was checked against resynchronizations.
-Each of these was shown with a failing case. The findings are listed in the following table. The test
-column names the make target or test that covers the finding, as run on the design in this repository. A
-finding whose covering test does not exist yet says so.
+DR-34 in a review of the landed RTL and the plan, rows DR-35 to DR-39 while the units were sized for layout
+and the trigger rule was rebuilt, rows DR-40 to DR-54 while layout, timing, coverage, the netlist runs and the
+proofs were worked through, rows DR-55 to DR-63 in a second review of the landed RTL against the
+specification, row DR-64 while the bank lock was checked against resynchronizations, and row DR-65 while the
+known issues of the stage count ports were decided. Each of these was shown with a failing case. The findings
+are listed in the following table. The test column names the make target or test that covers the finding, as
+run on the design in this repository. A finding whose covering test does not exist yet says so.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -330,7 +330,7 @@ finding whose covering test does not exist yet says so.
    * - DR-59
      - pmt_sb1 and pmt_sb2 kept one pending count per counter with the beam of the newest event, so increments of one beam were counted under the beam of a later event, and a pending count at 15 dropped further increments.
      - moderate
-     - Pending increments of a per-beam counter wait as two runs in arrival order, each with its beam and a 6-bit count, and the count port serves the counters round robin (Dedispersion, section 6). A checker asserts that no increment is lost.
+     - Pending increments of a per-beam counter wait as two runs in arrival order, each with its beam and its count, and the count port serves the counters round robin (Dedispersion, section 6). A checker asserts that no increment is lost.
      - sb1_invalid_beams, sb2_invalid_beams, top_dram_invalid_reads
    * - DR-60
      - pmt_coi released the records of a block one per cycle without any ready from pmt_dma, which writes a record every two cycles at best, so a block with more than about 32 records overflowed the record FIFO of 16 and lost records as FIFO_FULL while the host took every write.
@@ -346,14 +346,19 @@ finding whose covering test does not exist yet says so.
      - pmt_async_fifo left its handshake request and acknowledge without reset. In about one power-up in three the acknowledge started high with the read side holding, a half handshake ran before the real one, and TREADY rose in MAC cycle 15 or 16 instead of by cycle 14.
      - moderate
      - The handshake is carried by one Gray phase counter per side, and a side steps only in answer to the other. A reset steers its own side's phase into the handshake and never sets it, so the phases keep no direct reset, and Ingest section 7 says why. tb_async_fifo starts from every value of the handshake flops and meets the bound (worst MAC cycle 11).
-     - common_async_fifo (power-up case), make formal (async_fifo.bounded); netlist_reset_pmt_ing still fails (known issue)
+     - common_async_fifo (power-up case), make formal (async_fifo.unbounded); netlist_reset_pmt_ing still fails (known issue)
    * - DR-63
      - The read side's holding and acknowledge bits crossed in one synchronizer and changed on the same edge at the end of every handshake. With skew between them the write side could see the acknowledge fall first, start a needless second handshake and miss the TREADY bound (up to MAC cycle 25 with 600 ps of skew).
      - moderate
      - Each phase crosses in its own synchronizer and changes one bit per step, and the write side never decides on the order of two bits. The proof gives every synchronizer bit a free delay of two or three edges.
-     - common_async_fifo (skew cases of 600 and 2,500 ps, worst MAC cycle 7), make formal (async_fifo.bounded, depth 40); the unbounded task is undecided (known issue)
+     - common_async_fifo (skew cases of 600 and 2,500 ps, worst MAC cycle 7), make formal (async_fifo.unbounded)
    * - DR-64
      - A commit of bank 0 from block 3 is pending, and the stream jumps back to block 2 twice, leaving beam 3 and then beam 0 behind spectrum 96. Every beam retires a beam-block of bank 0 before the flip, so the retirement rule cleared STATUS.BANK_BUSY at the flip while block 2 of the third pass, stamped with bank 1, was still in the pipeline. 225 writes of the reload of bank 1 returned SLVERR on PLAN_BUSY or DELAY_BUSY, and the plan load ended with PLAN_ERROR. A search-settings write reaching bank 1 while only pmt_nrm, pmt_box or pmt_cnd held such a beam-block would have been accepted.
      - serious
      - The retirement rule is removed, and only the in-flight count of the old bank clears BANK_BUSY (Registers, section 4.2). Reading each unit for the ways a beam-block leaves the pipeline found one that never retires, the partial beam-block that pmt_mem abandons, and the count already drops it. The pmt_csr checker asserts that the inactive bank has nothing in flight while the lock is clear, that a slot of the inactive bank is presented only while it is set, that the lock ends once the old bank has drained, that every spectrum that starts no beam-block follows its predecessor, and that pmt_cnd retires exactly the beam-blocks counted, in order per beam and under their bank.
      - top_bank_busy_resync, top_bank_busy_stop, csr_regs (a slot of the old bank waiting behind retirements of the new bank on every beam), csr_bank_lock
+   * - DR-65
+     - With every tile read of four beams answered invalid without a gap, and a plan word written outside a load every three cycles (the register block's pace), the run of 63 increments of INVALID_READS in pmt_sb1 filled within one tile and lost increments. A long backlog of one beam could also meet a third beam while two runs waited.
+     - moderate
+     - INVALID_READS, the only per-beam counter that can count in every cycle, keeps one count per beam, and it and the counters without beams hold 65,535 increments each (Dedispersion, section 6, which also gives the stretch that would still fill a count). The slow per-beam counters keep their two runs of 63.
+     - sb1_invalid_stream, sb1_invalid_beams, sb2_invalid_beams, top_dram_invalid_reads
