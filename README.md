@@ -350,6 +350,12 @@ Each line gives the issue and its reason.
   writes a trigger message can wait up to that long for each record queued ahead of it (about 5 ms at the
   full size with the record queue just short of forcing, computed, not run). A record dropped as FIFO_FULL in
   that case keeps its trigger message, whose record sequence then names a record that is not in the ring.
+- pmt_coi's beam-block queue holds because pmt_cnd ends beam-blocks at least NUM_FINE_TRIALS x 32 + 23
+  cycles apart (asserted as block_done_spacing) and a forced head leaves within that time. In coi_chain_spacing,
+  which drives that shortest spacing into a queue of 7 with the host stalled, the head leaves only 6 cycles
+  before the next block end, so a longer record path or a shorter block close in pmt_cnd would remove the
+  margin. Continuation records that are both vetoed and suppressed, which push two count events each, were
+  not driven into that case.
 - The stage-1 and stage-2 count ports take one increment per cycle, so pmt_sb1 and pmt_sb2 still lose
   increments when their counters together count more than once per cycle on average for long enough to fill
   a pending count of 65,535 (Dedispersion, section 6 gives the stretch). Only a catch-up of many beam-blocks
