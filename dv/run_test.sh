@@ -26,7 +26,7 @@ opt=${SIM_OPT:--O1}
 coverage=${COVERAGE:-0}
 
 coverage_flags=
-[ "$coverage" = 1 ] && coverage_flags="--coverage-line --coverage-user"
+[ "$coverage" = 1 ] && coverage_flags="--coverage-line --coverage-user dv/coverage/coverage_scope.vlt"
 
 if [ -z "$key" ]; then
   key=$(printf '%s|' "$top" "$defines" "$lists" "$files" "$params" "$opt" "$coverage" | md5sum | cut -c1-16)

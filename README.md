@@ -92,7 +92,8 @@ make test-top_full_load robustness-rtl  # long runs of pmt_top, outside CI
 zero-DM), and checks that every RTL and testbench file is as verible-verilog-format leaves it with default flags
 (the package keeps its aligned columns). Every pin left open carries its reason and a local waiver where it is
 left open. `make coverage` runs every unit and top-level test once, built with Verilator line and covergroup
-coverage, from random initial state with assertions on, and prints `N passed, N failed`. It then merges the
+coverage, from random initial state with assertions on, and prints `N passed, N failed`. Testbench and checker
+files get no line points (dv/coverage/coverage_scope.vlt), because they are not design logic. It then merges the
 coverage of the passing tests and prints lines and branches per unit and every cover point of the top-level
 testbench. It fails on a unit under 90 % of its lines or branches, on a cover point not hit, on a missing or
 unparsed coverage file and on an exclusion that matches nothing; every exclusion is in
