@@ -298,6 +298,9 @@ module tb_pmt_top #(
       .trigger_tlast (trigger_bus.tlast)
   );
 
+  // Paths into the units are left out of a netlist run
+`ifndef PMT_TB_NETLIST
+
   // ---------------------------------------------------------------------------
   // RAMs of pmt_coi
   // ---------------------------------------------------------------------------
@@ -409,9 +412,6 @@ module tb_pmt_top #(
       end
     end
   end
-
-  // Paths into the units are left out of a netlist run
-`ifndef PMT_TB_NETLIST
 
   // ---------------------------------------------------------------------------
   // Errors written into RAM storage on request of the environment
