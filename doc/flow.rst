@@ -45,7 +45,11 @@ as in the chip constraints.
 Synthesis maps onto the ASAP7 RVT cells at the slow corner, leaves the RAM wrappers (pmt_ram_1r1w,
 pmt_ram_sp) that the layout places on macros as black boxes timed as registered macros, and buffers the netlist with OpenROAD
 ``repair_design`` to a fanout of 20 before timing. Because no wire is timed, every path must keep 15 % of its
-period as slack (375 ps at 400 MHz). The targets are listed in the next table.
+period as slack (375 ps at 400 MHz). Constants are driven by tie cells, and wires that Yosys joins inside a
+module by an assign get a buffer cell, because the netlist that OpenROAD writes after buffering left such
+nets undriven (port bits passed through a submodule of pmt_sb1, pmt_sb2, pmt_mem and pmt_csr). OpenROAD
+removes those buffers again before it buffers the netlist, so the cell counts are unchanged. The targets are
+listed in the next table.
 
 .. list-table:: Synthesis targets
    :header-rows: 1
@@ -186,8 +190,9 @@ delay and 104 unconstrained endpoints, which were not traced. No partition was p
 4. Netlist runs
 ===============
 
-The final netlist of a laid-out unit is run twice, so that what is taped out is simulated as well as the
-RTL. The targets read the netlist that ``make pnr`` leaves in build/pnr, and fail when it is missing.
+The netlist of each unit is run twice, so that what is taped out is simulated as well as the RTL. The
+targets read the final netlist of ``make pnr`` where the unit is laid out and the buffered netlist of ``make
+synth-unit`` otherwise (NETLIST_FROM picks one), and fail when it is missing.
 
 .. list-table:: Netlist targets
    :header-rows: 1
@@ -204,9 +209,12 @@ RTL. The targets read the netlist that ``make pnr`` leaves in build/pnr, and fai
        the Liberty cell functions
      - top_pulses passes against the model
 
-NETLIST_UNITS picks the units. Verilator does not run the user primitives of the platform's cell models,
-which is why the second run takes its cell models from the Liberty functions. The unit's bound checker
-looks at internal signals and is left out of that build, while the checkers of the other units and of the
-top-level ports stay in. The reset run needs a testbench per unit (dv/netlist/tb_UNIT_reset.sv) that lists
+Both targets first read the netlist into Yosys with the cell Liberty and fail on a net that a cell reads
+and nothing drives (``check -assert``), because a gate-level run shows such a net only where its own
+stimulus reaches it. NETLIST_UNITS picks the units. Verilator does not run the user primitives of the
+platform's cell models, which is why the second run takes its cell models from the Liberty functions. The
+unit's bound checker looks at internal signals and is left out of that build, while the checkers of the
+other units and of the top-level ports stay in. The testbench is built with PMT_TB_NETLIST, which leaves out
+its RAM error injection and every other path into a unit. The reset run needs a testbench per unit (dv/netlist/tb_UNIT_reset.sv) that lists
 its control outputs, and the top-level run a wrapper (dv/netlist/UNIT_netlist.sv) that gives the netlist the
 unit's interface ports.

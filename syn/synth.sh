@@ -71,7 +71,10 @@ timeout "$limit" yosys -q -l "$out/elaborate.log" -s "$out/elaborate.ys" > /dev/
 # arrays with dozens of write ports (stage-1 lanes, cluster table).
 # Constants are driven by tie cells as in the layout flow, because OpenROAD
 # drops a constant assignment and leaves the net undriven in the netlist it
-# writes after buffering.
+# writes after buffering. Wires joined inside a module get a buffer cell,
+# because OpenROAD also left some of those assigns out and their nets
+# undriven (a port bit passed through a submodule). remove_buffers in
+# timing.tcl takes the buffers out again.
 python3 syn/synth_split.py "$out/design.il" "$jobs" "$out/units/job_"
 
 for job in $(seq 0 $((jobs - 1))); do
@@ -100,6 +103,7 @@ dfflibmap -liberty $seq_lib $dont_use
 abc -script $out/abc.script$liberty $dont_use
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 opt_clean -purge
+insbuf -buf BUFx2_ASAP7_75t_R A Y
 tee -q -o $out/units/cells_$job.json stat -json -liberty $seq_lib$liberty
 write_verilog -noattr -noexpr $out/units/netlist_$job.v
 YS

@@ -28,6 +28,7 @@ PLATFORM_HOME  := $(FLOW_HOME)/platforms/asap7
 CELL_MODELS    := $(wildcard $(PLATFORM_HOME)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
 CELL_LIBERTY   := $(foreach group,AO INVBUF OA SIMPLE,$(wildcard $(PLATFORM_HOME)/lib/NLDM/asap7sc7p5t_$(group)_RVT_TT_nldm_*.lib.gz)) \
                   $(wildcard $(PLATFORM_HOME)/lib/NLDM/asap7sc7p5t_SEQ_RVT_TT_nldm_*.lib)
+CELL_LIB_TEXT  := $(addprefix $(BUILD)/netlist/,$(notdir $(CELL_LIBERTY:.gz=)))
 RAM_RTL        := rtl/common/pmt_ram_1r1w.sv rtl/common/pmt_ram_sp.sv
 
 # Known issues of the netlist runs, each with its reason
@@ -36,7 +37,8 @@ RAM_RTL        := rtl/common/pmt_ram_1r1w.sv rtl/common/pmt_ram_sp.sv
 KNOWN_ISSUES += netlist_reset_pmt_ing
 
 .PHONY: netlist-reset netlist-test
-.PRECIOUS: $(BUILD)/netlist/%/netlist.v $(BUILD)/netlist/%/rams.v $(BUILD)/netlist/cells.v $(BUILD)/netlist/%/files.f
+.PRECIOUS: $(BUILD)/netlist/%/netlist.v $(BUILD)/netlist/%/rams.v $(BUILD)/netlist/cells.v $(BUILD)/netlist/%/files.f \
+  $(BUILD)/netlist/%/driven.txt
 netlist-reset: $(addprefix netlist-reset-,$(NETLIST_UNITS))
 netlist-test: $(addprefix test-netlist_,$(NETLIST_UNITS))
 	@dv/summarize.sh "$(addprefix netlist_,$(NETLIST_UNITS))" ""
@@ -70,7 +72,15 @@ $(BUILD)/netlist/cells.v:
 	@for lib in $(CELL_LIBERTY); do zcat -f $$lib > $(@D)/$$(basename $${lib%.gz}); done
 	yosys -q -p "read_liberty -ignore_miss_func $(addprefix $(@D)/,$(notdir $(CELL_LIBERTY:.gz=))); write_verilog -noattr $@"
 
-$(BUILD)/netlist/%/files.f: $(BUILD)/netlist/%/netlist.v $(BUILD)/netlist/%/rams.v $(BUILD)/netlist/cells.v
+# Every net that a cell reads must have a driver. Neither run shows an
+# undriven net that its own stimulus does not reach.
+$(BUILD)/netlist/%/driven.txt: $(BUILD)/netlist/%/netlist.v $(BUILD)/netlist/%/rams.v $(BUILD)/netlist/cells.v
+	yosys -q -l $(@D)/check.log -p "read_liberty -lib $(CELL_LIB_TEXT); read_verilog -sv -lib $(@D)/rams.v; \
+	  read_verilog -sv $<; hierarchy -check -top $*_netlist; check -assert" > /dev/null || \
+	  { grep -m 10 'no driver' $(@D)/check.log; echo "undriven nets in the netlist of $*, see $(@D)/check.log"; exit 1; }
+	touch $@
+
+$(BUILD)/netlist/%/files.f: $(BUILD)/netlist/%/driven.txt
 	syn/flatten_filelist.sh rtl/pmt_design.f | grep -v '^rtl/$(subst pmt_,,$*)/$*\.sv$$' > $@
 	echo dv/netlist/$*_netlist.sv $(BUILD)/netlist/$*/netlist.v $(BUILD)/netlist/$*/rams.v $(BUILD)/netlist/cells.v \
 	  rtl/common/macros/pmt_macros.f | tr ' ' '\n' | sed 's|^rtl/common/macros/pmt_macros.f$$|-f &|' >> $@
@@ -79,7 +89,7 @@ $(BUILD)/netlist/%/files.f: $(BUILD)/netlist/%/netlist.v $(BUILD)/netlist/%/rams
 # -----------------------------------------------------------------------------
 # Reset from X in Icarus
 # -----------------------------------------------------------------------------
-netlist-reset-%: $(BUILD)/netlist/%/netlist.v $(BUILD)/netlist/%/rams.v
+netlist-reset-%: $(BUILD)/netlist/%/driven.txt
 	iverilog -g2012 -I dv/netlist -o $(call NETLIST_DIR,$*)/reset.vvp -s tb_$*_reset $(CELL_MODELS) $(RAM_RTL) \
 	  $(call NETLIST_DIR,$*)/netlist.v $(call NETLIST_DIR,$*)/rams.v dv/netlist/tb_$*_reset.sv \
 	  2> $(call NETLIST_DIR,$*)/iverilog.log || { tail -20 $(call NETLIST_DIR,$*)/iverilog.log; exit 1; }
