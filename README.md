@@ -125,7 +125,7 @@ units. `make pnr` runs the stock OpenROAD flow for each unit in PNR_UNITS from o
 and syn/pnr_check.sh reads each run's reports and fails on a missing section or a failed run. `make
 netlist-reset` starts a unit's netlist from X in every flop in Icarus and requires every control output to
 be known after reset, and `make netlist-test` runs top_pulses with that netlist in place of the unit's RTL
-(Synthesis and Layout Flow, section 4). They read the final netlist of make pnr where the unit is laid out and
+(Synthesis and Layout Flow, section 4). Both first fail on any net that a cell reads and nothing drives. They read the final netlist of make pnr where the unit is laid out and
 the buffered netlist of make synth-unit otherwise (NETLIST_FROM). syn/partitions.tsv cuts pmt_box, pmt_sb1 and
 pmt_mem into layout partitions at submodule boundaries, which synth-unit and pnr take by name (pmt_box.core).
 `make sensitivity` places its 200 pulses 3,072 samples apart (SENSITIVITY_GUARD), because at the earlier
@@ -156,7 +156,7 @@ after this integration.
 | Static timing at full size, slow corner, 15 % margin | every path meets 400 MHz | earlier state: every unit met, worst slack 416 ps (pmt_rob). A later run mapped and buffered the full size (144,604 buffers) but did not complete its timing step, and the merged tree was not synthesized at full size | `make synth-full` |
 | On-chip memory at full size, with check bits | about 75 Mbit (plan) | earlier state: 75.77 Mbit in RAM wrappers (boxcar history 60.82, reorder pool 5.01) | `make synth` |
 | Layout, unit by unit at the reduced size | routed, no DRC, no negative setup or hold slack at WC and BC | pmt_ing, at commit a7f9160, before the reset handshake of pmt_async_fifo was redone and its parser's length saturation changed (not laid out again since): every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC, 18,038 cells, 2,574 um2, 43 % utilization, 4.0 mW, in 2.4 hours on one core with at most 5.8 GB. pmt_dma, at commit bd8a034 (its final RTL): every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC, 23,156 cells, 3,609 um2, 42 % utilization, 9.0 mW, in 1.3 hours on eight cores with at most 9.9 GB beside other jobs. Its earlier layout, before the reset-gate flop (design review DR-47), had missed setup by 50.8 ps at WC on reset to record.ready. pmt_cnd, at commit 1af7cba (its logic is unchanged since, its record port has gained the credit input, which it leaves unused): every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC, 41,362 cells, 6,376 um2, 41 % utilization, 13.9 mW, in 2.2 hours on eight cores with at most 15.2 GB beside other jobs. pmt_box.snr_high went through synthesis and floorplan only (28,068 instances, 3,546 um2 at 40 % utilization). No other unit or partition was laid out | `make pnr` |
-| Netlist runs of every unit | every control output known after reset from X; one top-level test passes | Reset from X (Icarus, ASAP7 cell models, 512 cycles): every control output known for ten of the eleven units, on the buffered netlists of make synth-unit at commit a7f9160 and, for the eight units whose reset gates changed, again at ffa92ea. The later changes of pmt_sb1, pmt_box, pmt_dma and pmt_coi (the commits of the cells table) were not run from X. pmt_ing fails: on the netlist of its present RTL (make synth-unit at commit 85d3664) s_axis_mac_tready is X in every cycle after reset (known issue). top_pulses passes against the model with the netlist of pmt_rob (11 of 11 records, 89 counters) and of pmt_nrm (11 of 11 records) in place of its RTL inside pmt_top, at commit 8703874, and earlier with pmt_dma's layout netlist at commit 2e8e203. The other units' netlists were not run in pmt_top (about 40 minutes each), and pmt_top was not run as a whole netlist | `make netlist-reset netlist-test` |
+| Netlist runs of every unit | every control output known after reset from X; one top-level test passes | In the buffered netlists of make synth-unit for the RTL of commit 4d05634, every net that a cell reads has a driver in all eleven units, and reset from X (Icarus, ASAP7 cell models, 512 cycles) leaves every control output known in ten of them. pmt_ing fails as a known issue. Its s_axis_mac_tready is X in every cycle after reset, because the handshake phase flops of pmt_async_fifo (write_phase, read_phase) have no reset and keep their X. top_pulses passes against the model (11 of 11 records, 97 counters equal) with the netlist of each of the eleven units in place of its RTL inside pmt_top, each run 1 to 2.5 minutes after a build of 5 to 15 minutes. The netlist of pmt_box in that run was synthesized before wires joined inside a module were given buffers, with the same cells and no undriven net. No laid-out netlist was run, and pmt_top was not run as a whole netlist | `make netlist-reset netlist-test` |
 
 The cells of each unit at the reduced size, after buffering, are listed in the following table (`make
 synth-unit UNIT=<unit>`, RAM wrappers over 4,096 bits and arrays that their instance places on register-file
@@ -165,17 +165,17 @@ measured on the commit named, which holds the unit's final RTL, with the synthes
 
 | Unit | Cells | Flops | Worst slack | Budget | Commit |
 |---|---|---|---|---|---|
-| pmt_ing | 18,683 | 3,297 | 763 ps | within | 85d3664 |
-| pmt_rob | 45,966 | 3,588 | 547 ps | within | bd8a034 |
-| pmt_nrm | 48,880 | 4,828 | 499 ps | within | a7f9160 |
-| pmt_mem | 66,671 | 12,044 | 516 ps | over | 548ca9b |
-| pmt_sb1 | 81,093 | 5,070 | 511 ps | over | 548ca9b |
-| pmt_sb2 | 47,804 | 2,823 | 519 ps | within | ffa92ea |
-| pmt_box | 94,466 | 8,587 | 592 ps | over | a566f96 |
-| pmt_cnd | 44,566 | 5,517 | 623 ps | within | 43f307a |
-| pmt_coi | 33,096 | 7,087 | 763 ps | within | 43f307a |
-| pmt_dma | 24,117 | 5,464 | 452 ps | within | 43f307a |
-| pmt_csr | 44,799 | 6,465 | 616 ps | within | ffa92ea |
+| pmt_ing | 18,687 | 3,298 | 763 ps | within | 4d05634 |
+| pmt_rob | 45,966 | 3,588 | 547 ps | within | 4d05634 |
+| pmt_nrm | 48,880 | 4,828 | 499 ps | within | 4d05634 |
+| pmt_mem | 66,671 | 12,044 | 516 ps | over | 4d05634 |
+| pmt_sb1 | 81,093 | 5,070 | 511 ps | over | 4d05634 |
+| pmt_sb2 | 48,764 | 2,882 | 519 ps | within | 4d05634 |
+| pmt_box | 94,466 | 8,587 | 592 ps | over | 4d05634 |
+| pmt_cnd | 44,630 | 5,517 | 623 ps | within | 4d05634 |
+| pmt_coi | 33,158 | 7,088 | 764 ps | within | 4d05634 |
+| pmt_dma | 24,117 | 5,464 | 452 ps | within | 4d05634 |
+| pmt_csr | 44,799 | 6,465 | 616 ps | within | 4d05634 |
 
 The three units over the budget are cut into layout partitions at submodule boundaries (syn/partitions.tsv,
 Synthesis and Layout Flow, section 3). The partitions, measured the same way, are listed below. Those of
