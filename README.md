@@ -141,12 +141,12 @@ after this integration.
 | Target (requirements) | Required | Measured | Command |
 |---|---|---|---|
 | Throughput at full load through pmt_top: LPDDR5 model with 200 ns latency and random stalls, random host backpressure, no testbench write into design state | no spectrum dropped, stage 2 under 70 % busy | PASS at commit bbba0d2 (the RTL before the reset-gate flops, which change only the cycles around a core reset): stage 2 busy 64.2 % (817,528 of 1,274,246 cycles of the MEASURE registers), 0 spectra dropped (OVERRUN), 82 of 82 records and 15 of 15 trigger messages matched to the model, 88 counters equal; 1,474,560 MAC beats, 44 minutes of simulation | `make test-top_full_load` |
-| Stage 2 busy at full load, throughput testbench | under 70 % | 66.1 % (token to last fine sample, 4 beam-blocks at the throughput size, warm DRAM start), no spectrum dropped, pool peak 3 of 68, measured on the restructuring branches of pmt_mem, pmt_sb1 and pmt_sb2 (commits 9e70033, efcf49b and 724a1c2) and not again on the merged tree | `make test-perf_throughput` |
-| Stage 1 time per beam-block at the widest band (885-1,500 MHz) | within the block period | 39,499 cycles mean of 52,428.8 (75 %), longest 40,437, no overrun, at commit efcf49b | `make test-perf_throughput` |
-| Sensitivity: pulses reaching 90 % of the brute-force S/N | at least 90 % of 200 | 92.5 % (185 of 200) at the full per-beam size on the reference model at its default spacing, hold_limit 2, commit cd5333a. The 15 that miss are 13 width-1 and 2 width-2 pulses; 12 of them fall below 0.9 from the dedispersion tree alone (median tree loss 8.1 % at width 1) | `make sensitivity` |
-| Robustness: extra candidates above 7 sigma, 1 % loss plus bursts up to 64 | at most 2 over 20 seeds | 0 over 20 seeds, untouched beams identical in every field but the coincidence count and the vetoed, triggered and unknown-count flags (reduced size, 40 blocks per seed, records from 5 sigma), at commit a7f9160 | `make robustness` |
-| Robustness seeds 1 and 2 through the RTL | record for record against the model | both matched at the full-load pace: 5 of 5 and 6 of 6 records, 92 and 89 counters equal, at commit a7f9160 | `make robustness-rtl` |
-| Latency of the trigger | within 20 ms | 11.36 ms at the worst position at commit cd5333a: fill 8.43 ms (simulated input scaled to the full chip's per-beam rate), processing 0.44 ms (simulated at the throughput size and full-load pace), 2.49 ms computed for the beam-blocks of the other 28 beams at the measured stage-2 spacing of 35,517 cycles (cold start) | `make latency` |
+| Stage 2 busy at full load, throughput testbench | under 70 % | 66.1 % at commit 1470376 (138,695 busy cycles, token to last fine sample, over 4 stage-2 beam-blocks of 52,428.8 cycles at the throughput size), no spectrum dropped, pool peak 3 of 68. The run starts warm: the testbench moves the first valid block inside pmt_mem back, so that every tile and window read goes to DRAM from the first block. The data read is power-up content and all 512 trial groups come out invalid, so the run measures timing only. 16 s of simulation after a 1-minute build | `make test-perf_throughput` |
+| Stage 1 time per beam-block at the widest band (885-1,500 MHz) | within the block period | 39,499 cycles mean of 52,428.8 (75 %), longest 40,437, no overrun, at commit 1470376 (same run as the row above) | `make test-perf_throughput` |
+| Sensitivity: pulses reaching 90 % of the brute-force S/N | at least 90 % of 200 | 92.5 % (185 of 200) at commit 1470376, on the reference model at the full per-beam size (1,024 channels, 1,024 trials, 1,200-1,500 MHz), pulses 3,072 samples apart, hold_limit 2. The 15 that miss are 13 width-1 and 2 width-2 pulses. 12 of them fall below 0.9 from the dedispersion tree alone (median tree loss 8.1 % at width 1), and 3 with a brute-force S/N of 7.03 or less leave no record. 70 minutes with JOBS=2 | `make sensitivity` |
+| Robustness: extra candidates above 7 sigma, 1 % loss plus bursts up to 64 | at most 2 over 20 seeds | 0 over 20 seeds at commit 1470376, and the untouched beams of every seed identical in every field but the coincidence count and the vetoed, triggered and unknown-count flags (reference model, reduced size, 40 blocks per seed, records from 5 sigma). 4.5 minutes with JOBS=4 | `make robustness` |
+| Robustness seeds 1 and 2 through the RTL | record for record against the model | both matched at commit 1470376 at the full-load pace (360 idle cycles after each frame): 5 of 5 and 6 of 6 records, 100 and 97 counters equal, no trigger message expected. Only the lossy run of each seed goes through the RTL (reduced size, 40 blocks). Each run took about 5.5 minutes after a 7-minute build | `make robustness-rtl` |
+| Latency of the trigger | within 20 ms | 11.36 ms at the worst position at commit 1470376: fill 8.43 ms (421,690 simulated cycles scaled by 8 to the full chip's per-beam input rate), processing 0.44 ms (simulated at the throughput size and full-load pace), 2.49 ms computed for the beam-blocks of the other 28 beams at the measured stage-2 spacing of 35,517 cycles (cold start). Every cycle count equals that of the run at commit cd5333a. 4.3 minutes of simulation | `make latency` |
 | Delay tables against the cold-plasma law | (no target) | mean error 0.240 samples, 76.0 % of channels exact, worst 1 sample at full size; 0.272 samples, 72.8 %, worst 2 at the reduced size | `make test-tables_selftest` |
 | Coverage of lines and branches per unit, cover points | 90 % in every unit, every cover point | every unit over 90 %: lines 98.9 % and branches 98.0 % over the design, lowest pmt_dma with 94.8 % of lines and 93.4 % of branches; 128 of 135 cover points hit, the other 7 excluded with their reasons; the two build-option tests and perf_throughput, sb2_throughput and box_full are built without coverage, each with its reason in the exclusions, and testbench and checker files carry no line points (commit 92a3d39) | `make coverage` |
 | Formal proofs | proved at small sizes | 10 proofs, all passed and all unbounded (induction) at commit 92a3d39: SECDED at 13, 32 and 64 data bits with zero, one and two flipped bits, the FIFO at depths 2 and 3, the round-robin arbiter, pmt_dma's record input never stalled and its record credits held to the FIFO's room (credits_match_room, credited_record_taken), the outstanding-read limit of a read port (with its burst count stated as the port's own, design review DR-49), reorder buffer ownership, and the asynchronous FIFO with both clocks and both resets free at every step and a free delay on each synchronizer bit (no entry read that was not written since the last reset of both sides, order kept, nothing read twice). Nine run abc pdr, and the asynchronous FIFO runs pdr after ABC's scorr, dc2 and dretime reductions (20.9 CPU-minutes in that run on two cores, 12.2 in an eight-core run at 5e557c0) | `make formal` |
@@ -288,10 +288,11 @@ Each line gives the issue and its reason.
   pmt_sb2 (box.ready and fine.ready are decoded from flops). pmt_coi now registers record_in, offers, marks and
   block_done, every field of pmt_box's output port comes from a flop, and bank_busy of the plan and
   delay-table ports is registered in pmt_sb1 and pmt_sb2.
-- The full-load run, make robustness and make robustness-rtl ran on commits
-  bbba0d2 and a7f9160, before the reset-gate flops, the pmt_coi input registers and the timing fixes of
-  pmt_sb1, pmt_box and pmt_dma. The sensitivity figure rests on the reference model, which is bit-exact to the
-  specification, and the 200-pulse set was not run through the RTL.
+- The full-load run was made at commit bbba0d2, before the reset-gate flops, the pmt_coi input registers, the
+  timing fixes of pmt_sb1, pmt_box and pmt_dma and the 16-bit pending counts of the stage count ports, and was
+  not run again. The sensitivity and robustness figures rest on the reference model, which is bit-exact to the
+  specification. The 200-pulse set was not run through the RTL, and of the robustness runs only the lossy case
+  of seeds 1 and 2 was.
 - A transfer between units in the first cycle of a core reset is lost on both sides, and outputs that come
   straight from flops cleared by reset keep their value in that cycle (Interface Specification, section 2).
 - In top_pulses the record of beam 0 at spectrum 275 (peak 288) gets no trigger message. Under the chain rule
