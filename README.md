@@ -155,7 +155,7 @@ after this integration.
 | Static timing of pmt_top at the reduced size, slow corner, 15 % margin | every path meets 400 MHz | every unit meets inside pmt_top, worst u_csr 537 ps and u_rob 548 ps, 114,727 buffers, at commit 31eeec2 with the synthesis scripts of this repository | `make synth-reduced` |
 | Static timing at full size, slow corner, 15 % margin | every path meets 400 MHz | earlier state: every unit met, worst slack 416 ps (pmt_rob). A later run mapped and buffered the full size (144,604 buffers) but did not complete its timing step, and the merged tree was not synthesized at full size | `make synth-full` |
 | On-chip memory at full size, with check bits | about 75 Mbit (plan) | earlier state: 75.77 Mbit in RAM wrappers (boxcar history 60.82, reorder pool 5.01) | `make synth` |
-| Layout, unit by unit at the reduced size | routed, no DRC, no negative setup or hold slack at WC and BC | pmt_ing, at commit a7f9160, before the reset handshake of pmt_async_fifo was redone and its parser's length saturation changed (not laid out again since): every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC, 18,038 cells, 2,574 um2, 43 % utilization, 4.0 mW, in 2.4 hours on one core with at most 5.8 GB. pmt_dma, at commit bd8a034 (its final RTL): every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC, 23,156 cells, 3,609 um2, 42 % utilization, 9.0 mW, in 1.3 hours on eight cores with at most 9.9 GB beside other jobs. Its earlier layout, before the reset-gate flop (design review DR-47), had missed setup by 50.8 ps at WC on reset to record.ready. pmt_cnd, at commit 1af7cba (its logic is unchanged since, its record port has gained the credit input, which it leaves unused): every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC, 41,362 cells, 6,376 um2, 41 % utilization, 13.9 mW, in 2.2 hours on eight cores with at most 15.2 GB beside other jobs. pmt_rob, at commit bebee64 (its final RTL): every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC (worst setup slack 314.5 ps at WC, worst hold slack 38.9 ps at BC), 48,423 cells, 15,627 um2 of which 10,138 um2 are its 38 RAM macros, in a core of 37,697 um2, 41 % utilization, 97.5 mW (93 % of it in the macro library figures), in 3.9 hours on three cores with at most 18.7 GB beside other jobs, most of both in detailed routing. pmt_box.snr_high went through synthesis and floorplan only (28,068 instances, 3,546 um2 at 40 % utilization). No other unit or partition was laid out | `make pnr` |
+| Layout, unit by unit at the reduced size | routed, no DRC, no negative setup or hold slack at WC and BC | pmt_ing, at commit a7f9160, before the reset handshake of pmt_async_fifo was redone and its parser's length saturation changed (not laid out again since): every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC, 18,038 cells, 2,574 um2, 43 % utilization, 4.0 mW, in 2.4 hours on one core with at most 5.8 GB. pmt_dma, at commit bd8a034 (its final RTL): every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC, 23,156 cells, 3,609 um2, 42 % utilization, 9.0 mW, in 1.3 hours on eight cores with at most 9.9 GB beside other jobs. Its earlier layout, before the reset-gate flop (design review DR-47), had missed setup by 50.8 ps at WC on reset to record.ready. pmt_cnd, at commit 1af7cba (its logic is unchanged since, its record port has gained the credit input, which it leaves unused): every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC, 41,362 cells, 6,376 um2, 41 % utilization, 13.9 mW, in 2.2 hours on eight cores with at most 15.2 GB beside other jobs. pmt_rob, at commit bebee64 (its final RTL): every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC (worst setup slack 314.5 ps at WC, worst hold slack 38.9 ps at BC), 48,423 cells, 15,627 um2 of which 10,138 um2 are its 38 RAM macros, in a core of 37,697 um2, 41 % utilization, 97.5 mW (93 % of it in the macro library figures), in 3.9 hours on three cores with at most 18.7 GB beside other jobs, most of both in detailed routing. pmt_coi, at commit bebee64, went through global routing only (43,481 instances, 43 % utilization, 152.5 ps of setup and 0.4 ps of hold slack before detailed routing). pmt_box.snr_high went through synthesis and floorplan only (28,068 instances, 3,546 um2 at 40 % utilization). No other unit or partition was laid out | `make pnr` |
 | Netlist runs of every unit | every control output known after reset from X; one top-level test passes | Reset from X (Icarus, ASAP7 cell models, 512 cycles): every control output known for ten of the eleven units, on the buffered netlists of make synth-unit at commit a7f9160 and, for the eight units whose reset gates changed, again at ffa92ea. The later changes of pmt_sb1, pmt_box, pmt_dma and pmt_coi (the commits of the cells table) were not run from X. pmt_ing fails: on the netlist of its present RTL (make synth-unit at commit 85d3664) s_axis_mac_tready is X in every cycle after reset (known issue). top_pulses passes against the model with the netlist of pmt_rob (11 of 11 records, 89 counters) and of pmt_nrm (11 of 11 records) in place of its RTL inside pmt_top, at commit 8703874, and earlier with pmt_dma's layout netlist at commit 2e8e203. The other units' netlists were not run in pmt_top (about 40 minutes each), and pmt_top was not run as a whole netlist | `make netlist-reset netlist-test` |
 
 The cells of each unit at the reduced size, after buffering, are listed in the following table (`make
@@ -249,10 +249,10 @@ Each line gives the issue and its reason.
   on its final logic. pmt_ing's layout predates the present reset handshake of pmt_async_fifo. pmt_dma now
   meets setup on the path from reset to record.ready that its earlier layout missed (design review DR-47), and
   the other six units whose outputs reset closed through logic have the same flop of reset but were not laid
-  out to show it. pmt_nrm, pmt_sb2, pmt_coi and pmt_csr are within the budget but were not laid out. The
-  detailed routing of pmt_rob (48,423 cells) alone needed 18.7 GB on three threads, so a unit near the cell
-  budget takes most of a 24 GB machine. Joining the laid-out units in one floorplan of pmt_top is not done,
-  and neither is a netlist run of pmt_top as a whole.
+  out to show it. pmt_nrm, pmt_sb2, pmt_coi and pmt_csr are within the budget but were not laid out (pmt_coi
+  was taken through global routing only). The detailed routing of pmt_rob (48,423 cells) alone needed 18.7 GB
+  on three threads, so a unit near the cell budget takes most of a 24 GB machine. Joining the laid-out units
+  in one floorplan of pmt_top is not done, and neither is a netlist run of pmt_top as a whole.
 - The two handshake phases and the write pointer of pmt_async_fifo have no direct reset, because a reset of one
   side alone must not put them out of step with the other side (Ingest, section 7). The testbench starts from
   every value of the handshake flops and meets the TREADY bound, but a gate-level run of pmt_ing started from X
