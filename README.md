@@ -135,8 +135,7 @@ spacing of 448 to 511 one pulse's tail in the running channel mean and trial var
 ## Measured results
 
 The figures below were measured on the design in this repository, at the commit named where it is not the
-final one. Each names the command that measured it. Figures marked "earlier state" were not measured again
-after this integration.
+final one. Each names the command that measured it.
 
 | Target (requirements) | Required | Measured | Command |
 |---|---|---|---|
