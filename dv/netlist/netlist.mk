@@ -70,7 +70,7 @@ $(BUILD)/netlist/%/rams.v: $(BUILD)/netlist/%/netlist.v
 $(BUILD)/netlist/cells.v:
 	@mkdir -p $(@D)
 	@for lib in $(CELL_LIBERTY); do zcat -f $$lib > $(@D)/$$(basename $${lib%.gz}); done
-	yosys -q -p "read_liberty -ignore_miss_func $(addprefix $(@D)/,$(notdir $(CELL_LIBERTY:.gz=))); write_verilog -noattr $@"
+	yosys -q -p "read_liberty -ignore_miss_func $(CELL_LIB_TEXT); write_verilog -noattr $@"
 
 # Every net that a cell reads must have a driver. Neither run shows an
 # undriven net that its own stimulus does not reach.
