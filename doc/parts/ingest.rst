@@ -225,9 +225,10 @@ given below. The outcome of each reset alone is given in the next table.
 Reset           Outcome
 ==============  =====================================================================================
 mac_reset       The MAC side forgets its frame position, so the next beat it accepts starts a
-                frame. Words in the FIFO are lost. A frame that the core side was parsing is cut
-                when the FIFO read side enters its reset. It is counted TRUNCATED (log info 1),
-                and if it was started, pmt_pkt_if shows ``done`` with ``good`` = 0.
+                frame. The core side reads on until the handshake holds it. Words still in the
+                FIFO then are lost, and a frame that the core side was parsing is cut and counted
+                TRUNCATED (log info 1), and if it was started, pmt_pkt_if shows ``done`` with
+                ``good`` = 0.
 reset           Every core register returns to its reset value, including the learned binding
                 of each beam and the log FIFO, and pmt_pkt_if is idle. The MAC side keeps its
                 frame position, so the rest of a frame cut on the stream arrives without a start

@@ -312,8 +312,8 @@ Each line gives the issue and its reason.
   rejects need a window write in the cycle in which the unit takes a token of the bank it writes, which the
   bank lock rules out (sb1_tables and sb2_tables raise them), and pmt_dma's count queues can never fill (design
   review DR-44).
-- The specification does not say whether a frame cut by a MAC reset while all its words are still in the FIFO
-  counts as truncated, and top_reset_mac_twice accepts either.
+- A frame whose words are all in the FIFO when mac_reset rises is parsed whole or cut, depending on whether the
+  core side reads it before the handshake holds it (Ingest, section 7), so top_reset_mac_twice accepts either.
 - pmt_rob's and pmt_coi's unwritten log entries are counted (LOG_DROPPED per reorder beam, LOG_OVERFLOW for
   pmt_coi), but no top-level case drops a reorder log entry, because the register block serves the reorder log
   port far faster than any stimulus fills it. rob_log_stall tests it in the unit testbench.
