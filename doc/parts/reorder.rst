@@ -125,27 +125,37 @@ nothing but the ABORTED counter.
 ------------
 
 Before the first resynchronization (section 9) there is no time base, and
-every packet is an outside packet. Afterwards the time base T is the newest
-sequence reached by at least Qe beams, the quorum in force:
+every packet is an outside packet. Afterwards the time base T follows the
+counting beams: the beams whose beam_lost bit (section 8) is clear, or every
+beam while all of them are lost. The quorum in force is
 
     Qe = max(1, min(Q, L))
 
-L is the number of beams whose beam_lost bit (section 8) is clear. Q and L
-are taken in the cycle of the header lookup of each packet, so a loss
+L is the number of beams whose beam_lost bit is clear. Q, L and the counting
+beams are taken in the cycle of the header lookup of each packet, so a loss
 declared during a packet counts from the next packet on.
 
 Each beam b keeps reach(b), the newest sequence of a good packet of b that
 was not an outside packet. When a good packet of sequence q on beam b is not
-outside, reach(b) becomes q if q is after it, and then T becomes q if q is
-after T and at least Qe beams (b included) have a reach at or after q. T
-therefore moves only to the sequence of an arriving packet, so a beam that
-jumps over the others is counted once the Qe-th beam's next packet arrives.
-The step is at most max_jump, because a larger one is an outside packet.
+outside, reach(b) becomes q if q is after it. T then becomes v, the newest
+sequence from q - ROB_WINDOW to q that at least Qe counting beams have
+reached (reach at or after v), if there is such a v and it is after T. T
+changes at no other time but at a resynchronization (section 9).
 
-Beams that send nothing therefore hold the time base only until they are
-declared lost, and a single live beam then moves it alone. While at least Q
-beams are live, Qe equals Q, and a beam that jumps ahead moves T only
-together with Q - 1 other beams.
+After a packet, T is therefore the newest sequence that Qe counting beams
+have reached whenever that sequence lies from q - ROB_WINDOW to q. When it
+lies further behind q, the packet is more than ROB_WINDOW after both it and
+T, so the packet is AHEAD (case 2 of section 6) either way, and T does not
+move. The step is at most max_jump, because a larger one is an outside
+packet. It follows that:
+
+- while at least Q beams are live, Qe equals Q, and a beam that jumps ahead
+  moves T only together with Q - 1 other counting beams;
+- a lost or rejoining beam moves T only while every beam is lost;
+- beams that send nothing hold T only until they are declared lost. The
+  next packet of a live beam after a loss that lowers Qe moves T to the
+  newest sequence that Qe live beams have reached, if that lies within
+  ROB_WINDOW behind the packet.
 
 A beam whose head has been pushed by the time base has reach raised to
 head - 1, so that a silent beam's reach never ages past half the sequence
@@ -161,10 +171,16 @@ pmt_coi does not wait for a beam while its bit is set.
 
 T, the beam counts and the newest consistent outside sequence are computed
 during the payload of the packet. Every beam is compared with the packet at
-the header lookup, a tree with one level per clock cycle sums and selects
-over the beams in log2(NUM_BEAMS) further cycles, and one more cycle compares
-the counts with Qe. A good packet has PACKET_WORDS payload words, so the
-results are ready well before its ``done``. The bound checker asserts this.
+the header lookup. For T, each counting beam c holds its distance
+q - reach(c), which is 0 for b and for a beam whose reach is at or after q,
+and ROB_WINDOW + 1 when it would be larger. A beam that does not count holds
+ROB_WINDOW + 1. The Qe-th
+smallest distance d is selected one bit per cycle; v is then q - d when d is
+at most ROB_WINDOW. A tree with one level per clock cycle sums and selects the
+resynchronization counts over the beams in log2(NUM_BEAMS) further cycles,
+and one more cycle compares the counts with Qe. A good packet has
+PACKET_WORDS payload words, so the results are ready well before its
+``done``. The bound checker asserts this.
 
 6. Packet cases
 ---------------
@@ -304,8 +320,9 @@ flagged slots, and becomes live when its head passes R.
 
 beam_lost(b) is set in the cycle after the declaration and stays set while
 the beam is lost or rejoining. It falls in the cycle after the beam is live
-again. While it is set, the beam does not count in the quorum in force
-(section 5).
+again. While it is set, the beam is not a counting beam (section 5) unless
+every beam is lost, so it moves neither the time base nor a
+resynchronization.
 
 The first packet of a lost beam that reaches case 4 of section 6 starts the
 rejoin. R is the first block boundary (sequence with the five low bits zero)
@@ -319,11 +336,12 @@ not affected.
 
 A good packet of sequence q is outside when there is no time base or when
 q - T is beyond max_jump in either direction. Its beam records q as its
-outside sequence. The beams whose outside record lies within max_jump of q
-(b included) are consistent with it. When at least Qe beams (section 5) are
-consistent and no beam is still finishing an earlier epoch, the stream is
-resynchronized at N, the first block boundary at or after the newest
-consistent outside sequence. The outside packet itself is dropped.
+outside sequence. The counting beams (section 5) whose outside record lies
+within max_jump of q (b included, if it counts) are consistent with it. When
+at least Qe beams are consistent and no beam is still finishing an earlier
+epoch, the stream is resynchronized at N, the first block boundary at or
+after the newest consistent outside sequence. The outside packet itself is
+dropped.
 
 At a resynchronization every beam ends its epoch after the last slot of its
 window (head + 15), every slot of the window leaves as it is, and the beam
