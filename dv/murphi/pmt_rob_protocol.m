@@ -240,6 +240,20 @@ begin
   return QUORUM;
 end;
 
+-- Counting beams: the live ones, or every beam while none is live
+function counting(c : beam_t) : boolean;
+begin
+  if beams[c].mode = LIVE then
+    return true;
+  end;
+  for other : beam_t do
+    if beams[other].mode = LIVE then
+      return false;
+    end;
+  end;
+  return true;
+end;
+
 procedure record_outside(b : beam_t; q : seq_t);
 var consistent : 0..NUM_BEAMS; newest : int_t; offset : int_t;
 begin
@@ -248,7 +262,7 @@ begin
   consistent := 0;
   newest     := 0;
   for c : beam_t do
-    if beams[c].outside_valid then
+    if beams[c].outside_valid & counting(c) then
       offset := sdiff(beams[c].outside_seq, q);
       if offset <= MAX_JUMP & offset >= -MAX_JUMP then
         consistent := consistent + 1;
@@ -284,18 +298,22 @@ begin
   if sdiff(q, beams[b].reach) > 0 then
     beams[b].reach := q;
   end;
-  if d > 0 then
-    count := 0;
-    for c : beam_t do
-      if sdiff(beams[c].reach, q) >= 0 then
-        count := count + 1;
-      end;
-    end;
-    if count >= in_force then
-      time_base := q;
+  found := false;
+  for back : 0..WINDOW do
+    if !found & back < d then
+      count := 0;
       for c : beam_t do
-        beams[c].outside_valid := false;
-        undefine beams[c].outside_seq;
+        if counting(c) & sdiff(beams[c].reach, wrap(q - back)) >= 0 then
+          count := count + 1;
+        end;
+      end;
+      if count >= in_force then
+        found := true;
+        time_base := wrap(q - back);
+        for c : beam_t do
+          beams[c].outside_valid := false;
+          undefine beams[c].outside_seq;
+        end;
       end;
     end;
   end;
