@@ -33,8 +33,9 @@ module pmt_rob_checker
     input logic        [   NUM_BEAMS-1:0] beam_lost,
     input logic        [             3:0] resync_beams,
     input logic                           is_outside,
-    input logic                           base_ahead,
+    input seq_t                           time_base,
     input logic                           advance,
+    input seq_t                           base_target,
     input logic                           commit_pending,
     input logic                           commit_new_epoch,
     input logic                           current_bank,
@@ -200,33 +201,47 @@ module pmt_rob_checker
   quorum_settled_before_decision :
   assert property (@(posedge clk) disable iff (reset) finish && good_packet |-> base_settled);
 
-  // Reaching beams and the quorum in force, both as at the header lookup
-  int reaching;
-  int in_force;
+  // Newest sequence within a window of the packet that the quorum in force of
+  // counting beams has reached, from the state at the header lookup
+  logic expect_advance;
+  seq_t expect_target;
 
   always_ff @(posedge clk) begin
     if (reset) begin
-      reaching <= 0;
-      in_force <= 1;
+      expect_advance <= 1'b0;
+      expect_target  <= '0;
     end else if (lookup) begin
-      int hits;
-      int live;
-      int configured;
-      hits = 0;
-      for (int b = 0; b < NUM_BEAMS; b++) begin
-        hits += int'(beam_t'(b) == packet_beam || signed'(reach[b] - packet_seq) >= 0);
-      end
+      logic [NUM_BEAMS-1:0] counts;
+      int                   live;
+      int                   configured;
+      int                   in_force;
       live = $countones(~beam_lost);
+      counts = (live == 0) ? '1 : ~beam_lost;
       configured = (resync_beams == 4'd0) ? 1
           : (int'(resync_beams) > NUM_BEAMS) ? NUM_BEAMS : int'(resync_beams);
-      reaching <= hits;
-      in_force <= (live >= configured) ? configured : (live == 0) ? 1 : live;
+      in_force = (live >= configured) ? configured : (live == 0) ? 1 : live;
+      expect_advance <= 1'b0;
+      for (int step = ROB_WINDOW; step >= 0; step--) begin
+        seq_t candidate;
+        int   reached;
+        candidate = packet_seq - seq_t'(step);
+        reached   = 0;
+        for (int b = 0; b < NUM_BEAMS; b++) begin
+          reached += int'(counts[b]
+              && (beam_t'(b) == packet_beam || signed'(reach[b] - candidate) >= 0));
+        end
+        if (reached >= in_force && signed'(candidate - time_base) > 0) begin
+          expect_advance <= 1'b1;
+          expect_target  <= candidate;
+        end
+      end
     end
   end
 
   time_base_steps_by_quorum_in_force :
   assert property (@(posedge clk) disable iff (reset)
-      finish && good_packet && !is_outside && base_ahead |-> advance == (reaching >= in_force));
+      finish && good_packet && !is_outside |-> advance == expect_advance
+      && (!advance || base_target == expect_target));
 
   // ---------------------------------------------------------------------------
   // Epoch start at a commit

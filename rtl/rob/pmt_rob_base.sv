@@ -28,6 +28,7 @@ module pmt_rob_base
     output seq_t                  time_base,
     output logic                  is_outside,
     output logic                  advance,
+    output seq_t                  base_target,
     output logic                  resync_fire,
     output seq_t                  resync_target,
     output logic                  settled,
@@ -37,8 +38,13 @@ module pmt_rob_base
   localparam int WINDOW = ROB_WINDOW;
   localparam int LEVELS = (NUM_BEAMS > 1) ? $clog2(NUM_BEAMS) : 1;
   localparam int LEAVES = 1 << LEVELS;
-  localparam int OFFSET_W = 16;
-  localparam int SETTLE_W = $clog2(LEVELS + 3);
+  localparam int OFFSET_W = 17;
+  localparam int DISTANCE_W = $clog2(WINDOW + 2);
+  localparam int SETTLE = LEVELS + DISTANCE_W + 1;
+  localparam int SETTLE_W = $clog2(SETTLE + 1);
+
+  localparam logic [DISTANCE_W-1:0] FAR = DISTANCE_W'(WINDOW + 1);
+  localparam logic signed [OFFSET_W-1:0] NO_OFFSET = {1'b1, {(OFFSET_W - 1) {1'b0}}};
 
   // ---------------------------------------------------------------------------
   // State
@@ -49,23 +55,50 @@ module pmt_rob_base
 
   logic signed [      SEQ_W-1:0] max_jump;
   logic        [NUM_COUNT_W-1:0] quorum;
+  logic        [  NUM_BEAMS-1:0] counting;
 
   assign max_jump = signed'({16'd0, cfg_max_jump});
   assign quorum = (cfg_resync_beams == 4'd0) ? NUM_COUNT_W'(1)
       : (int'(cfg_resync_beams) > NUM_BEAMS) ? NUM_COUNT_W'(NUM_BEAMS)
       : NUM_COUNT_W'(cfg_resync_beams);
+  assign counting = (&beam_lost) ? '1 : ~beam_lost;
 
   // ---------------------------------------------------------------------------
   // Per-beam comparisons at the header lookup
   // ---------------------------------------------------------------------------
-  logic        [  NUM_BEAMS-1:0] reach_hit;
   logic        [  NUM_BEAMS-1:0] consistent;
   logic        [  NUM_BEAMS-1:0] beam_live;
   logic        [NUM_COUNT_W-1:0] configured;
-  logic        [   OFFSET_W-1:0] ahead_offset    [NUM_BEAMS];
+  logic signed [   OFFSET_W-1:0] outside_offset  [NUM_BEAMS];
+  logic        [ DISTANCE_W-1:0] distance        [NUM_BEAMS];
   logic signed [      SEQ_W-1:0] base_distance;
   logic signed [      SEQ_W-1:0] lookup_distance;
   logic                          jump_exceeded;
+
+  // Radix selection of the Qe-th smallest distance
+  logic        [  NUM_BEAMS-1:0] equal;
+  logic        [NUM_COUNT_W-1:0] below;
+  logic        [ DISTANCE_W-1:0] selected;
+  logic        [   SETTLE_W-1:0] settle;
+
+  // Distance of each beam behind the packet, FAR when it does not count
+  logic        [ DISTANCE_W-1:0] lookup_gap      [NUM_BEAMS];
+
+  always_comb begin
+    for (int c = 0; c < NUM_BEAMS; c++) begin
+      logic signed [SEQ_W-1:0] behind;
+      behind = sdiff(packet_seq, reach[c]);
+      if (!counting[c]) begin
+        lookup_gap[c] = FAR;
+      end else if (beam_t'(c) == packet_beam || behind <= 0) begin
+        lookup_gap[c] = '0;
+      end else if (behind > WINDOW) begin
+        lookup_gap[c] = FAR;
+      end else begin
+        lookup_gap[c] = behind[DISTANCE_W-1:0];
+      end
+    end
+  end
 
   // The jump limit is compared at the lookup, with the distance, to keep the
   // configuration register out of the end-of-frame decision
@@ -73,14 +106,13 @@ module pmt_rob_base
 
   always_ff @(posedge clk) begin
     if (reset) begin
-      reach_hit     <= '0;
       consistent    <= '0;
       beam_live     <= '0;
       configured    <= '0;
       base_distance <= '0;
       jump_exceeded <= 1'b0;
       for (int c = 0; c < NUM_BEAMS; c++) begin
-        ahead_offset[c] <= '0;
+        outside_offset[c] <= NO_OFFSET;
       end
     end else if (lookup) begin
       beam_live     <= ~beam_lost;
@@ -88,14 +120,14 @@ module pmt_rob_base
       base_distance <= lookup_distance;
       jump_exceeded <= lookup_distance > max_jump || lookup_distance < -max_jump;
       for (int c = 0; c < NUM_BEAMS; c++) begin
-        logic signed [SEQ_W-1:0] distance;
+        logic signed [SEQ_W-1:0] offset;
         logic                    agrees;
-        distance = sdiff(outside_seq[c], packet_seq);
-        agrees   = outside_valid[c] && distance <= max_jump && distance >= -max_jump;
-        reach_hit[c] <= (beam_t'(c) == packet_beam) || (sdiff(reach[c], packet_seq) >= 0);
-        consistent[c] <= (beam_t'(c) == packet_beam) || agrees;
-        ahead_offset[c] <= (beam_t'(c) != packet_beam && agrees && distance > 0)
-            ? distance[OFFSET_W-1:0] : '0;
+        offset = sdiff(outside_seq[c], packet_seq);
+        agrees = counting[c] && (beam_t'(c) == packet_beam
+            || (outside_valid[c] && offset <= max_jump && offset >= -max_jump));
+        consistent[c] <= agrees;
+        outside_offset[c] <= !agrees ? NO_OFFSET
+            : (beam_t'(c) == packet_beam) ? '0 : offset[OFFSET_W-1:0];
       end
     end
   end
@@ -103,14 +135,16 @@ module pmt_rob_base
   // ---------------------------------------------------------------------------
   // Reduction tree, one level per cycle
   // ---------------------------------------------------------------------------
-  // Counts and the newest consistent offset settle LEVELS cycles after the
-  // comparisons, long before the end of a good packet.
   typedef struct packed {
-    logic [NUM_COUNT_W-1:0] hits;
-    logic [NUM_COUNT_W-1:0] agreeing;
-    logic [NUM_COUNT_W-1:0] live;
-    logic [OFFSET_W-1:0]    newest;
+    logic [NUM_COUNT_W-1:0]     agreeing;
+    logic [NUM_COUNT_W-1:0]     live;
+    logic signed [OFFSET_W-1:0] newest;
   } node_t;
+
+  function automatic logic [OFFSET_W-1:0] newer(input logic signed [OFFSET_W-1:0] a,
+                                                input logic signed [OFFSET_W-1:0] b);
+    return (a > b) ? a : b;
+  endfunction
 
   for (genvar level = 0; level <= LEVELS; level++) begin : g_level
     localparam int NODES = LEAVES >> level;
@@ -119,12 +153,12 @@ module pmt_rob_base
     if (level == 0) begin : g_leaves
       always_comb begin
         for (int i = 0; i < NODES; i++) begin
-          node[i] = '0;
+          node[i]        = '0;
+          node[i].newest = NO_OFFSET;
           if (i < NUM_BEAMS) begin
-            node[i].hits     = NUM_COUNT_W'(reach_hit[i]);
             node[i].agreeing = NUM_COUNT_W'(consistent[i]);
             node[i].live     = NUM_COUNT_W'(beam_live[i]);
-            node[i].newest   = ahead_offset[i];
+            node[i].newest   = outside_offset[i];
           end
         end
       end
@@ -140,10 +174,9 @@ module pmt_rob_base
             node_t right;
             left  = g_level[level-1].node[2*i];
             right = g_level[level-1].node[2*i+1];
-            node[i].hits     <= left.hits + right.hits;
             node[i].agreeing <= left.agreeing + right.agreeing;
             node[i].live     <= left.live + right.live;
-            node[i].newest   <= (left.newest > right.newest) ? left.newest : right.newest;
+            node[i].newest   <= newer(left.newest, right.newest);
           end
         end
       end
@@ -151,18 +184,13 @@ module pmt_rob_base
   end
 
   node_t total;
-  logic [SETTLE_W-1:0] settle;
 
-  assign total   = g_level[LEVELS].node[0];
-  assign settled = settle == '0;
+  assign total = g_level[LEVELS].node[0];
 
   // ---------------------------------------------------------------------------
   // Quorum in force
   // ---------------------------------------------------------------------------
-  // The quorum is limited to the beams that are not lost, so that beams that
-  // send nothing cannot hold the time base
   logic [NUM_COUNT_W-1:0] in_force;
-  logic                   quorum_reached;
   logic                   quorum_agreed;
 
   always_comb begin
@@ -174,23 +202,80 @@ module pmt_rob_base
 
   always_ff @(posedge clk) begin
     if (reset) begin
-      quorum_reached <= 1'b0;
-      quorum_agreed  <= 1'b0;
+      quorum_agreed <= 1'b0;
     end else begin
-      quorum_reached <= total.hits >= in_force;
-      quorum_agreed  <= total.agreeing >= in_force;
+      quorum_agreed <= total.agreeing >= in_force;
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Qe-th smallest distance, one bit per cycle
+  // ---------------------------------------------------------------------------
+  // The steps wait for the live count of the tree, so they run while settle
+  // counts from DISTANCE_W + 1 down to 2.
+  logic                   selecting;
+  logic [  NUM_BEAMS-1:0] top_bits;
+  logic [NUM_COUNT_W-1:0] zeros;
+  logic                   take_zero;
+
+  assign selecting = settle >= SETTLE_W'(2) && settle <= SETTLE_W'(DISTANCE_W + 1);
+
+  always_comb begin
+    for (int c = 0; c < NUM_BEAMS; c++) begin
+      top_bits[c] = distance[c][DISTANCE_W-1];
+    end
+    zeros     = NUM_COUNT_W'($countones(equal & ~top_bits));
+    take_zero = below + zeros >= in_force;
   end
 
   always_ff @(posedge clk) begin
     if (reset) begin
-      settle <= '0;
+      equal    <= '0;
+      below    <= '0;
+      selected <= FAR;
+      settle   <= '0;
+      for (int c = 0; c < NUM_BEAMS; c++) begin
+        distance[c] <= FAR;
+      end
     end else if (lookup) begin
-      settle <= SETTLE_W'(LEVELS + 2);
-    end else if (settle != '0) begin
-      settle <= settle - 1'b1;
+      equal    <= '1;
+      below    <= '0;
+      selected <= '0;
+      settle   <= SETTLE_W'(SETTLE);
+      distance <= lookup_gap;
+    end else begin
+      if (settle != '0) begin
+        settle <= settle - 1'b1;
+      end
+      if (selecting) begin
+        selected <= {selected[DISTANCE_W-2:0], !take_zero};
+        if (take_zero) begin
+          equal <= equal & ~top_bits;
+        end else begin
+          equal <= equal & top_bits;
+          below <= below + zeros;
+        end
+        for (int c = 0; c < NUM_BEAMS; c++) begin
+          distance[c] <= distance[c] << 1;
+        end
+      end
     end
   end
+
+  // Step to v = q - d
+  logic base_moves;
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      base_moves  <= 1'b0;
+      base_target <= '0;
+    end else begin
+      base_moves  <= (selected <= DISTANCE_W'(WINDOW)) && base_distance > signed'(SEQ_W'(selected));
+      base_target <= packet_seq - seq_t'(selected);
+    end
+  end
+
+  assign settled = settle == '0;
 
   // ---------------------------------------------------------------------------
   // Decisions at the end of frame
@@ -198,10 +283,12 @@ module pmt_rob_base
   logic go_resync;
 
   assign is_outside = !synced || jump_exceeded;
-  assign advance = !is_outside && base_distance > 0 && quorum_reached;
+  assign advance = !is_outside && base_moves;
   assign go_resync = is_outside && quorum_agreed && !emit_jumping && !walk_busy;
   assign resync_fire = finish && good_packet && go_resync;
-  assign resync_target = block_ceiling(packet_seq + seq_t'(total.newest));
+  assign resync_target = block_ceiling(
+      packet_seq + {{(SEQ_W - OFFSET_W) {total.newest[OFFSET_W-1]}}, total.newest}
+  );
 
   // ---------------------------------------------------------------------------
   // Registers
@@ -237,7 +324,7 @@ module pmt_rob_base
           reach[packet_beam] <= packet_seq;
         end
         if (advance) begin
-          time_base <= packet_seq;
+          time_base <= base_target;
           for (int c = 0; c < NUM_BEAMS; c++) begin
             outside_valid[c] <= 1'b0;
           end

@@ -134,6 +134,7 @@ module pmt_rob_window
   seq_t                        time_base;
   logic                        is_outside;
   logic                        advance;
+  seq_t                        base_target;
   logic                        base_settled;
   logic                        walk_busy;
   seq_t                        resync_target;
@@ -156,6 +157,7 @@ module pmt_rob_window
       .time_base       (time_base),
       .is_outside      (is_outside),
       .advance         (advance),
+      .base_target     (base_target),
       .resync_fire     (resync_fire),
       .resync_target   (resync_target),
       .settled         (base_settled),
@@ -286,7 +288,7 @@ module pmt_rob_window
       .good_packet         (good_packet),
       .packet_seq          (packet_seq),
       .is_outside          (is_outside),
-      .base_after          (advance ? packet_seq : time_base),
+      .base_after          (advance ? base_target : time_base),
       .head                (head[packet_beam]),
       .lost                (mode[packet_beam] == MODE_LOST),
       .rejoining           (mode[packet_beam] == MODE_REJOIN),
