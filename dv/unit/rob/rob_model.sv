@@ -56,6 +56,7 @@ package rob_model_pkg;
     bit                               synced;
     seq_t                             time_base;
     int                               in_force;
+    bit                               counting          [   NUM_BEAMS];
 
     // Beams
     seq_t                             head              [   NUM_BEAMS];
@@ -88,6 +89,7 @@ package rob_model_pkg;
       this.timeout  = timeout;
       this.quorum   = (quorum == 0) ? 1 : (quorum > NUM_BEAMS) ? NUM_BEAMS : quorum;
       in_force      = this.quorum;
+      foreach (counting[b]) counting[b] = 1;
       synced        = 0;
       time_base     = 0;
       released_held = 0;
@@ -158,11 +160,13 @@ package rob_model_pkg;
       end
     endfunction
 
-    // Quorum in force, from the beams that are live at the header lookup
+    // Quorum in force and counting beams, from the beams that are live at the
+    // header lookup, or every beam while none is
     function void sample_quorum(longint now);
       int live = 0;
       check_timeouts(now);
       for (int c = 0; c < NUM_BEAMS; c++) if (mode[c] == LIVE) live++;
+      for (int c = 0; c < NUM_BEAMS; c++) counting[c] = (live == 0) || (mode[c] == LIVE);
       in_force = (live < quorum) ? live : quorum;
       if (in_force == 0) in_force = 1;
     endfunction
@@ -230,11 +234,11 @@ package rob_model_pkg;
       d = synced ? sdiff(q, time_base) : 0;
       if (!synced || d > int'(max_jump) || d < -int'(max_jump)) begin
         int agreeing = 0;
-        int newest = 0;
+        int newest = -(1 << 30);
         outside_valid[b] = 1;
         outside_seq[b]   = q;
         for (int c = 0; c < NUM_BEAMS; c++) begin
-          if (outside_valid[c] && sdiff(
+          if (counting[c] && outside_valid[c] && sdiff(
                   outside_seq[c], q
               ) <= int'(max_jump) && sdiff(
                   outside_seq[c], q
@@ -252,14 +256,20 @@ package rob_model_pkg;
         return;
       end
 
-      // Time base by quorum
+      // Time base: newest sequence within a window of q that the quorum in
+      // force of counting beams has reached
       if (sdiff(q, reach[b]) > 0) reach[b] = q;
-      if (d > 0) begin
-        int hits = 0;
-        for (int c = 0; c < NUM_BEAMS; c++) if (sdiff(reach[c], q) >= 0) hits++;
+      for (int step = 0; step <= WINDOW; step++) begin
+        seq_t v;
+        int   hits = 0;
+        v = q - step;
+        for (int c = 0; c < NUM_BEAMS; c++) if (counting[c] && sdiff(reach[c], v) >= 0) hits++;
         if (hits >= in_force) begin
-          time_base = q;
-          for (int c = 0; c < NUM_BEAMS; c++) outside_valid[c] = 0;
+          if (sdiff(v, time_base) > 0) begin
+            time_base = v;
+            for (int c = 0; c < NUM_BEAMS; c++) outside_valid[c] = 0;
+          end
+          break;
         end
       end
 

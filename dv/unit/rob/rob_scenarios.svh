@@ -305,6 +305,109 @@ task automatic scenario_quorum(seq_t first);
   end
 endtask
 
+// One packet of a beam, then the rest of about 150 cycles
+task automatic paced_send(int beam, seq_t seq);
+  while (timeout_near()) idle(1);
+  send_spectrum(beam, seq);
+  idle(108);
+endtask
+
+// Waits until the design has declared the beams lost, and until the model,
+// which declares a loss a few cycles later, agrees
+task automatic await_lost(logic [NUM_BEAMS-1:0] beams);
+  while ((beam_lost & beams) != beams) idle(1);
+  idle(4 * NUM_BEAMS);
+endtask
+
+task automatic expect_count(string phase, counter_e id, int beam, int value);
+  if (actual_counts[id][beam] != value)
+    fail($sformatf(
+         "%s: counter %s beam %0d is %0d, expected %0d",
+         phase,
+         id.name(),
+         beam,
+         actual_counts[id][beam],
+         value
+         ));
+endtask
+
+// Every beam sends first to first + 7 and beam 0 goes on alone until the
+// others are lost
+task automatic lose_all_but_beam0(seq_t first);
+  start_stream(first);
+  paced(first + 1, 7, NUM_BEAMS);
+  for (int i = 8; i < 16; i++) paced_send(0, first + i);
+  await_lost({{(NUM_BEAMS - 1) {1'b1}}, 1'b0});
+endtask
+
+// A lost beam jumps J ahead of the only live beam: its packets are AHEAD and
+// the live beam loses nothing
+task automatic scenario_lost_ahead(seq_t first);
+  int jumps[3] = '{24, 56, 100};
+  cfg.max_jump = 16'd128;
+  foreach (jumps[j]) begin
+    string phase;
+    phase = $sformatf("lost_ahead J %0d", jumps[j]);
+    restart(2, 10_000);
+    lose_all_but_beam0(first);
+    for (int i = 16; i < 48; i++) begin
+      paced_send(0, first + i);
+      if (i < 20) paced_send(2, first + i + jumps[j]);
+    end
+    check_all(phase);
+    expect_count(phase, LATE, 0, 0);
+    expect_count(phase, WRITTEN, 0, 47);
+    expect_count(phase, AHEAD, 2, 4);
+  end
+endtask
+
+// Two or three beams run past the time base while the rest fall silent; once
+// those are lost, the next packet moves T back within the window and is written
+task automatic scenario_lost_quorum(seq_t first);
+  for (int live = 2; live <= 3; live++) begin
+    string phase;
+    phase = $sformatf("lost_quorum %0d of quorum %0d", live, live + 1);
+    restart(live + 1, 16_000);
+    start_stream(first);
+    paced(first + 1, 7, NUM_BEAMS);
+    paced(first + 8, 19, live);
+    for (int b = 0; b < live; b++) expect_count(phase, AHEAD, b, 3);
+    await_lost(~((NUM_BEAMS)'((1 << live) - 1)));
+    paced(first + 27, 20, live);
+    check_all(phase);
+    for (int b = 0; b < live; b++) begin
+      expect_count(phase, AHEAD, b, 3);
+      expect_count(phase, WRITTEN, b, 43);
+    end
+  end
+endtask
+
+// Outside packets of lost beams do not resynchronize while beam 0 is live,
+// and those of one beam do once every beam is lost
+task automatic scenario_lost_outside(seq_t first);
+  seq_t restart_seq;
+  restart(2, 10_000);
+  lose_all_but_beam0(first);
+  for (int i = 16; i < 40; i++) begin
+    paced_send(0, first + i);
+    if (i < 20) begin
+      paced_send(2, first + i + 500);
+      paced_send(3, first + i + 500);
+    end
+  end
+  check_all("lost_outside, beam 0 live");
+  expect_count("lost_outside", STREAM_RESYNC, 2, 0);
+  expect_count("lost_outside", STREAM_RESYNC, 3, 0);
+  expect_count("lost_outside", OUTSIDE, 2, 4);
+  expect_count("lost_outside", WRITTEN, 0, 39);
+
+  await_lost('1);
+  restart_seq = first + 1000;
+  send_spectrum(2, restart_seq);
+  stream(block_ceiling(restart_seq), 20);
+  expect_count("lost_outside", STREAM_RESYNC, 2, 1);
+endtask
+
 // Pool exhausted by a stalled consumer, so every buffer must be usable
 task automatic exhaust_pool(seq_t first);
   consumer_stall = 1;
@@ -393,6 +496,9 @@ task automatic run_scenario(string name);
     "ecc_both":      scenario_ecc_both(32'd1536);
     "free_error":    scenario_free_error(32'd1792);
     "quorum":        scenario_quorum(32'd2304);
+    "lost_ahead":    scenario_lost_ahead(32'd2560);
+    "lost_quorum":   scenario_lost_quorum(32'd2816);
+    "lost_outside":  scenario_lost_outside(32'd3072);
     "log_stall": begin
       log.ready = 0;
       scenario_outage(32'd100_000_000);

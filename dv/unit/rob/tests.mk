@@ -16,6 +16,7 @@ rob_$(1)_$(2)_ARGS  := +test=$(1)
 endef
 
 ROB_SCENARIOS := basic dr1 burst silent jump wrap overrun hijack outage model commit reset ecc ecc_both \
-                 log_stall free_error quorum commit_passed
+                 log_stall free_error quorum commit_passed \
+                 lost_ahead lost_quorum lost_outside
 $(foreach s,$(ROB_SCENARIOS),$(eval $(call rob_test,$(s),reduced)))
 $(foreach s,basic dr1 burst overrun model,$(eval $(call rob_test,$(s),throughput)))
