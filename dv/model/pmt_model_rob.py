@@ -8,9 +8,10 @@ releases them. The lost-beam timeout is followed when every packet comes with
 its arrival time in core cycles; a gap within TIMEOUT_MARGIN cycles of the
 limit is reported as ambiguous, because the declaration also depends on the
 pipeline and on the order in which beams are checked. Other beams are
-declared lost at a packet once their silence is past the limit by the margin,
-and a time base or resynchronization decision that a beam inside the margin
-could change is reported as ambiguous. The wait for a beam that is still
+declared lost at a packet once their silence is past the limit by the margin.
+A time base step or resynchronization is decided once with the beams inside
+the margin live and once with each set of them lost, and is reported as
+ambiguous when the outcomes differ. The wait for a beam that is still
 finishing an earlier epoch before a resynchronization is left out.
 
 A commit takes effect when it is written (commit). While it is pending,
@@ -40,7 +41,8 @@ pmt_nrm takes before it stops.
 """
 
 import dataclasses
-from typing import Dict, List, Optional
+import itertools
+from typing import Callable, Dict, List, Optional
 
 from pmt_arith import serial
 
@@ -112,7 +114,7 @@ def block_ceiling(seq: int) -> int:
 
 
 class Reorder:
-    """Window of 16 spectra per beam behind a time base reached by a quorum of beams."""
+    """Window of 16 spectra per beam behind a time base reached by a quorum of counting beams."""
 
     def __init__(self, num_beams: int, channel_blocks: int, max_jump: int, resync_beams: int,
                  commit_block: int = 0, beam_timeout: int = 0):
@@ -291,21 +293,24 @@ class Reorder:
     # ------------------------------------------------------------------------------
     # Resynchronization
     # ------------------------------------------------------------------------------
+    def _resync_start(self, seq: int, counting: List[int], quorum: int) -> Optional[int]:
+        """N when the counting beams consistent with an outside packet at seq reach the quorum."""
+        consistent = [self.beams[index].outside for index in counting if self.beams[index].outside is not None
+                      and abs(serial(self.beams[index].outside, seq)) <= self.max_jump]
+        if len(consistent) < quorum:
+            return None
+        newest = consistent[0]
+        for outside in consistent[1:]:
+            if serial(outside, newest) > 0:
+                newest = outside
+        return block_ceiling(newest)
+
     def _outside(self, beam: int, seq: int, out: List[SlotToken], now: Optional[float] = None):
         self.beams[beam].outside = seq
-        consistent = 0
-        newest = seq
-        for state in self.beams:
-            if state.outside is None:
-                continue
-            offset = serial(state.outside, seq)
-            if -self.max_jump <= offset <= self.max_jump:
-                consistent += 1
-                if serial(state.outside, newest) > 0:
-                    newest = state.outside
-        if not self._quorum_met(consistent, f"resynchronization at beam {beam} seq {seq}"):
+        start = self._decide(f"resynchronization at beam {beam} seq {seq}",
+                             lambda counting, quorum: self._resync_start(seq, counting, quorum))
+        if start is None:
             return
-        start = block_ceiling(newest)
         for index, state in enumerate(self.beams):
             if self.synced:
                 self._advance(index, (state.head + WINDOW) & MASK, out)
@@ -324,20 +329,40 @@ class Reorder:
         self._commit_check()
 
     # ------------------------------------------------------------------------------
-    # Quorum in force
+    # Time base
     # ------------------------------------------------------------------------------
-    def _quorum_in_force(self, live: int) -> int:
-        return max(1, min(self.quorum, live))
+    def _time_base_step(self, seq: int, counting: List[int], quorum: int) -> Optional[int]:
+        """v, the newest sequence from seq - WINDOW to seq that quorum counting beams reached, if after T."""
+        distances = sorted(min(max(serial(seq, self.beams[index].reach), 0), WINDOW + 1) for index in counting)
+        if len(distances) < quorum or distances[quorum - 1] > WINDOW:
+            return None
+        step = (seq - distances[quorum - 1]) & MASK
+        return step if serial(step, self.time_base) > 0 else None
 
-    def _quorum_met(self, beams: int, decision: str) -> bool:
-        """Whether beams reach the quorum; beams that may just have been declared lost make it ambiguous."""
-        live = sum(1 for state in self.beams if not state.lost and state.rejoin is None)
-        quorum = self._quorum_in_force(live)
-        lowest = self._quorum_in_force(live - len(self.uncertain))
-        if lowest <= beams < quorum:
-            self.ambiguous.append(f"{decision}: {beams} beams against a quorum of {lowest} to {quorum}, "
-                                  f"beams {self.uncertain} near their timeout")
-        return beams >= quorum
+    # ------------------------------------------------------------------------------
+    # Counting beams and quorum in force
+    # ------------------------------------------------------------------------------
+    def _live(self, beam: int) -> bool:
+        state = self.beams[beam]
+        return not state.lost and state.rejoin is None
+
+    def _counting(self, taken_lost=()) -> tuple:
+        """Counting beams and Qe, with the beams of taken_lost declared lost as well."""
+        live = [beam for beam in range(self.num_beams) if self._live(beam) and beam not in taken_lost]
+        quorum = max(1, min(self.quorum, len(live)))
+        return (live or list(range(self.num_beams))), quorum
+
+    def _decide(self, decision: str, rule: Callable[[List[int], int], Optional[int]]) -> Optional[int]:
+        """The rule's outcome with the beams near their timeout live; ambiguous if any of them lost changes it."""
+        outcome = rule(*self._counting())
+        for size in range(1, len(self.uncertain) + 1):
+            for taken_lost in itertools.combinations(self.uncertain, size):
+                other = rule(*self._counting(taken_lost))
+                if other != outcome:
+                    self.ambiguous.append(f"{decision}: {outcome} with beams {self.uncertain} live, {other} "
+                                          f"with beams {list(taken_lost)} lost, beams near their timeout")
+                    return outcome
+        return outcome
 
     def _sweep_timeouts(self, beam: int, now: Optional[float]):
         """Other beams silent past the limit by the margin are lost by now; those near it are uncertain."""
@@ -401,15 +426,15 @@ class Reorder:
             self._settle(out)
             return out
 
-        # Time base by quorum
+        # Time base
         if serial(seq, state.reach) > 0:
             state.reach = seq
-        if serial(seq, self.time_base) > 0:
-            reached = sum(1 for other in self.beams if serial(other.reach, seq) >= 0)
-            if self._quorum_met(reached, f"time base at beam {beam} seq {seq}"):
-                self.time_base = seq
-                for other in self.beams:
-                    other.outside = None
+        step = self._decide(f"time base at beam {beam} seq {seq}",
+                            lambda counting, quorum: self._time_base_step(seq, counting, quorum))
+        if step is not None:
+            self.time_base = step
+            for other in self.beams:
+                other.outside = None
 
         # Packet cases
         if serial(seq, self.time_base) > WINDOW:

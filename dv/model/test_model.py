@@ -356,6 +356,118 @@ def test_rob_one_beam_ahead_of_a_live_quorum():
     assert rob.time_base == 39 and rob.counts[(pmt_model_rob.AHEAD, 1)] == 4
 
 
+def _timed(rob, packets, now, gap=150.0):
+    out = []
+    for beam, seq in packets:
+        now += gap
+        out += rob.receive(_Packet(beam, seq), now=now)
+    return out, now
+
+
+def test_rob_lost_beam_ahead_moves_no_time_base():
+    rob = pmt_model_rob.Reorder(4, 1, 128, 2, beam_timeout=10000)
+    tokens, now = _timed(rob, [(beam, seq) for seq in range(8) for beam in range(4)], 0.0)
+    more, now = _timed(rob, [(0, seq) for seq in range(8, 16)], now)
+    tokens += more
+
+    # Beams 1 to 3 are lost when beam 0 goes on, and beam 2 returns 56 ahead
+    stream = [(0, seq) for seq in range(16, 48)]
+    for index in range(4):
+        stream.insert(2 * index + 1, (2, 72 + index))
+    more, now = _timed(rob, stream, now + 9300)
+    tokens += more
+    assert all(rob.counts[(pmt_model_rob.BEAM_LOST, beam)] == 1 for beam in (1, 2, 3))
+    assert rob.counts[(pmt_model_rob.AHEAD, 2)] == 4 and not rob.counts.get((pmt_model_rob.LATE, 0))
+    assert rob.time_base == 47 and not rob.ambiguous
+    beam0 = [token for token in tokens if token.beam == 0]
+    assert [token.seq for token in beam0] == list(range(48))
+    assert [token.seq for token in beam0 if not token.has_buffer] == [0]
+
+
+def test_rob_time_base_falls_to_the_live_quorum():
+    # Quorum 3 with beams 2 and 3 lost, and quorum 4 with beam 3 lost
+    for quorum, live in ((3, 2), (4, 3)):
+        rob = pmt_model_rob.Reorder(4, 1, 128, quorum, beam_timeout=16000)
+        tokens, now = _timed(rob, [(beam, seq) for seq in range(8) for beam in range(4)], 0.0)
+        more, now = _timed(rob, [(beam, seq) for seq in range(8, 27) for beam in range(live)], now)
+        tokens += more
+        assert rob.time_base == 7
+        assert all(rob.counts[(pmt_model_rob.AHEAD, beam)] == 3 for beam in range(live))
+
+        # Beam 0 first after the loss: T moves to 26, which every live beam has reached
+        more, now = _timed(rob, [(0, 27)], now + 12500)
+        tokens += more
+        assert rob.time_base == 26 and rob.counts[(pmt_model_rob.WRITTEN, 0)] == 24
+        stream = [(beam, seq) for seq in range(27, 60) for beam in range(live) if (beam, seq) != (0, 27)]
+        more, now = _timed(rob, stream, now)
+        tokens += more
+        assert rob.time_base == 59 and not rob.ambiguous
+        assert all(rob.counts[(pmt_model_rob.BEAM_LOST, beam)] == 1 for beam in range(live, 4))
+        assert all(rob.counts[(pmt_model_rob.AHEAD, beam)] == 3 for beam in range(live))
+        assert not any(rob.counts.get((pmt_model_rob.LATE, beam)) for beam in range(4))
+        beam0 = [token for token in tokens if token.beam == 0]
+        assert [token.seq for token in beam0] == list(range(60))
+        assert [token.seq for token in beam0 if not token.has_buffer] == [0, 24, 25, 26]
+
+
+def test_rob_time_base_stays_within_a_window_of_the_packet():
+    rob = pmt_model_rob.Reorder(4, 1, 128, 3, beam_timeout=2000)
+    _, now = _timed(rob, [(beam, seq) for seq in range(8) for beam in range(4)], 0.0, 100.0)
+
+    # Beams 0 and 1 run ahead of T = 7 while the silent beams 2 and 3 still count
+    stream = [(beam, seq) for seq in range(8, 19) for beam in range(2)]
+    stream += [(0, seq) for seq in range(19, 24)] + [(1, 19)]
+    _, now = _timed(rob, stream, now, 40.0)
+    _, now = _timed(rob, [(0, seq) for seq in range(24, 41)], now, 10.0)
+    assert rob.time_base == 7 and rob.counts[(pmt_model_rob.AHEAD, 0)] == 17
+
+    # Once they are lost, beam 1's reach of 19 lies more than a window behind 41, and T stays
+    _, now = _timed(rob, [(0, 41)], now + 1000.0)
+    assert all(rob.counts[(pmt_model_rob.BEAM_LOST, beam)] == 1 for beam in (2, 3))
+    assert rob.time_base == 7 and rob.counts[(pmt_model_rob.AHEAD, 0)] == 18
+    _, now = _timed(rob, [(1, 20)], now)
+    assert rob.time_base == 20 and rob.counts[(pmt_model_rob.WRITTEN, 1)] == 20 and not rob.ambiguous
+
+
+def test_rob_every_beam_lost_counts():
+    rob = pmt_model_rob.Reorder(4, 1, 128, 2, beam_timeout=1000)
+    _, now = _timed(rob, [(beam, seq) for seq in range(8) for beam in range(4)], 0.0, 100.0)
+
+    # With every beam lost, one lost beam moves T and starts its rejoin at 32
+    tokens, now = _timed(rob, [(3, 20)], now + 2000.0)
+    assert all(rob.counts[(pmt_model_rob.BEAM_LOST, beam)] == 1 for beam in range(4))
+    assert rob.time_base == 20 and rob.counts[(pmt_model_rob.REJOIN_DROP, 3)] == 1
+    assert [token.seq for token in tokens if token.beam == 0] == list(range(8))
+    tokens, now = _timed(rob, [(1, 40)], now)
+    assert rob.time_base == 40 and rob.beams[3].rejoin == 32
+    assert [token.seq for token in tokens if token.beam == 0] == list(range(8, 25))
+
+
+def test_rob_lost_beams_do_not_resynchronize():
+    rob = pmt_model_rob.Reorder(4, 1, 128, 2, beam_timeout=1000)
+    _, now = _timed(rob, [(beam, seq) for seq in range(8) for beam in range(4)], 0.0, 100.0)
+    _, now = _timed(rob, [(beam, seq) for seq in range(8, 21) for beam in range(2)], now, 100.0)
+    assert all(rob.counts[(pmt_model_rob.BEAM_LOST, beam)] == 1 for beam in (2, 3))
+
+    # Two lost beams agree on 1000, but only the live beams 0 and 1 resynchronize
+    _, now = _timed(rob, [(2, 1000), (3, 1000), (0, 1001)], now, 100.0)
+    assert rob.time_base == 20 and rob.counts[(pmt_model_rob.STREAM_RESYNC, 1)] == 1
+    _, now = _timed(rob, [(1, 1002)], now, 100.0)
+    assert rob.counts[(pmt_model_rob.STREAM_RESYNC, 1)] == 2 and rob.time_base == 1023
+
+
+def test_rob_time_base_ambiguous_near_a_timeout():
+    rob = pmt_model_rob.Reorder(4, 1, 128, 2, beam_timeout=1000)
+    _, now = _timed(rob, [(beam, seq) for seq in range(8) for beam in range(4)], 0.0, 100.0)
+
+    # Beam 0 alone: T follows it only once beams 1 to 3 are certainly lost
+    for seq in range(8, 21):
+        _, now = _timed(rob, [(0, seq)], now, 100.0)
+        expected = [f"time base at beam 0 seq {each}" for each in range(15, min(seq, 19) + 1)]
+        assert [message.split(":")[0] for message in rob.ambiguous] == expected
+    assert rob.time_base == 20
+
+
 def test_rob_commit_after_its_block():
     rob = pmt_model_rob.Reorder(4, 1, 128, 2)
     _feed(rob, [(beam, seq) for seq in range(0, 40) for beam in range(4) if (beam, seq) != (3, 30)])
