@@ -18,8 +18,11 @@ message, for a stream that must pass without any.
 
 A case may hold an "expect" entry that states what the test is about:
 triggers (number of trigger messages), vetoed_beams (beams with a vetoed
-record), unvetoed_beams (beams whose records are all not vetoed), and
-dropped (trigger messages dropped on the full queue). Where the model's
+record), unvetoed_beams (beams whose records are all not vetoed), dropped
+(trigger messages dropped on the full queue), and reorder (pmt_rob counters
+by name and beam, such as "LATE[0]": 0). Every pmt_rob counter that reorder
+names is also compared with the design, also where the model's value is 0.
+Where the model's
 answer misses a statement, expectations.txt names it and the testbench fails
 the test after comparing the design with the model, so that the point of the
 test is never lost silently.
@@ -42,6 +45,7 @@ sys.path.insert(0, os.path.join(HERE, "..", "gen"))
 
 import pmt_frames  # noqa: E402
 import pmt_model  # noqa: E402
+import pmt_model_rob  # noqa: E402
 import pmt_tables  # noqa: E402
 
 
@@ -85,6 +89,10 @@ def check_expectations(case: dict, model, folder: str) -> None:
         problems.append(f"beams with records and no veto {clean}, the case expects {expect['unvetoed_beams']}")
     if "dropped" in expect and dropped != expect["dropped"]:
         problems.append(f"{dropped} trigger messages dropped, the case expects {expect['dropped']}")
+    reorder = model.reorder.counter_summary()
+    for name, value in expect.get("reorder", {}).items():
+        if reorder.get(name, 0) != value:
+            problems.append(f"pmt_rob counter {name} is {reorder.get(name, 0)}, the case expects {value}")
     with open(os.path.join(folder, "expectations.txt"), "w") as handle:
         for problem in problems:
             print(f"case expectation missed: {problem}")
@@ -141,6 +149,23 @@ def ring_watch(case: dict, built: dict, folder: str) -> None:
         handle.write("".join(line + "\n" for line in lines))
 
 
+def add_named_counters(case: dict, folder: str) -> None:
+    """counters.txt with the pmt_rob counters of the case's expect entry added, at 0 where the model has none."""
+    names = case.get("expect", {}).get("reorder", {})
+    if not names:
+        return
+    ids = {name: counter for counter, name in pmt_model_rob.COUNTER_NAMES.items()}
+    path = os.path.join(folder, "counters.txt")
+    with open(path) as handle:
+        values = {tuple(map(int, line.split()[:3])): int(line.split()[3]) for line in handle if line.strip()}
+    for name in names:
+        counter, beam = name.rstrip("]").split("[")
+        values.setdefault((pmt_model.UNIT_ROB, ids[counter], int(beam)), 0)
+    with open(path, "w") as handle:
+        for (unit, counter, beam), value in sorted(values.items()):
+            handle.write(f"{unit} {counter} {beam} {value}\n")
+
+
 def write_counters(folder: str, model) -> None:
     with open(os.path.join(folder, "counters.txt"), "w") as handle:
         for (unit, counter, beam), value in sorted(model.counter_values().items()):
@@ -176,6 +201,7 @@ def main(argv=None) -> int:
     cuts += [int(frame) for frame in args.cut_frames.split(",")] if args.cut_frames else []
     if not cuts:
         check_expectations(case, built["model"], args.folder)
+        add_named_counters(case, args.folder)
         return 0
 
     records, model = records_without_frames(case, built, args.folder, cuts)

@@ -772,6 +772,38 @@ top_quorum_PRE   := $(TB_CASES) dv/tests/cases/top_quorum/case_2.json $(call TB_
 top_quorum_ARGS  := +test=sequence +case=$(call TB_DIR,top_quorum)/q2 +case_b=$(call TB_DIR,top_quorum)/q3 \
                     +case_c=$(call TB_DIR,top_quorum)/q4 +truncated_count=0 +seed=76 +lpddr5_seed=76 +lpddr5_stall=20
 
+TOP_TESTS += top_rob_lost_ahead top_rob_quorum_fall
+
+# Quorum 2 and a timeout of 10,000 cycles. Every beam sends spectra 0 to 7,
+# beam 0 goes on to 15, and the stream is held until beams 1 to 3 are lost.
+# Beam 0 then sends 16 to 63 with a pulse at 24, and after each of its first
+# four packets lost beam 2 sends one of 72 to 75. Beam 2's packets are AHEAD
+# and move no time base, so beam 0 loses none.
+top_rob_lost_ahead_TOP   := $(TB_TOP)
+top_rob_lost_ahead_FILES := $(TB_FILES)
+top_rob_lost_ahead_RTL   := $(TB_RTL)
+top_rob_lost_ahead_SIZE  := reduced
+top_rob_lost_ahead_PRE   := $(TB_CASES) dv/tests/cases/top_rob_lost_ahead/case.json $(call TB_DIR,top_rob_lost_ahead)
+top_rob_lost_ahead_ARGS  := +test=stream +case=$(call TB_DIR,top_rob_lost_ahead) +truncated_count=0 +seed=79 \
+                            +lpddr5_seed=79 +lpddr5_stall=20
+
+# Quorum 3 with beams 2 and 3 silent from spectrum 8, then quorum 4 with beam
+# 3 silent, each on a fresh core with a timeout of 16,000 cycles. The live
+# beams send 8 to 26, of which 24 to 26 are AHEAD, and the stream is held
+# until the silent beams are lost. Beam 0's packet of spectrum 27 comes first
+# and is written, because T moves to 26, which every live beam has reached.
+top_rob_quorum_fall_TOP   := $(TB_TOP)
+top_rob_quorum_fall_FILES := $(TB_FILES)
+top_rob_quorum_fall_RTL   := $(TB_RTL)
+top_rob_quorum_fall_SIZE  := reduced
+top_rob_quorum_fall_PRE   := $(TB_CASES) dv/tests/cases/top_rob_quorum_fall/case_3.json \
+                             $(call TB_DIR,top_rob_quorum_fall)/q3 --mac-at-core-rate \
+                             && $(TB_CASES) dv/tests/cases/top_rob_quorum_fall/case_4.json \
+                             $(call TB_DIR,top_rob_quorum_fall)/q4
+top_rob_quorum_fall_ARGS  := +test=sequence +case=$(call TB_DIR,top_rob_quorum_fall)/q3 \
+                             +case_b=$(call TB_DIR,top_rob_quorum_fall)/q4 +truncated_count=0 +seed=80 \
+                             +lpddr5_seed=80 +lpddr5_stall=20
+
 # -----------------------------------------------------------------------------
 # Resets close together, bank release with the stream stopped, register faults
 # -----------------------------------------------------------------------------
