@@ -20,12 +20,11 @@ A case may hold an "expect" entry that states what the test is about:
 triggers (number of trigger messages), vetoed_beams (beams with a vetoed
 record), unvetoed_beams (beams whose records are all not vetoed), dropped
 (trigger messages dropped on the full queue), and reorder (pmt_rob counters
-by name and beam, such as "LATE[0]": 0). Every pmt_rob counter that reorder
-names is also compared with the design, also where the model's value is 0.
-Where the model's
-answer misses a statement, expectations.txt names it and the testbench fails
-the test after comparing the design with the model, so that the point of the
-test is never lost silently.
+by name and beam, such as "LATE[0]": 0). Where the model's answer misses a
+statement, expectations.txt names it and the testbench fails the test after
+comparing the design with the model, so that the point of the test is never
+lost silently. The counters that reorder names are compared with the design
+even where the model counts nothing.
 
 A "ring_watch" entry {pulse} names a pulse whose stage-2 sums are followed
 through the subband ring. The slots and addresses of its samples are printed,
