@@ -172,13 +172,12 @@ pmt_coi does not wait for a beam while its bit is set.
 T, the beam counts and the newest consistent outside sequence are computed
 during the payload of the packet. Every beam is compared with the packet at
 the header lookup. For T, each counting beam c holds its distance
-q - reach(c), which is 0 for b and for a beam whose reach is at or after q,
-and ROB_WINDOW + 1 when it would be larger. A beam that does not count holds
-ROB_WINDOW + 1. The Qe-th
-smallest distance d is selected one bit per cycle; v is then q - d when d is
-at most ROB_WINDOW. A tree with one level per clock cycle sums and selects the
-resynchronization counts over the beams in log2(NUM_BEAMS) further cycles,
-and one more cycle compares the counts with Qe. A good packet has
+q - reach(c), limited to ROB_WINDOW + 1, and 0 when c is b or its reach is
+at or after q. A beam that does not count holds ROB_WINDOW + 1. The Qe-th
+smallest distance d is selected one bit per cycle, and v is q - d when d is
+at most ROB_WINDOW. A tree with one level per clock cycle sums and selects
+the resynchronization counts over the beams in log2(NUM_BEAMS) further
+cycles, and one more cycle compares the counts with Qe. A good packet has
 PACKET_WORDS payload words, so the results are ready well before its
 ``done``. The bound checker asserts this.
 
@@ -336,12 +335,12 @@ not affected.
 
 A good packet of sequence q is outside when there is no time base or when
 q - T is beyond max_jump in either direction. Its beam records q as its
-outside sequence. The counting beams (section 5) whose outside record lies
-within max_jump of q (b included, if it counts) are consistent with it. When
-at least Qe beams are consistent and no beam is still finishing an earlier
-epoch, the stream is resynchronized at N, the first block boundary at or
-after the newest consistent outside sequence. The outside packet itself is
-dropped.
+outside sequence. When b is a counting beam (section 5), the counting beams
+whose outside record lies within max_jump of q (b included) are consistent
+with it. When at least Qe beams are consistent and no beam is still
+finishing an earlier epoch, the stream is resynchronized at N, the first
+block boundary at or after the newest consistent outside sequence. The
+outside packet itself is dropped.
 
 At a resynchronization every beam ends its epoch after the last slot of its
 window (head + 15), every slot of the window leaves as it is, and the beam

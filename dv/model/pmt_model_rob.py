@@ -293,8 +293,10 @@ class Reorder:
     # ------------------------------------------------------------------------------
     # Resynchronization
     # ------------------------------------------------------------------------------
-    def _resync_start(self, seq: int, counting: List[int], quorum: int) -> Optional[int]:
-        """N when the counting beams consistent with an outside packet at seq reach the quorum."""
+    def _resync_start(self, beam: int, seq: int, counting: List[int], quorum: int) -> Optional[int]:
+        """N when the outside packet's beam counts and the counting beams consistent with it reach the quorum."""
+        if beam not in counting:
+            return None
         consistent = [self.beams[index].outside for index in counting if self.beams[index].outside is not None
                       and abs(serial(self.beams[index].outside, seq)) <= self.max_jump]
         if len(consistent) < quorum:
@@ -308,7 +310,7 @@ class Reorder:
     def _outside(self, beam: int, seq: int, out: List[SlotToken], now: Optional[float] = None):
         self.beams[beam].outside = seq
         start = self._decide(f"resynchronization at beam {beam} seq {seq}",
-                             lambda counting, quorum: self._resync_start(seq, counting, quorum))
+                             lambda counting, quorum: self._resync_start(beam, seq, counting, quorum))
         if start is None:
             return
         for index, state in enumerate(self.beams):

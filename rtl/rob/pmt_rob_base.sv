@@ -68,6 +68,7 @@ module pmt_rob_base
   // ---------------------------------------------------------------------------
   logic        [  NUM_BEAMS-1:0] consistent;
   logic        [  NUM_BEAMS-1:0] beam_live;
+  logic                          packet_counts;
   logic        [NUM_COUNT_W-1:0] configured;
   logic signed [   OFFSET_W-1:0] outside_offset  [NUM_BEAMS];
   logic        [ DISTANCE_W-1:0] distance        [NUM_BEAMS];
@@ -108,6 +109,7 @@ module pmt_rob_base
     if (reset) begin
       consistent    <= '0;
       beam_live     <= '0;
+      packet_counts <= 1'b0;
       configured    <= '0;
       base_distance <= '0;
       jump_exceeded <= 1'b0;
@@ -116,6 +118,7 @@ module pmt_rob_base
       end
     end else if (lookup) begin
       beam_live     <= ~beam_lost;
+      packet_counts <= counting[packet_beam];
       configured    <= quorum;
       base_distance <= lookup_distance;
       jump_exceeded <= lookup_distance > max_jump || lookup_distance < -max_jump;
@@ -284,7 +287,7 @@ module pmt_rob_base
 
   assign is_outside = !synced || jump_exceeded;
   assign advance = !is_outside && base_moves;
-  assign go_resync = is_outside && quorum_agreed && !emit_jumping && !walk_busy;
+  assign go_resync = is_outside && packet_counts && quorum_agreed && !emit_jumping && !walk_busy;
   assign resync_fire = finish && good_packet && go_resync;
   assign resync_target = block_ceiling(
       packet_seq + {{(SEQ_W - OFFSET_W) {total.newest[OFFSET_W-1]}}, total.newest}

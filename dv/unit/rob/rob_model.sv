@@ -248,7 +248,7 @@ package rob_model_pkg;
           end
         end
         counts[OUTSIDE][b]++;
-        if (agreeing >= in_force) begin
+        if (counting[b] && agreeing >= in_force) begin
           counts[STREAM_RESYNC][b]++;
           resync(block_ceiling(q + newest));
           for (int c = 0; c < NUM_BEAMS; c++) last_accept[c] = now;
