@@ -23,8 +23,8 @@ DR-27 to DR-29 while the sensitivity loss and the top-level fault runs were work
 DR-34 in a review of the landed RTL and the plan, rows DR-35 to DR-39 while the units were sized for layout
 and the trigger rule was rebuilt, rows DR-40 to DR-54 while layout, timing, coverage, the netlist runs and the
 proofs were worked through, rows DR-55 to DR-63 in a second review of the landed RTL against the
-specification, row DR-64 while the bank lock was checked against resynchronizations, and row DR-65 while the
-known issues of the stage count ports were decided. Each of these was shown with a failing case. The findings
+specification, row DR-64 while the bank lock was checked against resynchronizations, row DR-65 while the
+known issues of the stage count ports were decided, and row DR-66 while the time base was checked with beams lost. Each of these was shown with a failing case. The findings
 are listed in the following table. The test column names the make target or test that covers the finding, as
 run on the design in this repository. A finding whose covering test does not exist yet says so.
 
@@ -362,3 +362,8 @@ run on the design in this repository. A finding whose covering test does not exi
      - moderate
      - INVALID_READS, the only per-beam counter that can count in every cycle, keeps one count per beam, and it and the counters without beams hold 65,535 increments each (Dedispersion, section 6, which also gives the stretch that would still fill a count). The slow per-beam counters keep their two runs of 63.
      - sb1_invalid_stream, sb1_invalid_beams, sb2_invalid_beams, top_dram_invalid_reads
+   * - DR-66
+     - With fewer live beams than the quorum, lost beams still counted as reaching a sequence. With quorum 2, beam 0 alone live and beams 1 to 3 lost, a packet of lost beam 2 56 spectra ahead moved the time base alone, and 31 of beam 0's next 32 packets were dropped as LATE. Also, the time base moved only to the sequence of an arriving packet, so after a loss lowered the quorum in force the first packet of a live beam one spectrum past the others was dropped as AHEAD.
+     - serious
+     - Only counting beams (not lost, or every beam while all are lost) move the time base and count for a resynchronization, and at each packet the time base moves to the newest sequence within ROB_WINDOW behind it that the quorum in force of counting beams has reached (Reorder, sections 5 and 9). The bound checker computes the expected step from the reaches at the lookup.
+     - top_rob_lost_ahead, top_rob_quorum_fall (quorum 3 and 4), rob_lost_ahead_reduced, rob_lost_quorum_reduced, rob_lost_outside_reduced, model_selftest, make model
