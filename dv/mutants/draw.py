@@ -4,11 +4,12 @@
 # =============================================================================
 """Appends new rows to the mutant table; rows already drawn are never changed.
 
-Usage: draw.py TABLE SEED COUNT UNIT...
+Usage: draw.py [--commits REV,...] TABLE SEED COUNT UNIT...
 
 Half of the lines come from control logic (conditions, handshakes, state and
 counters), half from the rest. Each line's fault is drawn from the operators
-of mutate.py that apply to it.
+of mutate.py that apply to it. With --commits, only lines that git blame
+gives to one of those commits are drawn.
 """
 
 import os
@@ -47,14 +48,29 @@ CONTROL = re.compile(
 )
 
 
-def candidates(files):
+def blamed_lines(path, commits):
+    """Line numbers of path whose last change is one of commits."""
+    blame = subprocess.run(["git", "blame", "--porcelain", "--", path], capture_output=True, text=True,
+                           check=True).stdout
+    found = set()
+    for line in blame.split("\n"):
+        match = re.match(r"^([0-9a-f]{40}) \d+ (\d+)", line)
+        if match and match.group(1) in commits:
+            found.add(int(match.group(2)))
+    return found
+
+
+def candidates(files, commits=None):
     seen = set()
     for path in files:
         lines = open(path).read().split("\n")
         texts = [line.strip() for line in lines]
+        allowed = blamed_lines(path, commits) if commits else None
         for number, line in enumerate(lines, start=1):
             text = texts[number - 1]
             if not text or SKIP_LINE.match(line) or texts.count(text) != 1 or (path, number) in seen:
+                continue
+            if allowed is not None and number not in allowed:
                 continue
             if not mutate.operators(text):
                 continue
@@ -71,12 +87,18 @@ def shuf(items, count, source):
 
 
 def main():
-    table, seed, count, units = sys.argv[1], sys.argv[2], int(sys.argv[3]), sys.argv[4:]
+    arguments = sys.argv[1:]
+    commits = None
+    if arguments[0].startswith("--commits="):
+        revisions = arguments.pop(0).split("=", 1)[1].split(",")
+        commits = {subprocess.run(["git", "rev-parse", "--verify", f"{revision}^{{commit}}"], capture_output=True,
+                                  text=True, check=True).stdout.strip() for revision in revisions}
+    table, seed, count, units = arguments[0], arguments[1], int(arguments[2]), arguments[3:]
     rows = [line.rstrip("\n").split("\t") for line in open(table) if line.strip() and not line.startswith("#")]
     taken = {(row[4], row[6]) for row in rows[1:]}
     files = sorted(os.path.join("rtl", unit, name) for unit in units for name in os.listdir(os.path.join("rtl", unit))
                    if name.endswith(".sv") and not name.endswith("_table.sv") and not name.endswith("_pkg.sv"))
-    pool = [c for c in candidates(files) if (c[1], c[3]) not in taken]
+    pool = [c for c in candidates(files, commits) if (c[1], c[3]) not in taken]
 
     with tempfile.NamedTemporaryFile() as source:
         source.write(Random(seed).randbytes(1 << 20))

@@ -256,6 +256,11 @@ def main(scenario, out):
             for tile in range(TILES):
                 for t in range(-histories[tile], 32):
                     invalid_reads.add((beam, (block * 32 + t) & 0xFFFFFFFF, tile))
+    if scenario == "done_held":
+        # Pairs of blocks of one beam, the beams in turn, so that the done
+        # tokens of a pair can wait together
+        tokens = [(beam, (b0 + n) & BLOCK_MASK, 0, int(n == 0))
+                  for pair in range(2) for beam in range(4) for n in (2 * pair, 2 * pair + 1)]
     bad_tiles = ()
     if scenario == "tile_ecc":
         # A double-bit error in the first subband's newest rows loses the whole tile

@@ -393,6 +393,73 @@ module tb_sb1;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Done tokens of one beam taken back to back
+  // ---------------------------------------------------------------------------
+  // The done port is held until both blocks of a beam wait in the unit and
+  // then takes them in consecutive cycles, beside a rejected table write. When
+  // TABLE_REJECTS reaches the count port between the two, the second BLOCKS
+  // increment finds the first still waiting. The delay from the write to the
+  // count is the unit's own, so the release is moved by one more cycle after
+  // the write for every pair and the sweep repeats.
+  localparam int RELEASE_OFFSETS = 4;
+
+  bit holding_done = 1'b0;
+  bit done_release = 1'b0;
+  int blocks_joined = 0;
+  bit blocks_waiting_before = 1'b0;
+
+  always @(posedge clk) begin
+    int waiting_blocks;
+    waiting_blocks = int'(dut.u_events.g_counter[COUNT_BLOCKS].g_runs.head_count);
+    if (!reset && waiting_blocks > 1 && !blocks_waiting_before) blocks_joined++;
+    blocks_waiting_before <= !reset && waiting_blocks > 1;
+  end
+
+  task automatic release_done_pairs();
+    int block_beats;
+    block_beats = expected_data.size() / token_beam.size();
+    for (int pair = 0; pair < token_beam.size() / 2; pair++) begin
+      while (received < (2 * pair + 2) * block_beats) @(negedge clk);
+      repeat (8) @(negedge clk);
+      if (!done_out.valid) fail($sformatf("no done token waiting for pair %0d", pair));
+
+      plan_table.write_valid   = 1'b1;
+      plan_table.write_bank    = plan_table.active_bank;
+      plan_table.write_address = 16'h0080;
+      plan_table.write_data    = '0;
+      rejects_sent++;
+      fork
+        begin
+          @(negedge clk);
+          plan_table.write_valid = 1'b0;
+        end
+        begin
+          repeat (pair % RELEASE_OFFSETS) @(negedge clk);
+          done_release = 1'b1;
+          repeat (2) @(negedge clk);
+          done_release = 1'b0;
+        end
+      join
+    end
+  endtask
+
+  task automatic check_held_blocks();
+    int tokens_of[NUM_BEAMS];
+    foreach (tokens_of[beam]) tokens_of[beam] = 0;
+    foreach (token_beam[index]) tokens_of[token_beam[index]]++;
+    for (int beam = 0; beam < NUM_BEAMS; beam++) begin
+      $display("beam %0d: %0d blocks counted of %0d", beam, counted[COUNT_BLOCKS][beam],
+               tokens_of[beam]);
+      if (counted[COUNT_BLOCKS][beam] != tokens_of[beam]) errors++;
+    end
+    $display("%0d rejected writes, %0d counted, %0d increments joined a waiting run", rejects_sent,
+             counted[COUNT_TABLE_REJECTS][0], blocks_joined);
+    if (counted[COUNT_TABLE_REJECTS][0] != rejects_sent) errors++;
+    if (errors != 0) fail("blocks counted per beam");
+    if (blocks_joined == 0) fail("no BLOCKS increment met a waiting one");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Series and done checks
   // ---------------------------------------------------------------------------
   int received = 0;
@@ -412,7 +479,7 @@ module tb_sb1;
   always @(negedge clk) begin
     series_write.ready = !reset &&
         ($urandom_range(99) >= (scenario == "overrun" ? 99 : (scenario == "queue_ecc" ? 60 : 20)));
-    done_out.ready = !reset && ($urandom_range(99) >= 30);
+    done_out.ready = !reset && (holding_done ? done_release : $urandom_range(99) >= 30);
     log.ready = !reset && ($urandom_range(99) >= 50);
     scrub.tick = !reset && scrub_enable &&
         ($urandom_range(99) < ((scenario == "tile_scrub" || scenario == "work_scrub") ? 50 : 2));
@@ -552,6 +619,7 @@ module tb_sb1;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "basic";
     crossing_beams = scenario == "invalid_beams";
     streaming = scenario == "invalid_stream";
+    holding_done = scenario == "done_held";
     read_inputs();
 
     token_in.valid           = 1'b0;
@@ -648,6 +716,11 @@ module tb_sb1;
       send_tokens(0, token_beam.size());
       wait_outputs(expected_data.size(), tokens_sent - done_base);
       stream_writes = 1'b0;
+    end else if (scenario == "done_held") begin
+      fork
+        send_tokens(0, token_beam.size());
+        release_done_pairs();
+      join
     end else begin
       send_tokens(0, token_beam.size());
     end
@@ -663,6 +736,7 @@ module tb_sb1;
     if (scenario == "invalid" && invalid_units == 0) fail("no invalid tile counted");
     if (scenario == "invalid_beams") check_beam_counts();
     if (scenario == "invalid_stream") check_stream_counts();
+    if (scenario == "done_held") check_held_blocks();
     if (scenario == "queue_ecc") begin
       if (!queue_ecc_placed) fail("series queue error never placed");
       if (corrections == 0) fail("series queue correction not counted");

@@ -122,3 +122,13 @@ sb1_invalid_stream_FILES := $(SB1_FILES)
 sb1_invalid_stream_RTL   := $(SB1_RTL)
 sb1_invalid_stream_PRE   := python3 dv/unit/sb1/sb1_cases.py invalid_beams $(BUILD)/test/sb1_invalid_stream
 sb1_invalid_stream_ARGS  := +dir=build/test/sb1_invalid_stream +scenario=invalid_stream
+
+# Done tokens of one beam held and then taken back to back behind a rejected
+# table write, with the blocks counted per beam
+UNIT_TESTS += sb1_done_held
+
+sb1_done_held_TOP   := tb_sb1
+sb1_done_held_FILES := $(SB1_FILES)
+sb1_done_held_RTL   := $(SB1_RTL)
+sb1_done_held_PRE   := python3 dv/unit/sb1/sb1_cases.py done_held $(BUILD)/test/sb1_done_held
+sb1_done_held_ARGS  := +dir=build/test/sb1_done_held +scenario=done_held
