@@ -149,7 +149,7 @@ final one. Each names the command that measured it.
 | Delay tables against the cold-plasma law | (no target) | mean error 0.240 samples, 76.0 % of channels exact, worst 1 sample at full size; 0.272 samples, 72.8 %, worst 2 at the reduced size | `make test-tables_selftest` |
 | Coverage of lines and branches per unit, cover points | 90 % in every unit, every cover point | every unit over 90 %: lines 98.9 % and branches 98.0 % over the design, lowest pmt_dma with 94.8 % of lines and 93.4 % of branches; 128 of 135 cover points hit, the other 7 excluded with their reasons; the two build-option tests and perf_throughput, sb2_throughput and box_full are built without coverage, each with its reason in the exclusions, and testbench and checker files carry no line points (commit 92a3d39) | `make coverage` |
 | Formal proofs | proved at small sizes | 10 proofs, all passed and all unbounded (induction) at commit 92a3d39: SECDED at 13, 32 and 64 data bits with zero, one and two flipped bits, the FIFO at depths 2 and 3, the round-robin arbiter, pmt_dma's record input never stalled and its record credits held to the FIFO's room (credits_match_room, credited_record_taken), the outstanding-read limit of a read port (with its burst count stated as the port's own, design review DR-49), reorder buffer ownership, and the asynchronous FIFO with both clocks and both resets free at every step and a free delay on each synchronizer bit (no entry read that was not written since the last reset of both sides, order kept, nothing read twice). Nine run abc pdr, and the asynchronous FIFO runs pdr after ABC's scorr, dc2 and dretime reductions (20.9 CPU-minutes in that run on two cores, 12.2 in an eight-core run at 5e557c0) | `make formal` |
-| Mutants (one-line RTL faults, half in control logic) | all killed, at most two waived | 43 rows at commit 92a3d39: 41 killed, 2 waived with written reasons (M15, M35), none open. M37 to M46 were drawn with the same script on the units restructured since the first draw (seed 37). Rows whose lines moved were re-pointed. No rows were drawn on the lines changed since (the reorder quorum and bank, the record credit, the stage counters, the phase handshake) | `make mutants` |
+| Mutants (one-line RTL faults, half in control logic) | all killed, at most two waived | 43 rows at commit 92a3d39: 41 killed, 2 waived with written reasons (M15, M35), none open. M37 to M46 were drawn with the same script on the units restructured since the first draw (seed 37). Rows whose lines moved were re-pointed. M47 to M54 were drawn with the same script on the lines changed since by the bank lock, the record credit, the stage count ports and the phase handshake (seed 47, draw.py --commits with the commits of those changes). Five fell on the phase handshake of pmt_async_fifo and three on pmt_sb_events, none on the bank lock or the record credit. All eight were killed at commit 6c2b12e, M49 by sb1_done_held, in 296 CPU-seconds from an empty compiler cache (`make mutant-M47` to `make mutant-M54`). The whole table was not run at that commit | `make mutants` |
 | CI time (.ci/run) | half an hour on eight cores, within 80 minutes on two | two cores (clean clone of commit 92a3d39, empty HOME, taskset to cores 0 and 1 with every other process kept off them, JOBS=2, beside a layout on the other cores): 90.3 minutes, 173 passed, 0 failed, coverage met, 10 proofs passed, 41 mutants killed and 2 waived, 179.3 CPU-minutes (10,378 s user and 378 s system). This misses the 80-minute target (known issue). Eight cores at commit 5e557c0 (five tests fewer, under a load of 13 to 21): 32.3 minutes, 164.6 CPU-minutes | `.ci/run` |
 | Cells per unit at the reduced size, after buffering | at most 50,000 per unit | 8 of 11 units within, every unit meets its 375 ps of slack. pmt_mem (66,671), pmt_sb1 (81,968) and pmt_box (94,466) stay over after two attempts each; pmt_box is cut into three partitions within the budget, pmt_sb1 and pmt_mem into partitions that fit the cells but not yet the boundary rule (tables below) | `make synth-unit` |
 | Static timing of pmt_top at the reduced size, slow corner, 15 % margin | every path meets 400 MHz | every unit meets inside pmt_top at commit bebee64, worst u_sb1 510 ps, then u_csr 537 ps and u_rob 548 ps, 51,818 buffers. The run took 9.0 minutes with JOBS=2 and peaked at 2.7 GB | `make synth-reduced` |
@@ -342,7 +342,8 @@ Each line gives the issue and its reason.
 - Mutants M15 and M35 are waived in dv/mutants/mutants.tsv. Each changes the reset value of a register that is
   never read before it is first written. eqy, run on M15, proved 674 of 675 partitions; the rsp_last partition
   differs because eqy pairs registers by name and assumes no reset. M35 was not run through eqy. No rows were
-  drawn on the files that changed since the table was drawn (pmt_coi and the restructured units).
+  drawn on the reorder quorum and bank of pmt_rob, and no drawn row fell on the bank lock of pmt_csr_commit or
+  the record credit between pmt_coi and pmt_dma.
 - After a core reset s_axis_mac_tready is low within five mac_clk cycles, because the request crosses a
   synchronizer. Beats taken in those cycles are discarded and counted as one truncated frame.
 - pmt_rob moves the time base only when the quorum of beams has reached a sequence, so after one beam jumps the
