@@ -702,6 +702,20 @@ ecc_both       double-bit errors in both copies of a queue entry, then its beam 
 log_stall      the outage scenario with the log port stalled until its end
 quorum         quorum 2, 3 and 4 with all but quorum - 1 beams silent past a timeout of 3,000 cycles,
                then a jump of the live beams to a new epoch and a rejoin of the silent beams
+free_error     a return of a buffer that pmt_nrm does not hold, then a pool exhausted by a stalled
+               consumer
+lost_ahead     beams 1 to 3 lost, beam 2 back 24, 56 and 100 ahead of beam 0, its packets AHEAD
+lost_quorum    quorum 3 and 4 with two and three beams AHEAD until the others are lost, then T
+               moves to their reach and the next packet is written
+lost_outside   outside packets of lost beams while beam 0 is live, then of one beam once every
+               beam is lost
+lost_bridge    beams 2 and 3 lost, outside packets of beams 0 and 1 200 apart with max_jump 128
+               and of beam 2 between them, no resynchronization until beam 0 comes within 1 of
+               beam 1
+window_step    beam 3 lost, reaches T + 3, T + 9 and T + 14, a packet 17 past the second-newest
+               reach that leaves T, then packets 16 and 17 past T
+rejoin_counts  beam 3 lost, its packets in cases 4 and 5 and at R leave T, and the next packet
+               counts it
 =============  ===================================================================================
 
 The ecc scenario flips two bits of a queue RAM word while the consumer is

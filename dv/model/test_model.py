@@ -456,6 +456,72 @@ def test_rob_lost_beams_do_not_resynchronize():
     assert rob.counts[(pmt_model_rob.STREAM_RESYNC, 1)] == 2 and rob.time_base == 1023
 
 
+def test_rob_lost_beam_bridges_no_resync():
+    rob = pmt_model_rob.Reorder(4, 1, 128, 2, beam_timeout=1000)
+    _, now = _timed(rob, [(beam, seq) for seq in range(8) for beam in range(4)], 0.0, 100.0)
+    _, now = _timed(rob, [(beam, seq) for seq in range(8, 21) for beam in range(2)], now, 100.0)
+    assert all(rob.counts[(pmt_model_rob.BEAM_LOST, beam)] == 1 for beam in (2, 3))
+
+    # Beams 0 and 1 are 200 apart, and lost beam 2 between them only records its sequence
+    _, now = _timed(rob, [(0, 1020), (1, 1220), (2, 1120), (1, 1221)], now, 100.0)
+    assert rob.time_base == 20 and rob.beams[2].outside == 1120
+    assert [rob.counts.get((pmt_model_rob.STREAM_RESYNC, beam), 0) for beam in range(4)] == [0, 1, 0, 0]
+    _, now = _timed(rob, [(0, 1222)], now, 100.0)
+    assert rob.counts[(pmt_model_rob.STREAM_RESYNC, 0)] == 1 and rob.time_base == 1247
+    assert not any(state.lost for state in rob.beams) and not rob.ambiguous
+
+
+def _lose_beam3(rob):
+    tokens, now = _timed(rob, [(beam, seq) for seq in range(8) for beam in range(4)], 0.0, 100.0)
+    more, now = _timed(rob, [(beam, seq) for seq in range(8, 16) for beam in range(3)], now, 100.0)
+    assert rob.counts[(pmt_model_rob.BEAM_LOST, 3)] == 1 and rob.time_base == 15
+    return tokens + more, now
+
+
+def test_rob_time_base_window_step():
+    rob = pmt_model_rob.Reorder(4, 1, 128, 2, beam_timeout=1000)
+    tokens, now = _lose_beam3(rob)
+
+    # Reaches 18, 24 and 29 take T to 24
+    more, now = _timed(rob, [(0, 18), (1, 24), (2, 29)], now, 100.0)
+    tokens += more
+    assert rob.time_base == 24 and [token.seq for token in tokens if token.beam == 3] == list(range(9))
+
+    # Beam 2 at 29 is 17 behind 46, so T stays; beam 0 at 31 then pairs with it
+    _, now = _timed(rob, [(0, 46)], now, 100.0)
+    assert rob.time_base == 24 and rob.counts[(pmt_model_rob.AHEAD, 0)] == 1
+    more, now = _timed(rob, [(0, 31)], now, 100.0)
+    tokens += more
+    assert rob.time_base == 29 and [token.seq for token in tokens if token.beam == 3] == list(range(14))
+
+    # 16 past T is written, 17 past T is AHEAD, and neither moves T
+    _, now = _timed(rob, [(0, 45), (0, 46)], now, 100.0)
+    assert rob.time_base == 29 and rob.counts[(pmt_model_rob.AHEAD, 0)] == 2
+    assert rob.counts[(pmt_model_rob.WRITTEN, 0)] == 18
+    more, now = _timed(rob, [(1, 46)], now, 100.0)
+    tokens += more
+    assert rob.time_base == 46 and not rob.counts.get((pmt_model_rob.AHEAD, 1))
+    assert [token.seq for token in tokens if token.beam == 3] == list(range(31)) and not rob.ambiguous
+
+
+def test_rob_rejoining_beam_counts_once_live():
+    rob = pmt_model_rob.Reorder(4, 1, 128, 2, beam_timeout=1000)
+    _, now = _lose_beam3(rob)
+
+    # Beam 3 starts its rejoin at 20 (R = 32) and would pair with beam 0 there
+    _, now = _timed(rob, [(0, 20), (3, 20), (0, 36)], now, 100.0)
+    assert rob.beams[3].rejoin == 32 and rob.counts[(pmt_model_rob.REJOIN_DROP, 3)] == 1
+    assert rob.time_base == 15 and rob.counts[(pmt_model_rob.AHEAD, 0)] == 1
+    _, now = _timed(rob, [(1, 19), (3, 27)], now, 100.0)
+    assert rob.time_base == 19 and rob.counts[(pmt_model_rob.REJOIN_DROP, 3)] == 2
+
+    # Its packet at R makes it live without moving T, and it counts from the next packet on
+    _, now = _timed(rob, [(3, 32)], now, 100.0)
+    assert rob.time_base == 19 and rob.beams[3].rejoin is None and not rob.beams[3].lost
+    _, now = _timed(rob, [(0, 37)], now, 100.0)
+    assert rob.time_base == 32 and rob.counts[(pmt_model_rob.AHEAD, 0)] == 1 and not rob.ambiguous
+
+
 def test_rob_time_base_ambiguous_near_a_timeout():
     rob = pmt_model_rob.Reorder(4, 1, 128, 2, beam_timeout=1000)
     _, now = _timed(rob, [(beam, seq) for seq in range(8) for beam in range(4)], 0.0, 100.0)

@@ -408,6 +408,149 @@ task automatic scenario_lost_outside(seq_t first);
   expect_count("lost_outside", STREAM_RESYNC, 2, 1);
 endtask
 
+// Beams from `live` up fall silent after first + 7 and are declared lost
+// while the others send `spectra` more
+task automatic lose_beams_from(int live, seq_t first, int spectra);
+  start_stream(first);
+  paced(first + 1, 7, NUM_BEAMS);
+  paced(first + 8, spectra, live);
+  await_lost(~((NUM_BEAMS)'((1 << live) - 1)));
+endtask
+
+task automatic expect_status(string phase, logic [NUM_BEAMS-1:0] lost, logic [NUM_BEAMS-1:0] ahead);
+  idle(4);
+  if (beam_lost !== lost || beam_ahead !== ahead)
+    fail($sformatf(
+         "%s: beam_lost %b beam_ahead %b, expected %b and %b",
+         phase,
+         beam_lost,
+         beam_ahead,
+         lost,
+         ahead
+         ));
+endtask
+
+// Beams 2 and 3 are lost. Beams 0 and 1 are 200 apart outside, and the lost
+// beam 2 lies within max_jump of both, which must not bridge them because it
+// does not count. Beam 0's next packet is 1 from beam 1's and resynchronizes.
+task automatic scenario_lost_bridge(seq_t first);
+  seq_t base;
+  cfg.max_jump = 16'd128;
+  restart(2, 3000);
+  lose_beams_from(2, first, 11);
+  base = model.time_base;
+  if (base != first + 18) fail($sformatf("lost_bridge: time base %0d after the setup", base));
+
+  send(0, 0, base + 1000);
+  send(1, 0, base + 1200);
+  send(2, 0, base + 1100);
+  send(1, 0, base + 1201);
+  idle(20);
+  expect_count("lost_bridge, beam 2 outside", OUTSIDE, 2, 1);
+  expect_count("lost_bridge, beam 2 outside", OUTSIDE, 1, 3);
+  for (int b = 0; b < NUM_BEAMS; b++)
+    expect_count("lost_bridge, no bridge", STREAM_RESYNC, b, (b == 1) ? 1 : 0);
+  expect_status("lost_bridge, no bridge", 4'b1100, 4'b0000);
+
+  send(0, 0, base + 1202);
+  idle(20);
+  expect_count("lost_bridge, resync", STREAM_RESYNC, 0, 1);
+  expect_count("lost_bridge, resync", OUTSIDE, 0, 3);
+  expect_status("lost_bridge, resync", 4'b0000, 4'b0000);
+  stream(block_ceiling(base + 1202), 3);
+  check_all("lost_bridge");
+  for (int b = 0; b < NUM_BEAMS; b++) begin
+    expect_count("lost_bridge", STREAM_RESYNC, b, (b < 2) ? 1 : 0);
+    expect_count("lost_bridge", BEAM_LOST, b, (b < 2) ? 0 : 1);
+  end
+endtask
+
+// Q = 2 with beam 3 lost. Beam 3's head is pushed to T - 15, so its flagged
+// slots (T - s - 8 from s = first + 15) show every step of T.
+task automatic scenario_window_step(seq_t first);
+  seq_t s;
+  restart(2, 3000);
+  lose_beams_from(3, first, 8);
+  s = first + 15;
+  if (model.time_base != s)
+    fail($sformatf("window_step: time base %0d after the setup", model.time_base));
+
+  // Reaches s + 3, s + 9 and s + 14 take T to s + 9
+  send_spectrum(0, s + 3);
+  send_spectrum(1, s + 9);
+  send_spectrum(2, s + 14);
+  idle(100);
+  expect_count("window_step, T s + 9", SLOT_FLAGGED, 3, 1);
+
+  // Beam 2 at s + 14 is 17 behind the packet, so T stays
+  send_spectrum(0, s + 31);
+  idle(100);
+  expect_count("window_step, beyond the window", AHEAD, 0, 1);
+  expect_count("window_step, beyond the window", SLOT_FLAGGED, 3, 1);
+  expect_status("window_step, beyond the window", 4'b1000, 4'b0001);
+
+  // Beams 0 and 2 reach s + 14
+  send_spectrum(0, s + 16);
+  idle(100);
+  expect_count("window_step, T s + 14", SLOT_FLAGGED, 3, 6);
+
+  // 16 past T is written with a slide, 17 past T is AHEAD
+  send_spectrum(0, s + 30);
+  send_spectrum(0, s + 31);
+  idle(100);
+  expect_count("window_step, T s + 14", AHEAD, 0, 2);
+  expect_count("window_step, T s + 14", WRITTEN, 0, 18);
+  expect_count("window_step, T s + 14", SLOT_FLAGGED, 3, 6);
+  expect_status("window_step, T s + 14", 4'b1000, 4'b0001);
+
+  // Beam 1 joins beam 0 at s + 31, a step of 17
+  send_spectrum(1, s + 31);
+  idle(100);
+  expect_count("window_step, T s + 31", SLOT_FLAGGED, 3, 23);
+  expect_count("window_step, T s + 31", AHEAD, 1, 0);
+  expect_status("window_step, T s + 31", 4'b1000, 4'b0000);
+endtask
+
+// Q = 2 with beam 3 lost, R = s + 17. Each packet of beam 3 up to R would
+// move T if beam 3 counted, and beam_ahead of beam 0 shows that T stays.
+task automatic scenario_rejoin_counts(seq_t first);
+  seq_t s;
+  restart(2, 3000);
+  lose_beams_from(3, first, 8);
+  s = first + 15;
+  if (model.time_base != s)
+    fail($sformatf("rejoin_counts: time base %0d after the setup", model.time_base));
+
+  // Rejoin starts (case 4), and with beam 0 at s + 5 T stays at s
+  send_spectrum(0, s + 5);
+  send_spectrum(3, s + 5);
+  send_spectrum(0, s + 21);
+  idle(20);
+  expect_count("rejoin_counts, rejoin start", REJOIN_DROP, 3, 1);
+  expect_count("rejoin_counts, rejoin start", AHEAD, 0, 1);
+  expect_status("rejoin_counts, rejoin start", 4'b1000, 4'b0001);
+
+  // Beam 1 takes T to s + 4, and beam 3 before R (case 5) leaves it there
+  send_spectrum(1, s + 4);
+  send_spectrum(3, s + 12);
+  idle(20);
+  expect_count("rejoin_counts, before R", REJOIN_DROP, 3, 2);
+  expect_status("rejoin_counts, before R", 4'b1000, 4'b0001);
+
+  // The packet at R makes beam 3 live but was looked up while it was not
+  send_spectrum(3, s + 17);
+  idle(20);
+  expect_count("rejoin_counts, at R", WRITTEN, 3, 9);
+  expect_status("rejoin_counts, at R", 4'b0000, 4'b0001);
+
+  // Beams 0 and 3 now take T to s + 17, so s + 22 is written
+  send_spectrum(0, s + 22);
+  idle(100);
+  expect_count("rejoin_counts, live", AHEAD, 0, 1);
+  expect_count("rejoin_counts, live", SLOT_FLAGGED, 2, 1);
+  expect_status("rejoin_counts, live", 4'b0000, 4'b0000);
+endtask
+
 // Pool exhausted by a stalled consumer, so every buffer must be usable
 task automatic exhaust_pool(seq_t first);
   consumer_stall = 1;
@@ -499,6 +642,9 @@ task automatic run_scenario(string name);
     "lost_ahead":    scenario_lost_ahead(32'd2560);
     "lost_quorum":   scenario_lost_quorum(32'd2816);
     "lost_outside":  scenario_lost_outside(32'd3072);
+    "lost_bridge":   scenario_lost_bridge(32'd3328);
+    "window_step":   scenario_window_step(32'd3584);
+    "rejoin_counts": scenario_rejoin_counts(32'd3840);
     "log_stall": begin
       log.ready = 0;
       scenario_outage(32'd100_000_000);

@@ -17,6 +17,6 @@ endef
 
 ROB_SCENARIOS := basic dr1 burst silent jump wrap overrun hijack outage model commit reset ecc ecc_both \
                  log_stall free_error quorum commit_passed \
-                 lost_ahead lost_quorum lost_outside
+                 lost_ahead lost_quorum lost_outside lost_bridge window_step rejoin_counts
 $(foreach s,$(ROB_SCENARIOS),$(eval $(call rob_test,$(s),reduced)))
 $(foreach s,basic dr1 burst overrun model,$(eval $(call rob_test,$(s),throughput)))
