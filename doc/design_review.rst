@@ -366,4 +366,4 @@ run on the design in this repository. A finding whose covering test does not exi
      - With fewer live beams than the quorum, lost beams still counted as reaching a sequence. With quorum 2, beam 0 alone live and beams 1 to 3 lost, a packet of lost beam 2 56 spectra ahead moved the time base alone, and 31 of beam 0's next 32 packets were dropped as LATE. Also, the time base moved only to the sequence of an arriving packet, so after a loss lowered the quorum in force the first packet of a live beam one spectrum past the others was dropped as AHEAD.
      - serious
      - Only counting beams (not lost, or every beam while all are lost) move the time base and count for a resynchronization, and at each packet the time base moves to the newest sequence within ROB_WINDOW behind it that the quorum in force of counting beams has reached (Reorder, sections 5 and 9). The bound checker computes the expected step from the reaches at the lookup.
-     - top_rob_lost_ahead, top_rob_quorum_fall (quorum 3 and 4), rob_lost_ahead_reduced, rob_lost_quorum_reduced, rob_lost_outside_reduced, model_selftest, make model
+     - top_rob_lost_ahead, top_rob_quorum_fall (quorum 3 and 4), rob_lost_ahead_reduced, rob_lost_quorum_reduced, rob_lost_outside_reduced, rob_lost_bridge_reduced, rob_window_step_reduced, rob_rejoin_counts_reduced, model_selftest, make model
