@@ -26,10 +26,11 @@ module async_fifo_formal #(
   // ---------------------------------------------------------------------------
   // Power-up
   // ---------------------------------------------------------------------------
-  // The two clocks are free inputs, so either may tick or not in any solver
-  // step, at any ratio and phase. Both resets are held until each clock has
-  // ticked four times, so that the synchronizers have flushed their power-up
-  // contents. Later resets are free in every step.
+  // The proof script turns each clock into the enable of its flops on the
+  // solver clock, so either domain may tick or not in any solver step, at any
+  // ratio and phase. Both resets are held until each clock has ticked four
+  // times, so that the synchronizers have flushed their power-up contents.
+  // Later resets are free in every step.
   localparam int RESET_EDGES = 4;
 
   logic [2:0] wr_edges = '0;
