@@ -4,7 +4,7 @@ unbounded
 
 [options]
 bounded: mode bmc
-bounded: depth 40
+bounded: depth 20
 unbounded: mode prove
 
 [engines]

@@ -26,8 +26,8 @@ engine=$(awk '/^\[engines\]/ {found = 1; next} found && NF && $0 !~ /^#/ {print;
 mode=$(awk '$1 == "mode" {print $2; exit}' <<< "$settings")
 depth=$(awk '$1 == "depth" {print $2; exit}' <<< "$settings")
 
-# A hung solver is stopped and counted as a failure. The asynchronous FIFO
-# proof took 664 s of CPU on a loaded machine, so the limit leaves room for it.
+# A hung solver is stopped and counted as a failure. The limit is many times
+# the longest proof, the asynchronous FIFO, so that a loaded machine passes.
 limit=${FORMAL_TIMEOUT:-2400}
 if ! command -v sby > /dev/null; then
   result="ERROR (sby missing)"
