@@ -20,7 +20,7 @@ opt -fast
 # Clocks as enables on the solver clock
 dffunmap
 techmap -map clock_enable_map.v
-select -assert-none t:$*dff* t:$*dlatch*
+select -assert-none t:$*dff* t:$*DFF* t:$*dlatch* t:$*DLATCH*
 opt -fast
 
 [files]

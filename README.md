@@ -148,7 +148,7 @@ final one. Each names the command that measured it.
 | Latency of the trigger | within 20 ms | 11.36 ms at the worst position at commit 1470376: fill 8.43 ms (421,690 simulated cycles scaled by 8 to the full chip's per-beam input rate), processing 0.44 ms (simulated at the throughput size and full-load pace), 2.49 ms computed for the beam-blocks of the other 28 beams at the measured stage-2 spacing of 35,517 cycles (cold start). Every cycle count equals that of the run at commit cd5333a. 4.3 minutes of simulation | `make latency` |
 | Delay tables against the cold-plasma law | (no target) | mean error 0.240 samples, 76.0 % of channels exact, worst 1 sample at full size; 0.272 samples, 72.8 %, worst 2 at the reduced size | `make test-tables_selftest` |
 | Coverage of lines and branches per unit, cover points | 90 % in every unit, every cover point | every unit over 90 %: lines 98.9 % and branches 98.0 % over the design, lowest pmt_dma with 94.8 % of lines and 93.4 % of branches; 128 of 135 cover points hit, the other 7 excluded with their reasons; the two build-option tests and perf_throughput, sb2_throughput and box_full are built without coverage, each with its reason in the exclusions, and testbench and checker files carry no line points (commit 92a3d39) | `make coverage` |
-| Formal proofs | proved at small sizes | 10 proofs, all passed and all unbounded (induction) at commit 92a3d39: SECDED at 13, 32 and 64 data bits with zero, one and two flipped bits, the FIFO at depths 2 and 3, the round-robin arbiter, pmt_dma's record input never stalled and its record credits held to the FIFO's room (credits_match_room, credited_record_taken), the outstanding-read limit of a read port (with its burst count stated as the port's own, design review DR-49), reorder buffer ownership, and the asynchronous FIFO with both clocks and both resets free at every step and a free delay on each synchronizer bit (no entry read that was not written since the last reset of both sides, order kept, nothing read twice). Nine run abc pdr, and the asynchronous FIFO runs pdr after ABC's scorr, dc2 and dretime reductions (20.9 CPU-minutes in that run on two cores, 12.2 in an eight-core run at 5e557c0) | `make formal` |
+| Formal proofs | proved at small sizes | 10 proofs, all passed and all unbounded (induction) at commit 92a3d39: SECDED at 13, 32 and 64 data bits with zero, one and two flipped bits, the FIFO at depths 2 and 3, the round-robin arbiter, pmt_dma's record input never stalled and its record credits held to the FIFO's room (credits_match_room, credited_record_taken), the outstanding-read limit of a read port (with its burst count stated as the port's own, design review DR-49), reorder buffer ownership, and the asynchronous FIFO with both clocks and both resets free at every step and a free delay on each synchronizer bit (no entry read that was not written since the last reset of both sides, order kept, nothing read twice). Nine run abc pdr. The asynchronous FIFO proof, in which each clock is the enable of its flops on the solver clock, runs pdr on its five properties joined into one output and passed at commit 0e97745 in 0.9 CPU-minutes (53 s, 50 to 73 s in four runs on a shared machine), against 13.7 CPU-minutes under SymbiYosys's multiclock option with scorr, dc2 and dretime ahead of pdr at commit 0e9fefb on the same machine. Both figures are from `make formal-async_fifo.unbounded` | `make formal` |
 | Mutants (one-line RTL faults, half in control logic) | all killed, at most two waived | 43 rows at commit 92a3d39: 41 killed, 2 waived with written reasons (M15, M35), none open. M37 to M46 were drawn with the same script on the units restructured since the first draw (seed 37). Rows whose lines moved were re-pointed. No rows were drawn on the lines changed since (the reorder quorum and bank, the record credit, the stage counters, the phase handshake) | `make mutants` |
 | CI time (.ci/run) | half an hour on eight cores, within 80 minutes on two | two cores (clean clone of commit 92a3d39, empty HOME, taskset to cores 0 and 1 with every other process kept off them, JOBS=2, beside a layout on the other cores): 90.3 minutes, 173 passed, 0 failed, coverage met, 10 proofs passed, 41 mutants killed and 2 waived, 179.3 CPU-minutes (10,378 s user and 378 s system). This misses the 80-minute target (known issue). Eight cores at commit 5e557c0 (five tests fewer, under a load of 13 to 21): 32.3 minutes, 164.6 CPU-minutes | `.ci/run` |
 | Cells per unit at the reduced size, after buffering | at most 50,000 per unit | 8 of 11 units within, every unit meets its 375 ps of slack. pmt_mem (66,671), pmt_sb1 (81,968) and pmt_box (94,466) stay over after two attempts each; pmt_box is cut into three partitions within the budget, pmt_sb1 and pmt_mem into partitions that fit the cells but not yet the boundary rule (tables below) | `make synth-unit` |
@@ -230,13 +230,15 @@ Each line gives the issue and its reason.
 - CI misses its two-core target: 90.3 minutes on two cores at commit 92a3d39 against the 80 aimed at
   (179.3 CPU-minutes). make cpu-report of that run counts the top-level runs at 86.8 CPU-minutes, the builds
   at 34.7, the mutants at 25.1, the proofs at 21.5 (the asynchronous FIFO alone 20.9, against 12.2 in an
-  eight-core run) and the input generation at 6.3. Most top-level cases run the MAC clock on the core
+  eight-core run) and the input generation at 6.3. The asynchronous FIFO proof takes 0.9 CPU-minutes at
+  commit 0e97745 (make formal-async_fifo.unbounded, same properties), and no whole CI run has been made at
+  that commit, so whether it meets the 80 minutes is not known. Most top-level cases run the MAC clock on the core
   clock's edges, every testbench compiles with the precompiled header, the generated C++ is compiled in four
   groups per kind, mutants build at -O0, the throughput and full-size unit tests build without coverage, and
   testbench and checker files carry no line points. Building most top-level tests with their cover points
   only would save about 3 CPU-minutes more and was left out, because its coverage would rest on a
-  measurement that later changes could leave stale. The 80 minutes need shorter top-level cases or a
-  cheaper async FIFO proof, and neither was found without checking less.
+  measurement that later changes could leave stale. Shorter top-level cases were not found without checking
+  less.
 - pmt_mem (66,671 cells), pmt_sb1 (81,968) and pmt_box (94,466) are over the 50,000-cell budget of one layout
   run after two attempts each. In pmt_mem the series writer (17,300), the input writer (9,900) and the token
   queues (8,400) remain in cells, and the tracking and token queues stay in flops on purpose, because a

@@ -20,13 +20,13 @@ The proofs below are run by `make formal`. "Induction" marks an unbounded proof 
 | dma | pmt_dma | default | abc pdr | induction | `record_always_ready`, `credits_match_room`, `credited_record_taken` |
 | mem_read_port | pmt_mem_read_port (window ID) | package size | abc pdr | induction | `outstanding_limit`, with `count_matches_port` as its strengthening |
 | rob_owner | pmt_rob_owner | reduced (68 buffers) | abc pdr | induction | `offered_in_range`, `taken_once` |
-| async_fifo.unbounded | pmt_async_fifo | WIDTH 3, DEPTH_LOG2 1 | abc pdr after scorr, dc2, dretime | induction | `write_blocked_in_reset`, `read_blocked_in_reset`, `read_written`, `read_in_order`, `read_not_repeated` |
+| async_fifo.unbounded | pmt_async_fifo | WIDTH 3, DEPTH_LOG2 1 | abc pdr on the joined properties (orpos) | induction | `write_blocked_in_reset`, `read_blocked_in_reset`, `read_written`, `read_in_order`, `read_not_repeated` |
 
 The source of the dma harness keeps the credit count of pmt_coi and sends records freely, with or without a credit, as pmt_coi does when its queues are short or its wait has ended. `credits_match_room` states that the count equals the free places of the record FIFO less the credits on their way back, so it never exceeds the room, and `credited_record_taken` that a record sent with a credit is never dropped at the input.
 
 The flip positions of the SECDED proof are free and distinct, and the data word is free. DEPTH 3 is included for the FIFO because the pointer wrap differs from a power of two. The read port is proved at the package size because `MAX_OUTSTANDING` and the queue depth are package constants. Each of the two read IDs is limited to 16 bursts, which bounds the total at 32.
 
-The async FIFO proof runs pdr on the model after ABC's signal correspondence (`scorr`), rewriting (`dc2`) and retiming with computed initial states (`dretime`). Each of them keeps every output of the model from reset, and `scorr` merges only signals that it has proved equal, so a pass proves the properties as stated. The reductions take the model from 117 to 89 flops. A counterexample found on the reduced model is replayed by smtbmc on the original one, as for every other proof.
+The async FIFO proof does not use the multiclock option of SymbiYosys. After `dffunmap`, its script maps every flop of the harness and the FIFO to a flop of the solver clock whose enable is the flop's clock input (`clock_enable_map.v`), and it stops if a clocked flop or a latch is left. A domain takes one edge in each solver step in which its clock input is high, alone or together with the other domain. Every order of edges that two free clocks can produce is therefore a sequence of such steps, and the properties, which are checked in every step, see the same states and inputs as under the multiclock option. The model has 70 flops, against 138 under that option. ABC's `orpos` joins the five properties into one output, so that one pdr run proves them together. A counterexample is replayed by smtbmc, which names each property that fails, as for every other proof.
 
 The async FIFO is proved at DEPTH_LOG2 1, because the reset handshake does not depend on the depth and the proof at DEPTH_LOG2 2 was still open after 15 minutes. Its harness writes a tag into every word, the count of words written before it, which never resets. Ages count the words written since an event and saturate, so that the proof needs no wide counters. The properties are the following.
 
@@ -68,4 +68,12 @@ The reorder checker also asserts that a buffer left free for three cycles with n
 
 ## 5. Run time
 
-The async FIFO proof is the longest of the set. With pdr alone it was undecided after about 1,990 s of CPU on the present phase handshake with the free-delay synchronizers. With ABC's reductions (scorr, dc2 and dretime) ahead of pdr it passed in 664 s of CPU. A planted fault (the read side released before the reset write pointer arrived, on the earlier handshake) fails `read_written` with both engines within two seconds. The same file has a bounded task (`async_fifo.bounded`, abc bmc3, depth 40, 605 s of CPU) for a quick check after a change. It is not run by `make formal`, because 40 steps cover only about one handshake at a clock ratio of one.
+The async FIFO proof is the longest of the set. Its CPU times, measured with `/usr/bin/time` on a machine shared with other jobs, are given in the next table. The row for the multiclock option runs the same harness and properties with SymbiYosys's own clock handling, for comparison.
+
+| Target | Model | Engine | CPU time | Commit |
+|--------|-------|--------|----------|--------|
+| `make formal-async_fifo.unbounded` | clock enables, 70 flops | abc orpos, pdr | 53 s (50 to 73 s in four runs) | 0e97745 |
+| `make formal-async_fifo.unbounded` | multiclock option, 138 flops | abc pdr after scorr, dc2, dretime | 824 s | 0e9fefb |
+| `make formal-async_fifo.bounded` | clock enables, 70 flops | abc bmc3, depth 20 | 47 s | 0e97745 |
+
+k-induction (smtbmc) cannot replace pdr here. A step in which neither clock ticks repeats the state, so a counterexample to induction at depth one extends to every depth. The bounded task is a quick check after a change. It is not run by `make formal`, because 20 steps cover only about one handshake at a clock ratio of one.
