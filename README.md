@@ -25,7 +25,7 @@ Every unit below is built and runs at the top level.
 | Unit | What it does |
 |---|---|
 | pmt_ing | Asynchronous FIFO from the MAC clock with a reset handshake of two Gray phase counters, one bit changing per step in every crossing, that no reset of either side withdraws, a parser at one 64-bit word per cycle (Ethernet, 802.1Q with port VLAN ID, VID 0 priority-tagged, VID 4095 reserved, IPv4 with header checksum, UDP, beamformer header, FCS error from TUSER), fail-closed admission against a 16-entry binding table, source-move logging, a counter per drop reason |
-| pmt_rob | Reorder window of 16 spectra per beam over a shared pool of 17 buffers per beam with a held bit per buffer and a two-stage find-first allocation, duplicate, late, ahead and out-of-window drops, slides with flagged gaps, lost-beam timeout on the core clock with one declaration per loss, resync at a block boundary, a quorum time base computed as a pipelined tree with the quorum limited to the beams that are not lost, configuration banks that change only at a beam's block boundary with the epoch start of a NEW_EPOCH commit on every beam's first block of the new bank, re-establishment after an outage or restart, overrun drops with the slot still leaving, lost and ahead status per beam, a queue entry in two SECDED copies on register-file macros (the copy holds beam and buffer) so that a damaged entry releases its buffer and its slot leaves flagged, repair of an entry lost in both copies once the queue has drained past it, every unwritten log entry counted in LOG_DROPPED |
+| pmt_rob | Reorder window of 16 spectra per beam over a shared pool of 17 buffers per beam with a held bit per buffer and a two-stage find-first allocation, duplicate, late, ahead and out-of-window drops, slides with flagged gaps, lost-beam timeout on the core clock with one declaration per loss, resync at a block boundary, a time base that moves to the newest sequence within a window of each packet that the quorum of live beams has reached (a bit-serial selection, with the resynchronization counts in a pipelined tree), so that lost beams move neither the time base nor a resynchronization while a beam is live, configuration banks that change only at a beam's block boundary with the epoch start of a NEW_EPOCH commit on every beam's first block of the new bank, re-establishment after an outage or restart, overrun drops with the slot still leaving, lost and ahead status per beam, a queue entry in two SECDED copies on register-file macros (the copy holds beam and buffer) so that a damaged entry releases its buffer and its slot leaves flagged, repair of an entry lost in both copies once the queue has drained past it, every unwritten log entry counted in LOG_DROPPED |
 | pmt_nrm | Per-beam, per-channel running mean and variance in ECC RAM, normalization to signed 8 bits (noise at 16 codes, -128 flagged), channel mask, clipping, zero-DM subtraction with a reciprocal table (build option), two channels per cycle |
 | pmt_mem | Input and subband rings in DRAM, 256-bit AXI4 manager with one ID per client and 32 reads outstanding (16 for stage 2), bursts split at the ring wrap and 4 KB, ring guards at the maximum delay, first valid block per epoch, bad-slot map, SLVERR/DECERR and timeout handling with ID quarantine and a fatal second timeout, read-port queues and series write data in SECDED register-file RAM behind FIFOs that keep the cycle behaviour of flops |
 | pmt_sb1 | Table-driven FDMT per subband on 16 lanes, double-buffered tiles of four subbands in two copies per bank, each beat encoded once and each lane decoding only its 32-bit granule, one scrub walker for the 32 tile copies, the sixteen first work copies in one wide RAM, the beat queue in SECDED register-file RAM, plan table in two banks with a cost check on load, each table word in two SECDED copies repaired from the good one, overrun detection |
@@ -149,7 +149,7 @@ final one. Each names the command that measured it.
 | Delay tables against the cold-plasma law | (no target) | mean error 0.240 samples, 76.0 % of channels exact, worst 1 sample at full size; 0.272 samples, 72.8 %, worst 2 at the reduced size | `make test-tables_selftest` |
 | Coverage of lines and branches per unit, cover points | 90 % in every unit, every cover point | every unit over 90 %: lines 98.9 % and branches 98.0 % over the design, lowest pmt_dma with 94.8 % of lines and 93.4 % of branches; 128 of 135 cover points hit, the other 7 excluded with their reasons; the two build-option tests and perf_throughput, sb2_throughput and box_full are built without coverage, each with its reason in the exclusions, and testbench and checker files carry no line points (commit 92a3d39) | `make coverage` |
 | Formal proofs | proved at small sizes | 10 proofs, all passed and all unbounded (induction) at commit 92a3d39: SECDED at 13, 32 and 64 data bits with zero, one and two flipped bits, the FIFO at depths 2 and 3, the round-robin arbiter, pmt_dma's record input never stalled and its record credits held to the FIFO's room (credits_match_room, credited_record_taken), the outstanding-read limit of a read port (with its burst count stated as the port's own, design review DR-49), reorder buffer ownership, and the asynchronous FIFO with both clocks and both resets free at every step and a free delay on each synchronizer bit (no entry read that was not written since the last reset of both sides, order kept, nothing read twice). Nine run abc pdr, and the asynchronous FIFO runs pdr after ABC's scorr, dc2 and dretime reductions (20.9 CPU-minutes in that run on two cores, 12.2 in an eight-core run at 5e557c0) | `make formal` |
-| Mutants (one-line RTL faults, half in control logic) | all killed, at most two waived | 43 rows at commit 92a3d39: 41 killed, 2 waived with written reasons (M15, M35), none open. M37 to M46 were drawn with the same script on the units restructured since the first draw (seed 37). Rows whose lines moved were re-pointed. No rows were drawn on the lines changed since (the reorder quorum and bank, the record credit, the stage counters, the phase handshake) | `make mutants` |
+| Mutants (one-line RTL faults, half in control logic) | all killed, at most two waived | 43 rows at commit 92a3d39: 41 killed, 2 waived with written reasons (M15, M35), none open. M37 to M46 were drawn with the same script on the units restructured since the first draw (seed 37). Rows whose lines moved were re-pointed. M47 to M54 were drawn with the same script on the lines changed since by the bank lock, the record credit, the stage count ports and the phase handshake (seed 47, draw.py --commits with the commits of those changes). Five fell on the phase handshake of pmt_async_fifo and three on pmt_sb_events, none on the bank lock or the record credit. All eight were killed at commit 6c2b12e, M49 by sb1_done_held, in 296 CPU-seconds from an empty compiler cache (`make mutant-M47` to `make mutant-M54`). The whole table was not run at that commit | `make mutants` |
 | CI time (.ci/run) | half an hour on eight cores, within 80 minutes on two | two cores (clean clone of commit 92a3d39, empty HOME, taskset to cores 0 and 1 with every other process kept off them, JOBS=2, beside a layout on the other cores): 90.3 minutes, 173 passed, 0 failed, coverage met, 10 proofs passed, 41 mutants killed and 2 waived, 179.3 CPU-minutes (10,378 s user and 378 s system). This misses the 80-minute target (known issue). Eight cores at commit 5e557c0 (five tests fewer, under a load of 13 to 21): 32.3 minutes, 164.6 CPU-minutes | `.ci/run` |
 | Cells per unit at the reduced size, after buffering | at most 50,000 per unit | 8 of 11 units within, every unit meets its 375 ps of slack. pmt_mem (66,671), pmt_sb1 (81,968) and pmt_box (94,466) stay over after two attempts each; pmt_box is cut into three partitions within the budget, pmt_sb1 and pmt_mem into partitions that fit the cells but not yet the boundary rule (tables below) | `make synth-unit` |
 | Static timing of pmt_top at the reduced size, slow corner, 15 % margin | every path meets 400 MHz | every unit meets inside pmt_top at commit 0e9fefb, worst u_sb1 511 ps, then u_csr 535 ps and u_rob 548 ps, 51,973 buffers. The run took 7.3 minutes with JOBS=2 (buffering and timing 4.5 minutes) and peaked at 2.7 GB (2,712,436 KB) in its timing step | `make synth-reduced` |
@@ -199,7 +199,7 @@ with the LPDDR5 model, random host backpressure, random trigger backpressure and
 compare every record in the host ring, every trigger message and every counter with the model: dispersed
 pulses with widths 1 to 64, packet loss, bursts, a loss burst across a block boundary and across the sequence
 wrap, a maximum-delay pulse whose sweep crosses the subband ring wrap, reordering and duplicates, a jump of the
-stream, a beam running ahead, an outage with a dead beam, a lost beam, frame faults, a spectrum with every
+stream, a beam running ahead, an outage with a dead beam, a lost beam, a lost beam coming back ahead of the only live beam, the quorum in force falling to the live beams, frame faults, a spectrum with every
 channel masked, zero-DM and both build options, the coincidence veto, chains of continuations, trigger holdoff,
 trigger queue overflow and the decision deadline, DRAM SLVERR and DECERR on reads and writes, read timeouts on
 the window ID and write timeouts on the input and series IDs with quarantine and recovery, the fatal second
@@ -350,15 +350,19 @@ Each line gives the issue and its reason.
 - Mutants M15 and M35 are waived in dv/mutants/mutants.tsv. Each changes the reset value of a register that is
   never read before it is first written. eqy, run on M15, proved 674 of 675 partitions; the rsp_last partition
   differs because eqy pairs registers by name and assumes no reset. M35 was not run through eqy. No rows were
-  drawn on the files that changed since the table was drawn (pmt_coi and the restructured units).
+  drawn on the reorder quorum and bank of pmt_rob, and no drawn row fell on the bank lock of pmt_csr_commit or
+  the record credit between pmt_coi and pmt_dma.
 - After a core reset s_axis_mac_tready is low within five mac_clk cycles, because the request crosses a
   synchronizer. Beats taken in those cycles are discarded and counted as one truncated frame.
-- pmt_rob moves the time base only when the quorum of beams has reached a sequence, so after one beam jumps the
-  time base lags until a quorum beam's next packet. max_jump is sampled at the header lookup, so a change during
-  a packet applies from the next packet.
-- While fewer beams than the quorum are live, a packet of a lost or rejoining beam still counts toward the
-  quorum in force, so a rejoining beam that runs ahead within max_jump can move the time base alone and push
-  the live beams' windows. Once every beam is lost, one beam's outside packets resynchronize the stream.
+- pmt_rob moves the time base only at a packet, and only to a sequence at most ROB_WINDOW behind it (Reorder,
+  section 5). When the newest sequence that the quorum in force has reached lies further behind, the packet is
+  AHEAD either way and the time base waits for a packet within a window of that sequence. max_jump is sampled
+  at the header lookup, so a change during a packet applies from the next packet.
+- Beams that run more than ROB_WINDOW ahead of the live beams, within max_jump, send only AHEAD packets, which
+  do not count as accepted for the timeout, so they are declared lost, and then they move no time base and
+  cannot rejoin until a resynchronization, even when they outnumber the live beams. In a run of the reference
+  model with Q = 4, beams 0 to 2 running 20 spectra ahead of beam 3 lost 292 of 300 spectra each as AHEAD. While every beam is lost, the first packet of any beam sets the time base, so a beam far ahead
+  at the end of an outage pushes the windows of the beams that come back after it.
 - pmt_coi sends a record without a credit after it has waited 1,024 cycles, so behind a host that takes no
   writes a trigger message can wait up to that long for each record queued ahead of it (about 5 ms at the
   full size with the record queue just short of forcing, computed, not run). A record dropped as FIFO_FULL in
