@@ -152,9 +152,9 @@ final one. Each names the command that measured it.
 | Mutants (one-line RTL faults, half in control logic) | all killed, at most two waived | 43 rows at commit 92a3d39: 41 killed, 2 waived with written reasons (M15, M35), none open. M37 to M46 were drawn with the same script on the units restructured since the first draw (seed 37). Rows whose lines moved were re-pointed. M47 to M54 were drawn with the same script on the lines changed since by the bank lock, the record credit, the stage count ports and the phase handshake (seed 47, draw.py --commits with the commits of those changes). Five fell on the phase handshake of pmt_async_fifo and three on pmt_sb_events, none on the bank lock or the record credit. All eight were killed at commit 6c2b12e, M49 by sb1_done_held, in 296 CPU-seconds from an empty compiler cache (`make mutant-M47` to `make mutant-M54`). The whole table was not run at that commit | `make mutants` |
 | CI time (.ci/run) | half an hour on eight cores, within 80 minutes on two | two cores (clean clone of commit 92a3d39, empty HOME, taskset to cores 0 and 1 with every other process kept off them, JOBS=2, beside a layout on the other cores): 90.3 minutes, 173 passed, 0 failed, coverage met, 10 proofs passed, 41 mutants killed and 2 waived, 179.3 CPU-minutes (10,378 s user and 378 s system). This misses the 80-minute target (known issue). Eight cores at commit 5e557c0 (five tests fewer, under a load of 13 to 21): 32.3 minutes, 164.6 CPU-minutes | `.ci/run` |
 | Cells per unit at the reduced size, after buffering | at most 50,000 per unit | 8 of 11 units within, every unit meets its 375 ps of slack. pmt_mem (66,671), pmt_sb1 (81,968) and pmt_box (94,466) stay over after two attempts each; pmt_box is cut into three partitions within the budget, pmt_sb1 and pmt_mem into partitions that fit the cells but not yet the boundary rule (tables below) | `make synth-unit` |
-| Static timing of pmt_top at the reduced size, slow corner, 15 % margin | every path meets 400 MHz | every unit meets inside pmt_top at commit 0e9fefb, worst u_sb1 511 ps, then u_csr 535 ps and u_rob 548 ps, 51,973 buffers. The run took 7.3 minutes with JOBS=2 (buffering and timing 4.5 minutes) and peaked at 2.7 GB (2,712,436 KB) in its timing step | `make synth-reduced` |
-| Static timing at full size, slow corner, 15 % margin | every path meets 400 MHz | every unit meets at commit 0e9fefb, worst u_rob 419 ps (57 levels, from the reorder window into the queue write), then u_csr 494 ps and u_sb1 513 ps, every other unit 567 ps or more. 988,478 cells and 110,985 flops before buffering, 108,577 buffers. The run took 24.8 minutes with JOBS=2 (elaboration and mapping 14.8 minutes, buffering and timing 10.0 minutes) and peaked at 4.7 GB (4,749,844 KB) in its timing step | `make synth-full` |
-| On-chip memory at full size, with check bits | about 75 Mbit (plan) | 76.14 Mbit in RAM wrappers at commit 0e9fefb, 1.02 times the plan: pmt_box 62.17 (boxcar history 60.82), pmt_rob 5.06 (pool 5.01), pmt_sb1 4.04, pmt_nrm 2.02, pmt_sb2 1.48, pmt_coi 0.83, pmt_csr 0.44, pmt_cnd 0.10 and pmt_mem 0.01. They tile onto 11,257 fakeregfile macros of 3.08 mm2 in all | `make synth-full` |
+| Static timing of pmt_top at the reduced size, slow corner, 15 % margin | every path meets 400 MHz | every unit meets inside pmt_top at commit 19d864e, worst u_sb1 510 ps, then u_csr 537 ps and u_rob 548 ps, 52,034 buffers. The run took 6.6 minutes with JOBS=2 (buffering and timing 4.0 minutes) and peaked at 2.7 GB (2,719,520 KB) in its timing step | `make synth-reduced` |
+| Static timing at full size, slow corner, 15 % margin | every path meets 400 MHz | every unit meets at commit 19d864e, worst u_rob 443 ps (57 levels, flop to flop inside the reorder window), then u_csr 494 ps and u_sb1 513 ps, every other unit 567 ps or more. 991,702 cells and 111,167 flops before buffering, 108,724 buffers. The run took 21.6 minutes with JOBS=2 (elaboration and mapping 11.2 minutes, buffering and timing 10.3 minutes) and peaked at 4.8 GB (4,767,180 KB) in its timing step | `make synth-full` |
+| On-chip memory at full size, with check bits | about 75 Mbit (plan) | 76.14 Mbit in RAM wrappers at commit 19d864e, 1.02 times the plan: pmt_box 62.17 (boxcar history 60.82), pmt_rob 5.06 (pool 5.01), pmt_sb1 4.04, pmt_nrm 2.02, pmt_sb2 1.48, pmt_coi 0.83, pmt_csr 0.44, pmt_cnd 0.10 and pmt_mem 0.01. They tile onto 11,257 fakeregfile macros of 3.08 mm2 in all | `make synth-full` |
 | Layout, unit by unit at the reduced size | routed, no DRC, no negative setup or hold slack at WC and BC | pmt_ing, at commit bebee64 (its final RTL, with the phase handshake of pmt_async_fifo): every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC, 18,024 cells, 2,573 um2, 43 % utilization, 4.2 mW, in 1.8 hours with up to eight threads and at most 7.6 GB beside other jobs. pmt_dma, at commit bd8a034 (its final RTL): every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC, 23,156 cells, 3,609 um2, 42 % utilization, 9.0 mW, in 1.3 hours on eight cores with at most 9.9 GB beside other jobs. Its earlier layout, before the reset-gate flop (design review DR-47), had missed setup by 50.8 ps at WC on reset to record.ready. pmt_cnd, at commit 1af7cba (its logic is unchanged since, its record port has gained the credit input, which it leaves unused): every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC, 41,362 cells, 6,376 um2, 41 % utilization, 13.9 mW, in 2.2 hours on eight cores with at most 15.2 GB beside other jobs. pmt_rob, at commit bebee64 (its final RTL): every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC (worst setup slack 314.5 ps at WC, worst hold slack 38.9 ps at BC), 48,423 cells, 15,627 um2 of which 10,138 um2 are its 38 RAM macros, in a core of 37,697 um2, 41 % utilization, 97.5 mW (93 % of it in the macro library figures), in 3.9 hours on three cores with at most 18.7 GB beside other jobs, most of both in detailed routing. pmt_coi, at commit bebee64, went through global routing only (43,481 instances, 43 % utilization, 152.5 ps of setup and 0.4 ps of hold slack before detailed routing). pmt_box.snr_high went through synthesis and floorplan only (28,068 instances, 3,546 um2 at 40 % utilization). No other unit or partition was laid out | `make pnr` |
 | Netlist runs of every unit | every control output known after reset from X; one top-level test passes | In the buffered netlists of make synth-unit for the RTL of commit 4d05634, every net that a cell reads has a driver in all eleven units, and reset from X (Icarus, ASAP7 cell models, 512 cycles) leaves every control output known in ten of them. pmt_ing fails as a known issue. Its s_axis_mac_tready is X in every cycle after reset, because the handshake phase flops of pmt_async_fifo (write_phase, read_phase) have no reset and keep their X. top_pulses passes against the model (11 of 11 records, 97 counters equal) with the netlist of each of the eleven units in place of its RTL inside pmt_top, each run 1 to 2.5 minutes after a build of 5 to 15 minutes. The netlist of pmt_box in that run was synthesized before wires joined inside a module were given buffers, with the same cells and no undriven net. After the later changes of pmt_csr (bank lock), pmt_sb1 and pmt_sb2 (pending counts of the count port) these three were synthesized again at commit 4611da0 (final RTL), and each passed the driver check, the reset run from X and top_pulses (11 of 11 records, 97 counters equal). No laid-out netlist was run, and pmt_top was not run as a whole netlist | `make netlist-reset netlist-test` |
 
@@ -162,12 +162,13 @@ The cells of each unit at the reduced size, after buffering, are listed in the f
 synth-unit UNIT=<unit>`, RAM wrappers over 4,096 bits and arrays that their instance places on register-file
 macros are macros, the rest in cells, constants on tie cells, 375 ps of slack required). Each figure was
 measured on the commit named, which holds the unit's final RTL, with the synthesis scripts of the final tree.
-`make synth` at commit 0e9fefb gave the same cells, flops and slack for every unit.
+`make synth` at commit 0e9fefb gave the same cells, flops and slack for every unit but pmt_rob, whose RTL
+changed after it.
 
 | Unit | Cells | Flops | Worst slack | Budget | Commit |
 |---|---|---|---|---|---|
 | pmt_ing | 18,687 | 3,298 | 763 ps | within | 4d05634 |
-| pmt_rob | 45,966 | 3,588 | 547 ps | within | 4d05634 |
+| pmt_rob | 46,799 | 3,650 | 548 ps | within | 19d864e |
 | pmt_nrm | 48,880 | 4,828 | 499 ps | within | 4d05634 |
 | pmt_mem | 66,671 | 12,044 | 516 ps | over | 4d05634 |
 | pmt_sb1 | 81,968 | 5,168 | 510 ps | over | 4611da0 |
@@ -283,19 +284,19 @@ Each line gives the issue and its reason.
 - Static timing is an estimate before placement. `make synth` times the buffered netlist without wires and
   leaves out paths from the reset ports, which are buffered only in placement (design review DR-47 shows what
   that hides).
-- 59 unit-to-unit signals are combinational in both units (`make synth` at commit 0e9fefb). In the receiving
-  unit each passes more than one gate before a flop, and in the driving unit each is decoded from flops, except
-  the upper bits of pmt_box's scrub counts, whose cone holds the scrub.tick input. The event log ports account
-  for 20 of them: log.valid of each of the ten units into pmt_csr and log_<unit>.ready back. Into pmt_csr
-  there are also cleared of pmt_box and pmt_nrm (through the AND of rams_cleared in pmt_top),
-  scrub.corrected and scrub.uncorrectable of pmt_box, and busy of pmt_sb2. pmt_nrm sends slot.read_valid and
-  slot.ready to pmt_rob and every field of its spectrum port (valid, last, invalid, epoch_start, bank, beam,
-  seq and data) to pmt_mem, which returns spectrum.ready. pmt_sb1 sends done.valid, 29 of the 31 done.token
-  bits, every field of series_write, tile_read.req_valid and token.ready to pmt_mem, which returns
-  sb1_done.ready, series_write.ready and tile_read.req_ready. pmt_sb2 sends done.valid, 29 of the 31
-  done.token bits, window_read.req_valid and token.ready to pmt_mem, which returns sb2_done.ready and
-  window_read.req_ready. The last three are fine.valid of pmt_sb2 and fine.ready of pmt_box between those
-  two units, and box.ready of pmt_cnd into pmt_box.
+- 59 unit-to-unit signals are combinational in both units (`make synth` at commit 0e9fefb, and the same 59 with
+  pmt_rob and pmt_top synthesized again at commit 19d864e). In the receiving unit each passes more than one gate
+  before a flop, and in the driving unit each is decoded from flops, except the upper bits of pmt_box's scrub
+  counts, whose cone holds the scrub.tick input. The event log ports account for 20 of them: log.valid of each of
+  the ten units into pmt_csr and log_<unit>.ready back. Into pmt_csr there are also cleared of pmt_box and
+  pmt_nrm (through the AND of rams_cleared in pmt_top), scrub.corrected and scrub.uncorrectable of pmt_box, and
+  busy of pmt_sb2. pmt_nrm sends slot.read_valid and slot.ready to pmt_rob and every field of its spectrum port
+  (valid, last, invalid, epoch_start, bank, beam, seq and data) to pmt_mem, which returns spectrum.ready. pmt_sb1
+  sends done.valid, 29 of the 31 done.token bits, every field of series_write, tile_read.req_valid and
+  token.ready to pmt_mem, which returns sb1_done.ready, series_write.ready and tile_read.req_ready. pmt_sb2 sends
+  done.valid, 29 of the 31 done.token bits, window_read.req_valid and token.ready to pmt_mem, which returns
+  sb2_done.ready and window_read.req_ready. The last three are fine.valid of pmt_sb2 and fine.ready of pmt_box
+  between those two units, and box.ready of pmt_cnd into pmt_box.
 - The sensitivity and robustness figures rest on the reference model, which is bit-exact to the
   specification. The 200-pulse set was not run through the RTL, and of the robustness runs only the lossy case
   of seeds 1 and 2 was.
