@@ -22,12 +22,12 @@ module tb_pmt_top #(
 
   // +mac_at_core_rate runs the MAC clock on the core clock's edges, which saves
   // about a fifth of a run's CPU. The case generator then paces the frames at
-  // that rate, and the MAC reset cases keep the real ratio.
-  int mac_half_period = MAC_HALF_PERIOD;
-
+  // that rate, and the MAC reset cases keep the real ratio. Both delays are
+  // constants, because a delay held in a variable makes Verilator schedule
+  // for a possible #0 in every time step.
   initial begin
-    if ($test$plusargs("mac_at_core_rate")) mac_half_period = CORE_HALF_PERIOD;
-    forever #(mac_half_period) mac_clk = ~mac_clk;
+    if ($test$plusargs("mac_at_core_rate")) forever #(CORE_HALF_PERIOD) mac_clk = ~mac_clk;
+    else forever #(MAC_HALF_PERIOD) mac_clk = ~mac_clk;
   end
 
   // ---------------------------------------------------------------------------

@@ -64,7 +64,9 @@ top_grid_PRE    := $(TB_CASES) dv/tests/cases/top_grid/case.json $(call TB_DIR,t
 top_grid_ARGS   := +test=stream +case=$(call TB_DIR,top_grid) +truncated_count=0 +seed=11 \
                   +lpddr5_seed=11 +lpddr5_stall=20
 
-# Loss bursts of 17, 64 and 65 spectra on one beam and on all beams
+# Random loss of 1 %, reordering and duplicates, with loss bursts of 20 spectra
+# on beam 1 and 64 on beam 3. The run stops at 20 blocks, once the record of
+# beam 2's pulse has left.
 top_bursts_TOP    := $(TB_TOP)
 top_bursts_FILES  := $(TB_FILES)
 top_bursts_RTL    := $(TB_RTL)
@@ -614,14 +616,17 @@ top_queue_both_ARGS  := +test=stream +case=$(call TB_DIR,top_queue_both) +trunca
 TOP_TESTS += top_ring_full
 
 # A candidate storm (2-sigma threshold, one-bin cluster gaps) into a ring of
-# four entries; drops are checked against the records that reach the ring
+# four entries; drops are checked against the records that reach the ring.
+# Records dropped at the end of the storm never arrive, so the run ends after
+# 50,000 cycles without a record instead of 150,000.
+RING_DROP_QUIET := 50000
 top_ring_full_TOP   := $(TB_TOP)
 top_ring_full_FILES := $(TB_FILES)
 top_ring_full_RTL   := $(TB_RTL)
 top_ring_full_SIZE  := reduced
 top_ring_full_PRE   := $(TB_CASES) dv/tests/cases/top_ring_full/case.json $(call TB_DIR,top_ring_full)
 top_ring_full_ARGS  := +test=stream +case=$(call TB_DIR,top_ring_full) +truncated_count=0 +seed=33 \
-                       +lpddr5_seed=33 +lpddr5_stall=20 +ring_drops=1
+                       +lpddr5_seed=33 +lpddr5_stall=20 +ring_drops=1 +quiet_cycles=$(RING_DROP_QUIET)
 
 # Five blocks of noise at a candidate threshold of 1.56 sigma with cluster gaps 0
 # and no trigger, so that every beam-block closes up to 16 clusters and a block
@@ -654,6 +659,7 @@ top_ecc_window_storm_PRE   := $(TB_CASES) dv/tests/cases/top_ecc_window_storm/ca
                               $(call TB_DIR,top_ecc_window_storm)
 top_ecc_window_storm_ARGS  := +test=stream +case=$(call TB_DIR,top_ecc_window_storm) +truncated_count=0 \
                               +seed=56 +lpddr5_seed=56 +lpddr5_stall=20 +ring_drops=1 \
+                              +quiet_cycles=$(RING_DROP_QUIET) \
                               +window_fault=$(call TB_DIR,top_ecc_window_storm)/window_fault.txt
 
 # Sequence wrap inside a 40-spectrum loss burst on beam 1 and a 12-spectrum burst on
