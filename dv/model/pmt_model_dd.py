@@ -37,6 +37,7 @@ class Plan:
     histories: List[int]
     subbands: List[List[Level]]
     cost: int
+    steps: Dict[int, tuple] = dataclasses.field(default_factory=dict, repr=False, compare=False)
 
 
 def load_plan(words: List[Tuple[int, int]], num_channels: int, budget: int) -> Optional[Plan]:
@@ -164,42 +165,51 @@ def load_delays(words: List[Tuple[int, int]], num_trials: int, num_subbands: int
 SPAN = TILE_HISTORY_LIMIT + 32      # times -160 .. 31 at index t + 160
 
 
+def fdmt_steps(plan: Plan, subband: int):
+    """Sources, columns and masks of every level of one subband, which depend on the plan alone."""
+    if subband not in plan.steps:
+        times = np.arange(SPAN) - TILE_HISTORY_LIMIT
+        previous_first = np.concatenate([np.full(32, -TILE_HISTORY_LIMIT), [1 << 20]])
+        size = 32
+        steps = []
+        for level in plan.subbands[subband]:
+            a = np.where(level.a < size, level.a, size)
+            b = np.where(level.b < size, level.b, size)
+
+            # First source at t
+            valid_a = times[None, :] >= previous_first[a][:, None]
+
+            # Second source at t - d
+            source_time = times[None, :] - level.d[:, None]
+            column = source_time + TILE_HISTORY_LIMIT
+            inside = column >= 0
+            column = np.clip(column, 0, SPAN - 1)
+            valid_b = inside & (source_time >= previous_first[b][:, None])
+
+            # Rows computed
+            first = 32 - 16 * level.r
+            own = times[None, :] >= first[:, None]
+            steps.append((a, valid_a, b[:, None], column, valid_b, own))
+            previous_first = np.concatenate([np.maximum(first, -TILE_HISTORY_LIMIT), [1 << 20]])
+            size = len(level.a)
+        plan.steps[subband] = (steps, min(size, MAX_COARSE_TRIALS))
+    return plan.steps[subband]
+
+
 def fdmt_subband(plan: Plan, subband: int, channel_sum: np.ndarray, channel_count: np.ndarray):
     """Coarse (sum, count) [N(s), 32] of one subband from level-0 arrays [32, SPAN]."""
-    times = np.arange(SPAN) - TILE_HISTORY_LIMIT
-    previous_sum = np.vstack([channel_sum, np.zeros((1, SPAN), dtype=np.int64)])
-    previous_count = np.vstack([channel_count, np.zeros((1, SPAN), dtype=np.int64)])
-    previous_first = np.concatenate([np.full(32, -TILE_HISTORY_LIMIT), [1 << 20]])
-    size = 32
-    for level in plan.subbands[subband]:
-        a = np.where(level.a < size, level.a, size)
-        b = np.where(level.b < size, level.b, size)
+    steps, top = fdmt_steps(plan, subband)
 
-        # First source at t
-        valid_a = times[None, :] >= previous_first[a][:, None]
-        sum_a = np.where(valid_a, previous_sum[a], 0)
-        count_a = np.where(valid_a, previous_count[a], 0)
-
-        # Second source at t - d
-        source_time = times[None, :] - level.d[:, None]
-        column = source_time + TILE_HISTORY_LIMIT
-        inside = column >= 0
-        column = np.clip(column, 0, SPAN - 1)
-        valid_b = inside & (source_time >= previous_first[b][:, None])
-        sum_b = np.where(valid_b, previous_sum[b[:, None], column], 0)
-        count_b = np.where(valid_b, previous_count[b[:, None], column], 0)
-
-        # Rows computed
-        first = 32 - 16 * level.r
-        own = times[None, :] >= first[:, None]
-        entries = len(level.a)
-        previous_sum = np.vstack([np.where(own, sum_a + sum_b, 0), np.zeros((1, SPAN), dtype=np.int64)])
-        previous_count = np.vstack([np.where(own, count_a + count_b, 0), np.zeros((1, SPAN), dtype=np.int64)])
-        previous_first = np.concatenate([np.maximum(first, -TILE_HISTORY_LIMIT), [1 << 20]])
-        size = entries
-    top = min(size, MAX_COARSE_TRIALS)
-    total = previous_sum[:top, TILE_HISTORY_LIMIT:]
-    count = previous_count[:top, TILE_HISTORY_LIMIT:]
+    # Sums and counts side by side, each with a zero row for a missing source
+    previous = np.zeros((2, channel_sum.shape[0] + 1, SPAN), dtype=np.int64)
+    previous[0, :-1] = channel_sum
+    previous[1, :-1] = channel_count
+    for a, valid_a, b, column, valid_b, own in steps:
+        pair = np.where(valid_a, previous[:, a], 0) + np.where(valid_b, previous[:, b, column], 0)
+        previous = np.zeros((2, len(a) + 1, SPAN), dtype=np.int64)
+        previous[:, :-1] = np.where(own, pair, 0)
+    total = previous[0, :top, TILE_HISTORY_LIMIT:]
+    count = previous[1, :top, TILE_HISTORY_LIMIT:]
     coarse_sum = np.clip((total + 4) >> 3, -512, 511)
     return coarse_sum, count
 
