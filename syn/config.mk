@@ -71,4 +71,8 @@ export POST_FINAL_REPORT_TCL = $(PMT_ROOT)/syn/corner_report.tcl
 export CORE_UTILIZATION  = 40
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY     = 0.60
+
+# Hold is repaired at CTS and global routing with estimated wires; the margin
+# covers what the routed wires take back at BC (22 ps on pmt_rob without it)
+export HOLD_SLACK_MARGIN = 50
 export NUM_CORES        := $(shell nproc)
