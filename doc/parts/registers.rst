@@ -603,6 +603,9 @@ ring_producer          in        logic [31:0]                   producer index f
 ring_consumer          out       logic [31:0]                   RING_CONSUMER to pmt_dma
 ====================== ========= ============================== ==================================
 
+The scrub reports, ``rams_cleared`` and ``stage2_busy`` are registered on entry, so each of them
+takes effect one cycle after the unit drives it.
+
 10. Reset
 ---------
 

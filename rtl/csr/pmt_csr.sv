@@ -201,7 +201,25 @@ module pmt_csr
   assign scrub_box.tick = scrub_tick;
   assign scrub_cnd.tick = scrub_tick;
   assign scrub_coi.tick = scrub_tick;
-  assign scrub_corrected = '{
+
+  // ---------------------------------------------------------------------------
+  // Status inputs registered on entry
+  // ---------------------------------------------------------------------------
+  scrub_count_t coi_corrected;
+  scrub_count_t coi_uncorrectable;
+  logic         cleared_held;
+  logic         busy_held;
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      scrub_corrected     <= '{default: '0};
+      scrub_uncorrectable <= '{default: '0};
+      coi_corrected       <= '0;
+      coi_uncorrectable   <= '0;
+      cleared_held        <= 1'b0;
+      busy_held           <= 1'b0;
+    end else begin
+      scrub_corrected <= '{
           scrub_nrm.corrected,
           scrub_rob.corrected,
           scrub_sb1.corrected,
@@ -209,7 +227,7 @@ module pmt_csr
           scrub_box.corrected,
           scrub_cnd.corrected
       };
-  assign scrub_uncorrectable = '{
+      scrub_uncorrectable <= '{
           scrub_nrm.uncorrectable,
           scrub_rob.uncorrectable,
           scrub_sb1.uncorrectable,
@@ -217,6 +235,12 @@ module pmt_csr
           scrub_box.uncorrectable,
           scrub_cnd.uncorrectable
       };
+      coi_corrected <= scrub_coi.corrected;
+      coi_uncorrectable <= scrub_coi.uncorrectable;
+      cleared_held <= rams_cleared;
+      busy_held <= stage2_busy;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // AXI4-Lite front end
@@ -379,7 +403,7 @@ module pmt_csr
       .counter_read_value  (counter_read_value),
       .counter_read_error  (counter_read_error),
       .counters_ready      (counters_ready),
-      .rams_cleared        (rams_cleared),
+      .rams_cleared        (cleared_held),
       .rams_ready          (rams_ready),
       .counter_lost        (counter_lost),
       .log_pop             (log_pop),
@@ -445,14 +469,14 @@ module pmt_csr
       .plan_load_error        (plan_table.load_error),
       .delay_load_error       (delay_table.load_error),
       .fatal_error            (fatal_error),
-      .stage2_busy            (stage2_busy),
+      .stage2_busy            (busy_held),
       .dma_interrupt          (dma_interrupt),
       .log_pushed             (log_pushed),
       .log_dropped            (log_dropped),
       .scrub_corrected        (scrub_corrected),
       .scrub_uncorrectable    (scrub_uncorrectable),
-      .coi_corrected          (scrub_coi.corrected),
-      .coi_uncorrectable      (scrub_coi.uncorrectable),
+      .coi_corrected          (coi_corrected),
+      .coi_uncorrectable      (coi_uncorrectable),
       .own_scrub_corrected    (own_scrub_corrected),
       .own_scrub_uncorrectable(own_scrub_uncorrectable),
       .counter_restarted      (counter_restarted),

@@ -32,8 +32,8 @@ module pmt_csr_log
     output logic                         scrub_uncorrectable
 );
 
-  // Ports closed by reset follow it one cycle later from this flop, so that
-  // no output depends on the reset input through logic
+  // Reset one cycle late, which drops an entry taken in the first cycle of
+  // reset without the reset input reaching an output through logic
   logic reset_held;
 
   always_ff @(posedge clk) begin
@@ -108,22 +108,31 @@ module pmt_csr_log
   log_event_t               chosen;
   logic                     fifo_ready;
 
-  // Unit ports enter through one register each, so that neither valid nor
-  // ready crosses the unit boundary through the arbiter. A port takes an
-  // entry in every other cycle at most, far above any unit's log rate.
+  // Unit ports enter through one register each. Ready is the inverse of a
+  // busy flop and valid reaches that flop through one gate, so neither crosses
+  // the unit boundary through logic. An entry taken shows one cycle later as
+  // busy rising. The entry register loads while not busy, because abc maps
+  // that polarity of the load enable onto one gate in front of each bit.
+  logic                     port_busy  [UNIT_PORTS];
+  logic                     busy_before[UNIT_PORTS];
   logic                     held_valid [UNIT_PORTS];
+  logic                     held_stored[UNIT_PORTS];
   log_event_t               held_entry [UNIT_PORTS];
 
   always_ff @(posedge clk) begin
     for (int port = 0; port < UNIT_PORTS; port++) begin
-      if (reset) begin
-        held_valid[port] <= 1'b0;
-      end else if (!held_valid[port]) begin
-        held_valid[port] <= log_valid[port] && !reset_held;
-      end else if (grant[port]) begin
-        held_valid[port] <= 1'b0;
+      busy_before[port] <= port_busy[port];
+      if (reset || (held_valid[port] && !grant[port])) begin
+        port_busy[port] <= 1'b1;
+      end else begin
+        port_busy[port] <= log_valid[port] && !port_busy[port];
       end
-      if (!held_valid[port]) begin
+      if (reset) begin
+        held_stored[port] <= 1'b0;
+      end else begin
+        held_stored[port] <= held_valid[port] && !grant[port];
+      end
+      if (!port_busy[port]) begin
         held_entry[port] <= log_entry[port];
       end
     end
@@ -135,8 +144,9 @@ module pmt_csr_log
 
   always_comb begin
     for (int port = 0; port < UNIT_PORTS; port++) begin
-      log_ready[port] = !held_valid[port] && !reset_held;
-      request[port]   = held_valid[port] && fifo_cleared;
+      log_ready[port] = !port_busy[port];
+      held_valid[port] = (!busy_before[port] && port_busy[port] && !reset_held) || held_stored[port];
+      request[port] = held_valid[port] && fifo_cleared;
     end
     request[UNIT_PORTS] = own_request && fifo_cleared && !reset;
   end
