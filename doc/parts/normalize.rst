@@ -182,7 +182,9 @@ every present channel block in ascending order, with ``read_valid``,
 ``read_buffer`` and ``read_word``. Word w holds channel 8w+k in bits 8k+7:8k.
 Words of absent blocks are not read. At most eight reads are outstanding.
 Responses are taken in request order on ``read_data_valid``, with
-``read_error`` qualified by it. Any latency is accepted.
+``read_error`` qualified by it. Any latency is accepted. The read signals are
+registered, so the first read of a token without ``epoch_start`` leaves two
+cycles after the token is taken.
 
 ``free_valid`` is asserted for one cycle with ``free_buffer`` once for every
 token with a buffer, after the response to its last read has been received,

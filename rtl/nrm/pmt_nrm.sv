@@ -54,6 +54,7 @@ module pmt_nrm
   } state_t;
 
   state_t                    state;
+  state_t                    state_next;
   token_t                    token;
   logic                      fill_half;
   logic                      next_fill_half;
@@ -65,10 +66,40 @@ module pmt_nrm
   logic                      stats_busy;
   logic                      consume_done;
 
-  assign slot.ready  = (state == STATE_IDLE) && !half_busy[next_fill_half];
   assign accept      = slot.valid && slot.ready;
   assign sweep_write = (state == STATE_INIT) || (state == STATE_CLEAR);
   assign cleared     = state != STATE_INIT;
+
+  always_comb begin
+    state_next = state;
+    case (state)
+      STATE_INIT: begin
+        if (sweep_address == LAST_ADDRESS) begin
+          state_next = STATE_IDLE;
+        end
+      end
+      STATE_IDLE: begin
+        if (accept) begin
+          state_next = slot.token.epoch_start ? STATE_CLEAR_WAIT : STATE_FETCH;
+        end
+      end
+      STATE_CLEAR_WAIT: begin
+        if (!stats_busy) begin
+          state_next = STATE_CLEAR;
+        end
+      end
+      STATE_CLEAR: begin
+        if (sweep_count == LAST_PAIR) begin
+          state_next = STATE_FETCH;
+        end
+      end
+      default: begin
+        if (consume_done) begin
+          state_next = STATE_IDLE;
+        end
+      end
+    endcase
+  end
 
   always_ff @(posedge clk) begin
     if (reset) begin
@@ -78,40 +109,19 @@ module pmt_nrm
       fill_half      <= 1'b0;
       next_fill_half <= 1'b0;
     end else begin
-      case (state)
-        STATE_INIT: begin
-          sweep_address <= sweep_address + 1'b1;
-          if (sweep_address == LAST_ADDRESS) begin
-            state <= STATE_IDLE;
-          end
-        end
-        STATE_IDLE: begin
-          if (accept) begin
-            fill_half      <= next_fill_half;
-            next_fill_half <= !next_fill_half;
-            sweep_address  <= {slot.token.beam, PAIR_W'(0)};
-            sweep_count    <= '0;
-            state          <= slot.token.epoch_start ? STATE_CLEAR_WAIT : STATE_FETCH;
-          end
-        end
-        STATE_CLEAR_WAIT: begin
-          if (!stats_busy) begin
-            state <= STATE_CLEAR;
-          end
-        end
-        STATE_CLEAR: begin
-          sweep_address <= sweep_address + 1'b1;
-          sweep_count   <= sweep_count + 1'b1;
-          if (sweep_count == LAST_PAIR) begin
-            state <= STATE_FETCH;
-          end
-        end
-        default: begin
-          if (consume_done) begin
-            state <= STATE_IDLE;
-          end
-        end
-      endcase
+      state <= state_next;
+      if (sweep_write) begin
+        sweep_address <= sweep_address + 1'b1;
+      end
+      if (state == STATE_CLEAR) begin
+        sweep_count <= sweep_count + 1'b1;
+      end
+      if (accept) begin
+        fill_half      <= next_fill_half;
+        next_fill_half <= !next_fill_half;
+        sweep_address  <= {slot.token.beam, PAIR_W'(0)};
+        sweep_count    <= '0;
+      end
     end
   end
 
@@ -408,9 +418,31 @@ module pmt_nrm
   logic              emit_buffer_ecc;
   logic              summary_room;
   logic              read_error_event;
+  logic              half_busy_next   [2];
 
   assign emit_start = !emit_active && half_full[emit_half] && summary_room;
   assign read_error_event = zero_valid[4] && zero_error[4];
+
+  always_comb begin
+    half_busy_next = half_busy;
+    if (accept) begin
+      half_busy_next[next_fill_half] = 1'b1;
+    end
+    if (emit_done) begin
+      half_busy_next[emit_half] = 1'b0;
+    end
+  end
+
+  // Ready leaves from a flop set from the next state, which keeps its timing.
+  // next_fill_half needs no next value, because it moves only on a token,
+  // and a token leaves IDLE.
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      slot.ready <= 1'b0;
+    end else begin
+      slot.ready <= (state_next == STATE_IDLE) && !half_busy_next[next_fill_half];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (reset) begin
@@ -421,9 +453,7 @@ module pmt_nrm
       emit_half   <= 1'b0;
       emit_active <= 1'b0;
     end else begin
-      if (accept) begin
-        half_busy[next_fill_half] <= 1'b1;
-      end
+      half_busy <= half_busy_next;
       if (zero_valid[4]) begin
         half_full[zero_half[4]] <= 1'b1;
       end
@@ -432,7 +462,6 @@ module pmt_nrm
       end
       if (emit_done) begin
         emit_active          <= 1'b0;
-        half_busy[emit_half] <= 1'b0;
         half_full[emit_half] <= 1'b0;
         emit_half            <= !emit_half;
       end

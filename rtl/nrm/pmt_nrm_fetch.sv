@@ -69,9 +69,16 @@ module pmt_nrm_fetch
     end
   end
 
-  assign slot.read_valid  = issue && issue_present;
-  assign slot.read_buffer = buffer;
-  assign slot.read_word   = issue_word[WORD_W-1:0];
+  // Reads leave from flops, one cycle after the descriptor is pushed
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      slot.read_valid <= 1'b0;
+    end else begin
+      slot.read_valid <= issue && issue_present;
+    end
+    slot.read_buffer <= buffer;
+    slot.read_word   <= issue_word[WORD_W-1:0];
+  end
 
   pmt_sync_fifo #(
       .WIDTH(2),
