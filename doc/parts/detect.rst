@@ -243,7 +243,9 @@ in flops, and the fields that are fixed for a trial (beam, block, bank, epoch_st
 kept once per trial in a table of four entries. The sample fields of the oldest result and its trial
 fields are copied into the output register as it reaches the head of the queue, so every field of the
 box port is driven from a flop. The copy is made at least a cycle before the outcome of the result
-reaches the output register, so it adds no latency.
+reaches the output register, so it adds no latency. A port stage of two registers follows the
+output register, so a result reaches the box port one cycle after it leaves the output register,
+and the port keeps one transfer per cycle with ``ready`` reaching its flops through one gate.
 
 The arrays of pmt_box that remain in flops are listed in the next table at the full size.
 

@@ -63,7 +63,6 @@ module pmt_box
   fine_entry_t        fine_entry;
   fine_entry_t        head;
   logic               head_valid;
-  logic               input_ready;
   logic               pop;
   logic         [1:0] input_count;
   fine_sample_t       head_sample;
@@ -88,7 +87,10 @@ module pmt_box
       .clk      (clk),
       .reset    (reset),
       .in_valid (fine.valid && !reset_held),
-      .in_ready (input_ready),
+      // Room is taken from the count, for the ready flop
+      /* verilator lint_off PINCONNECTEMPTY */
+      .in_ready (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .in_data  (fine_entry),
       .out_valid(head_valid),
       .out_ready(pop),
@@ -96,7 +98,19 @@ module pmt_box
       .count    (input_count)
   );
 
-  assign fine.ready = input_ready && !reset_held;
+  // Ready leaves from a flop set from the next queue count, with the timing
+  // of the queue's own room
+  logic [1:0] input_count_next;
+
+  assign input_count_next = input_count + 2'(fine.valid && fine.ready) - 2'(head_valid && pop);
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      fine.ready <= 1'b0;
+    end else begin
+      fine.ready <= input_count_next != 2'd2;
+    end
+  end
 
   assign head_bad = head.value.invalid || (int'(head.value.count) > NUM_CHANNELS);
   assign head_sample = head_bad ? '{invalid: 1'b1, count: '0, sum: '0} : head.value;

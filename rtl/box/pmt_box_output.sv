@@ -133,9 +133,9 @@ module pmt_box_output
   // ---------------------------------------------------------------------------
   // Sample fields in flops
   // ---------------------------------------------------------------------------
-  // The head entry and its trial context wait in the output register, so the
-  // box port is driven from flops. The queue holds one entry fewer, and
-  // together they hold OUTPUT_DEPTH entries.
+  // The head entry and its trial context wait in the output register ahead
+  // of the port stage. The queue holds one entry fewer, and together they
+  // hold OUTPUT_DEPTH entries.
   logic                             queued_valid;
   logic                             queued_pop;
   meta_t                            queued_meta;
@@ -250,8 +250,9 @@ module pmt_box_output
   outcome_t       fresh_outcome;
   logic           output_load;
   logic     [1:0] held;
+  logic           port_ready;
 
-  assign output_pop = output_valid && box.ready;
+  assign output_pop = output_valid && port_ready;
   assign output_load = !output_valid || output_pop;
   assign held = 2'(read_fresh) + 2'(skid_valid) + 2'(output_valid);
   assign read_issue = unread != '0 && (held - 2'(output_pop)) < 2'd2;
@@ -295,19 +296,39 @@ module pmt_box_output
   // ---------------------------------------------------------------------------
   // Box port
   // ---------------------------------------------------------------------------
-  assign box.valid          = output_valid;
-  assign box.beam           = output_context.beam;
-  assign box.block          = output_context.block;
-  assign box.bank           = output_context.bank;
-  assign box.epoch_start    = output_context.epoch_start;
-  assign box.trial          = output_context.trial;
-  assign box.sample         = output_meta.sample;
-  assign box.first          = output_meta.first;
-  assign box.last           = output_meta.last;
-  assign box.width_index    = output_outcome.width_index;
-  assign box.snr            = output_outcome.snr;
-  assign box.snr_valid      = output_outcome.snr_valid;
-  assign box.valid_fraction = output_outcome.fraction;
+  typedef struct packed {
+    context_t context_fields;
+    meta_t    meta;
+    outcome_t outcome;
+  } port_entry_t;
+
+  port_entry_t port_entry;
+
+  pmt_port_stage #(
+      .WIDTH($bits(port_entry_t))
+  ) u_port (
+      .clk      (clk),
+      .reset    (reset),
+      .in_valid (output_valid),
+      .in_ready (port_ready),
+      .in_data  ({output_context, output_meta, output_outcome}),
+      .out_valid(box.valid),
+      .out_ready(box.ready),
+      .out_data (port_entry)
+  );
+
+  assign box.beam           = port_entry.context_fields.beam;
+  assign box.block          = port_entry.context_fields.block;
+  assign box.bank           = port_entry.context_fields.bank;
+  assign box.epoch_start    = port_entry.context_fields.epoch_start;
+  assign box.trial          = port_entry.context_fields.trial;
+  assign box.sample         = port_entry.meta.sample;
+  assign box.first          = port_entry.meta.first;
+  assign box.last           = port_entry.meta.last;
+  assign box.width_index    = port_entry.outcome.width_index;
+  assign box.snr            = port_entry.outcome.snr;
+  assign box.snr_valid      = port_entry.outcome.snr_valid;
+  assign box.valid_fraction = port_entry.outcome.fraction;
 
   // ---------------------------------------------------------------------------
   // ECC reports

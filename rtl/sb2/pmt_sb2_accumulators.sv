@@ -52,14 +52,6 @@ module pmt_sb2_accumulators (
   import pmt_pkg::*;
   import pmt_sb_pkg::*;
 
-  // Ports closed by reset follow it one cycle later from this flop, so that
-  // no output depends on the reset input through logic
-  logic reset_held;
-
-  always_ff @(posedge clk) begin
-    reset_held <= reset;
-  end
-
   localparam int LANES = LANES2;
   localparam int FINE_W = $bits(fine_part_t);
   localparam int PIECE_W = pmt_secded_pkg::code_width(FINE_W);
@@ -406,7 +398,7 @@ module pmt_sb2_accumulators (
   assign read_uncorrectable = (add_valid && !add_first && (|uncorrectable2))
                               || (held_move && held_uncorrectable);
 
-  assign fine.valid = !reset_held && fine_valid;
+  assign fine.valid = fine_valid;
   assign block_finished = fine.valid && fine.ready && fine.last;
   assign finished_bank = fine.bank;
 

@@ -349,8 +349,8 @@ module tb_box;
 
   // Holds the box port until the results in flight have reached the result queue, then
   // flips two bits of the next word to be read. By the rule for a double-bit error in
-  // the queue, that result leaves with no valid box. The two results ahead of it sit in
-  // the output and skid registers.
+  // the queue, that result leaves with no valid box. The results ahead of it sit in the
+  // output and skid registers and in the port stage.
   task automatic inject_queue();
     int address, ahead;
     fine.valid <= 1'b0;
@@ -358,7 +358,8 @@ module tb_box;
     repeat (60) @(negedge clk);
     if (dut.u_output.unread == '0) fail("no result waits in the queue");
     address = int'(dut.u_output.read_pointer);
-    ahead   = int'(dut.u_output.output_valid) + int'(dut.u_output.skid_valid);
+    ahead   = int'(dut.u_output.output_valid) + int'(dut.u_output.skid_valid) +
+        int'(dut.u_output.u_port.out_valid) + int'(dut.u_output.u_port.spare_valid);
     dut.u_output.u_outcome_ram.u_ram.storage[address][3] ^= 1'b1;
     dut.u_output.u_outcome_ram.u_ram.storage[address][20] ^= 1'b1;
     if (expected[ahead].snr_valid == 0)
