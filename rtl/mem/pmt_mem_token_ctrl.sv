@@ -162,19 +162,27 @@ module pmt_mem_token_ctrl
   always_ff @(posedge clk) begin
     if (reset) begin
       candidate1_valid <= 1'b0;
-      sb1_token.valid  <= 1'b0;
-    end else begin
-      if (stage1_head_pop) begin
-        candidate1_valid <= 1'b1;
-      end else if (grant1) begin
-        candidate1_valid <= 1'b0;
-      end
-      if (grant1) begin
-        sb1_token.valid <= 1'b1;
-      end else if (sb1_token.ready) begin
-        sb1_token.valid <= 1'b0;
-      end
+    end else if (stage1_head_pop) begin
+      candidate1_valid <= 1'b1;
+    end else if (grant1) begin
+      candidate1_valid <= 1'b0;
     end
+  end
+
+  // A grant needs the port empty, so ready only decides whether a token
+  // offered now stays. ready reaches the valid flop through one gate.
+  logic token1_valid_next;
+
+  pmt_pick u_token1_pick (
+      .select  (sb1_token.ready),
+      .select_n(!sb1_token.ready),
+      .chosen  (!reset && grant1),
+      .other   (!reset && (grant1 || sb1_token.valid)),
+      .result  (token1_valid_next)
+  );
+
+  always_ff @(posedge clk) begin
+    sb1_token.valid <= token1_valid_next;
   end
 
   always_ff @(posedge clk) begin
@@ -217,19 +225,27 @@ module pmt_mem_token_ctrl
   always_ff @(posedge clk) begin
     if (reset) begin
       candidate2_valid <= 1'b0;
-      sb2_token.valid  <= 1'b0;
-    end else begin
-      if (stage2_head_pop) begin
-        candidate2_valid <= 1'b1;
-      end else if (grant2) begin
-        candidate2_valid <= 1'b0;
-      end
-      if (grant2) begin
-        sb2_token.valid <= 1'b1;
-      end else if (sb2_token.ready) begin
-        sb2_token.valid <= 1'b0;
-      end
+    end else if (stage2_head_pop) begin
+      candidate2_valid <= 1'b1;
+    end else if (grant2) begin
+      candidate2_valid <= 1'b0;
     end
+  end
+
+  // A grant needs the port empty, so ready only decides whether a token
+  // offered now stays. ready reaches the valid flop through one gate.
+  logic token2_valid_next;
+
+  pmt_pick u_token2_pick (
+      .select  (sb2_token.ready),
+      .select_n(!sb2_token.ready),
+      .chosen  (!reset && grant2),
+      .other   (!reset && (grant2 || sb2_token.valid)),
+      .result  (token2_valid_next)
+  );
+
+  always_ff @(posedge clk) begin
+    sb2_token.valid <= token2_valid_next;
   end
 
   always_ff @(posedge clk) begin

@@ -78,11 +78,24 @@ module pmt_sb1_fetch (
                       8'(MAX_TILE_HISTORY) : tile_history[current.bank][tile];
   assign start_tile = has_token && !issuing && state[request_slot] == SLOT_FREE;
 
-  assign tile_read.req_valid = !reset_held && issuing;
-  assign tile_read.req_beam = current.beam;
-  assign tile_read.req_tile = tile;
-  assign tile_read.req_seq = request_seq;
-  assign request_done = issuing && tile_read.req_ready && request_count == request_last;
+  // Requests leave through a port stage, so that the request fields come from
+  // flops and req_ready reaches them through one gate
+  logic request_ready;
+
+  pmt_port_stage #(
+      .WIDTH(BEAM_W + SEQ_W + TILE_W)
+  ) u_request_port (
+      .clk      (clk),
+      .reset    (reset),
+      .in_valid (issuing),
+      .in_ready (request_ready),
+      .in_data  ({current.beam, request_seq, tile}),
+      .out_valid(tile_read.req_valid),
+      .out_ready(tile_read.req_ready),
+      .out_data ({tile_read.req_beam, tile_read.req_seq, tile_read.req_tile})
+  );
+
+  assign request_done = issuing && request_ready && request_count == request_last;
 
   always_ff @(posedge clk) begin
     if (reset) begin
@@ -110,7 +123,7 @@ module pmt_sb1_fetch (
         request_seq   <= {current.block, 5'd0} - seq_t'(history);
       end else if (request_done) begin
         issuing <= 1'b0;
-      end else if (issuing && tile_read.req_ready) begin
+      end else if (issuing && request_ready) begin
         request_count <= request_count + 1'b1;
         request_seq   <= request_seq + 1'b1;
       end

@@ -21,15 +21,8 @@ module pmt_sb1_writer (
   import pmt_pkg::*;
   import pmt_sb_pkg::*;
 
-  // Ports closed by reset follow it one cycle later from this flop, so that
-  // no output depends on the reset input through logic
-  logic reset_held;
-
-  always_ff @(posedge clk) begin
-    reset_held <= reset;
-  end
-
   localparam int DEPTH = 16;
+  localparam int SERIES_W = BEAM_W + BLOCK_W + SUBBAND_W + COARSE_TRIAL_W + 1 + DRAM_DATA_W;
 
   // The entry is padded to whole granules, because its width depends on the size
   localparam int GRANULES = 5;
@@ -48,8 +41,6 @@ module pmt_sb1_writer (
   logic                        done_push;
   logic                        done_room;
   logic                        push_ready;
-  logic          [        1:0] done_count;
-  logic                        done_valid;
 
   // The engine keeps enough entries free for the rows in flight. The header
   // fields share the last granule with the top data bits.
@@ -80,11 +71,13 @@ module pmt_sb1_writer (
   end
 
   // A beat with a double-bit error is sent with every sample invalid
+  logic [DRAM_DATA_W-1:0] beat_data;
+
   always_comb begin
-    series_write.data = entry.data;
+    beat_data = entry.data;
     if (entry_error) begin
       for (int sample = 0; sample < 16; sample ++) begin
-        series_write.data[16*sample+:16] = {10'd0, COARSE_INVALID_COUNT};
+        beat_data[16*sample+:16] = {10'd0, COARSE_INVALID_COUNT};
       end
     end
   end
@@ -92,15 +85,40 @@ module pmt_sb1_writer (
   assign queue_error_pulse = entry_pop && entry_error;
   assign queue_error_token = entry.token;
 
-  assign series_write.valid   = !reset_held && entry_valid && entry.beat && !beat_sent;
-  assign series_write.beam    = entry.token.beam;
-  assign series_write.block   = entry.token.block;
-  assign series_write.subband = entry.subband;
-  assign series_write.trial   = entry.trial;
-  assign series_write.last    = entry.last;
+  // Beats leave through a port stage, so that every field comes from a flop
+  // and ready reaches them through one gate
+  logic beat_valid;
+  logic beat_ready;
 
-  assign beat_ok   = !entry.beat || beat_sent || series_write.ready;
-  assign done_ok   = !entry.block_end || done_room;
+  assign beat_valid = entry_valid && entry.beat && !beat_sent;
+
+  pmt_port_stage #(
+      .WIDTH(SERIES_W)
+  ) u_series_port (
+      .clk(clk),
+      .reset(reset),
+      .in_valid(beat_valid),
+      .in_ready(beat_ready),
+      .in_data({
+        entry.token.beam, entry.token.block, entry.subband, entry.trial, entry.last, beat_data
+      }),
+      .out_valid(series_write.valid),
+      .out_ready(series_write.ready),
+      .out_data({
+        series_write.beam,
+        series_write.block,
+        series_write.subband,
+        series_write.trial,
+        series_write.last,
+        series_write.data
+      })
+  );
+
+  // The done token waits until the port has handed every beat of its block
+  // to pmt_mem, because a done token ahead of its last beat would release the
+  // block before that write.
+  assign beat_ok = !entry.beat || beat_sent || beat_ready;
+  assign done_ok   = !entry.block_end || (done_room && (!entry.beat || beat_sent) && !series_write.valid);
   assign entry_pop = entry_valid && beat_ok && done_ok;
   assign done_push = entry_pop && entry.block_end;
 
@@ -110,29 +128,25 @@ module pmt_sb1_writer (
       beat_sent <= 1'b0;
     end else if (entry_pop) begin
       beat_sent <= 1'b0;
-    end else if (series_write.valid && series_write.ready) begin
+    end else if (beat_valid && beat_ready) begin
       beat_sent <= 1'b1;
     end
   end
 
-  pmt_sync_fifo #(
-      .WIDTH($bits(block_token_t)),
-      .DEPTH(2)
+  pmt_port_stage #(
+      .WIDTH($bits(block_token_t))
   ) u_done (
       .clk      (clk),
       .reset    (reset),
       .in_valid (done_push),
       .in_ready (done_room),
       .in_data  (entry.token),
-      .out_valid(done_valid),
-      .out_ready(done.ready && !reset_held),
-      .out_data (done.token),
-      .count    (done_count)
+      .out_valid(done.valid),
+      .out_ready(done.ready),
+      .out_data (done.token)
   );
 
-  assign done.valid = !reset_held && done_valid;
-
   logic unused_status;
-  assign unused_status = push_ready ^ (|done_count) ^ queue_uncorrectable;
+  assign unused_status = push_ready ^ queue_uncorrectable;
 
 endmodule

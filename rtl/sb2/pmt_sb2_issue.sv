@@ -74,19 +74,26 @@ module pmt_sb2_issue (
     ISSUE_REQUEST
   } issue_state_t;
 
-  issue_state_t                  state;
-  logic                          request_valid;
-  logic                          has_token;
-  block_token_t                  current;
-  logic                          no_table;
-  logic         [   GROUP_W-1:0] group;
-  subband_t                      subband;
-  logic         [           1:0] slot;
-  logic         [REQUESTS_W-1:0] requests;
-  logic                          next_subband;
-  logic                          block_end;
-  logic                          block_push;
-  logic                          block_room;
+  issue_state_t                   state;
+  logic                           request_valid;
+  logic                           request_ready;
+  beam_t                          request_beam;
+  subband_t                       request_subband;
+  coarse_trial_t                  request_trial;
+  seq_t                           request_first_seq;
+  logic          [           2:0] request_beats;
+  logic          [           7:0] request_tag;
+  logic                           has_token;
+  block_token_t                   current;
+  logic                           no_table;
+  logic          [   GROUP_W-1:0] group;
+  subband_t                       subband;
+  logic          [           1:0] slot;
+  logic          [REQUESTS_W-1:0] requests;
+  logic                           next_subband;
+  logic                           block_end;
+  logic                           block_push;
+  logic                           block_room;
 
   // ---------------------------------------------------------------------------
   // Token intake
@@ -123,28 +130,28 @@ module pmt_sb2_issue (
   // ---------------------------------------------------------------------------
   assign next_subband = (state == ISSUE_READ && no_table)
                         || (state == ISSUE_WAIT && table_uncorrectable)
-                        || (state == ISSUE_REQUEST && window_read.req_ready);
+                        || (state == ISSUE_REQUEST && request_ready);
   assign block_end    = next_subband && subband == subband_t'(NUM_SUBBANDS - 1)
                         && group == GROUP_W'(NUM_GROUPS - 1);
   assign block_push = block_end;
 
   always_ff @(posedge clk) begin
     if (reset) begin
-      state                     <= ISSUE_IDLE;
-      has_token                 <= 1'b0;
-      current                   <= '0;
-      no_table                  <= 1'b0;
-      group                     <= '0;
-      subband                   <= '0;
-      slot                      <= '0;
-      requests                  <= '0;
-      request_valid             <= 1'b0;
-      window_read.req_beam      <= '0;
-      window_read.req_subband   <= '0;
-      window_read.req_trial     <= '0;
-      window_read.req_first_seq <= '0;
-      window_read.req_beats     <= '0;
-      window_read.req_tag       <= '0;
+      state             <= ISSUE_IDLE;
+      has_token         <= 1'b0;
+      current           <= '0;
+      no_table          <= 1'b0;
+      group             <= '0;
+      subband           <= '0;
+      slot              <= '0;
+      requests          <= '0;
+      request_valid     <= 1'b0;
+      request_beam      <= '0;
+      request_subband   <= '0;
+      request_trial     <= '0;
+      request_first_seq <= '0;
+      request_beats     <= '0;
+      request_tag       <= '0;
     end else begin
       if (accept_valid) begin
         has_token <= 1'b1;
@@ -168,18 +175,18 @@ module pmt_sb2_issue (
         end
         ISSUE_WAIT: begin
           if (!table_uncorrectable) begin
-            state                     <= ISSUE_REQUEST;
-            request_valid             <= 1'b1;
-            window_read.req_beam      <= current.beam;
-            window_read.req_subband   <= subband;
-            window_read.req_trial     <= table_first[6:0];
-            window_read.req_first_seq <= {window_start[SEQ_W-1:4], 4'd0};
-            window_read.req_beats     <= (window_phase <= 4'd1) ? 3'd3 : 3'd4;
-            window_read.req_tag       <= {1'b0, slot, 5'(subband)};
+            state             <= ISSUE_REQUEST;
+            request_valid     <= 1'b1;
+            request_beam      <= current.beam;
+            request_subband   <= subband;
+            request_trial     <= table_first[6:0];
+            request_first_seq <= {window_start[SEQ_W-1:4], 4'd0};
+            request_beats     <= (window_phase <= 4'd1) ? 3'd3 : 3'd4;
+            request_tag       <= {1'b0, slot, 5'(subband)};
           end
         end
         default: begin
-          if (window_read.req_ready) begin
+          if (request_ready) begin
             request_valid <= 1'b0;
             requests      <= requests + 1'b1;
           end
@@ -202,7 +209,29 @@ module pmt_sb2_issue (
     end
   end
 
-  assign window_read.req_valid = !reset_held && request_valid;
+  // Requests leave through a port stage, so that the request fields come from
+  // flops and req_ready reaches them through one gate
+  pmt_port_stage #(
+      .WIDTH(BEAM_W + SUBBAND_W + COARSE_TRIAL_W + SEQ_W + 3 + 8)
+  ) u_request_port (
+      .clk(clk),
+      .reset(reset),
+      .in_valid(request_valid),
+      .in_ready(request_ready),
+      .in_data({
+        request_beam, request_subband, request_trial, request_first_seq, request_beats, request_tag
+      }),
+      .out_valid(window_read.req_valid),
+      .out_ready(window_read.req_ready),
+      .out_data({
+        window_read.req_beam,
+        window_read.req_subband,
+        window_read.req_trial,
+        window_read.req_first_seq,
+        window_read.req_beats,
+        window_read.req_tag
+      })
+  );
 
   // ---------------------------------------------------------------------------
   // Slot state
@@ -289,13 +318,11 @@ module pmt_sb2_issue (
   logic         [REQUESTS_W:0] completed;
   logic                        done_room;
   logic         [         1:0] block_count;
-  logic         [         1:0] done_count;
   logic                        response_end;
-  logic                        done_valid;
 
   assign response_end = window_read.rsp_valid && window_read.rsp_last;
   assign push_entry.token = current;
-  assign push_entry.requests = requests + REQUESTS_W'(state == ISSUE_REQUEST && window_read.req_ready);
+  assign push_entry.requests = requests + REQUESTS_W'(state == ISSUE_REQUEST && request_ready);
   assign head_pop            = head_valid && done_room
                                && completed + (REQUESTS_W + 1)'(response_end) >= (REQUESTS_W + 1)'(head.requests);
 
@@ -323,24 +350,20 @@ module pmt_sb2_issue (
     end
   end
 
-  pmt_sync_fifo #(
-      .WIDTH($bits(block_token_t)),
-      .DEPTH(2)
+  pmt_port_stage #(
+      .WIDTH($bits(block_token_t))
   ) u_done (
       .clk      (clk),
       .reset    (reset),
       .in_valid (head_pop),
       .in_ready (done_room),
       .in_data  (head.token),
-      .out_valid(done_valid),
-      .out_ready(done.ready && !reset_held),
-      .out_data (done.token),
-      .count    (done_count)
+      .out_valid(done.valid),
+      .out_ready(done.ready),
+      .out_data (done.token)
   );
 
-  assign done.valid = !reset_held && done_valid;
-
   logic unused_issue;
-  assign unused_issue = response_first ^ (|block_count) ^ (|done_count) ^ window_read.rsp_tag[7];
+  assign unused_issue = response_first ^ (|block_count) ^ window_read.rsp_tag[7];
 
 endmodule
