@@ -144,7 +144,9 @@ module pmt_nrm_emit
           data: out_data
       };
 
-  pmt_sync_fifo #(
+  // The head waits in the output register, so every field of the spectrum
+  // port comes from a flop and ready reaches them through one gate
+  pmt_port_fifo #(
       .WIDTH($bits(beat_t)),
       .DEPTH(OUT_DEPTH)
   ) u_out_fifo (
