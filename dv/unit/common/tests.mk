@@ -32,3 +32,9 @@ UNIT_TESTS += common_ecc_fifo
 
 common_ecc_fifo_TOP   := tb_ecc_fifo
 common_ecc_fifo_FILES := dv/unit/common/tb_ecc_fifo.sv
+
+# Port stage and port FIFO, compared with FIFOs in flops
+UNIT_TESTS += common_port_fifo
+
+common_port_fifo_TOP   := tb_port_fifo
+common_port_fifo_FILES := dv/unit/common/tb_port_fifo.sv

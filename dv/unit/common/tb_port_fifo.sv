@@ -1,0 +1,163 @@
+// =============================================================================
+// tb_port_fifo.sv : port stage and port FIFO against FIFOs in flops
+// =============================================================================
+
+module tb_port_fifo;
+
+  localparam int WIDTH = 24;
+  localparam int PHASES = 40;
+  localparam int PHASE_CYCLES = 2000;
+  localparam int SIZES = 3;
+  localparam int DEPTHS[SIZES] = '{2, 3, 4};
+
+  logic             clk = 1'b0;
+  logic             reset;
+  logic             in_valid;
+  logic [WIDTH-1:0] in_data;
+  logic             out_ready;
+  int               errors = 0;
+  int               taken = 0;
+
+  always #1 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // References and queues under test
+  // ---------------------------------------------------------------------------
+  logic             reference_in_ready [SIZES];
+  logic             reference_out_valid[SIZES];
+  logic [WIDTH-1:0] reference_out_data [SIZES];
+  logic [      2:0] reference_count    [SIZES];
+  logic             fifo_in_ready      [SIZES];
+  logic             fifo_out_valid     [SIZES];
+  logic [WIDTH-1:0] fifo_out_data      [SIZES];
+  logic [      2:0] fifo_count         [SIZES];
+
+  for (genvar size = 0; size < SIZES; size++) begin : g_size
+    logic [$clog2(DEPTHS[size]+1)-1:0] reference_count_bits;
+    logic [$clog2(DEPTHS[size]+1)-1:0] fifo_count_bits;
+
+    pmt_sync_fifo #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTHS[size])
+    ) u_reference (
+        .clk      (clk),
+        .reset    (reset),
+        .in_valid (in_valid),
+        .in_ready (reference_in_ready[size]),
+        .in_data  (in_data),
+        .out_valid(reference_out_valid[size]),
+        .out_ready(out_ready),
+        .out_data (reference_out_data[size]),
+        .count    (reference_count_bits)
+    );
+
+    pmt_port_fifo #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTHS[size])
+    ) u_fifo (
+        .clk      (clk),
+        .reset    (reset),
+        .in_valid (in_valid),
+        .in_ready (fifo_in_ready[size]),
+        .in_data  (in_data),
+        .out_valid(fifo_out_valid[size]),
+        .out_ready(out_ready),
+        .out_data (fifo_out_data[size]),
+        .count    (fifo_count_bits)
+    );
+
+    assign reference_count[size] = 3'(reference_count_bits);
+    assign fifo_count[size]      = 3'(fifo_count_bits);
+  end
+
+  logic             stage_in_ready;
+  logic             stage_out_valid;
+  logic [WIDTH-1:0] stage_out_data;
+
+  pmt_port_stage #(
+      .WIDTH(WIDTH)
+  ) u_stage (
+      .clk      (clk),
+      .reset    (reset),
+      .in_valid (in_valid),
+      .in_ready (stage_in_ready),
+      .in_data  (in_data),
+      .out_valid(stage_out_valid),
+      .out_ready(out_ready),
+      .out_data (stage_out_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Cycle-by-cycle comparison
+  // ---------------------------------------------------------------------------
+  task automatic mismatch(input string name);
+    errors++;
+    if (errors <= 5) begin
+      $display("mismatch of %s at %0t", name, $time);
+    end
+  endtask
+
+  always @(negedge clk) begin
+    if (!reset) begin
+      for (int size = 0; size < SIZES; size++) begin
+        if (fifo_in_ready[size] !== reference_in_ready[size] ||
+            fifo_out_valid[size] !== reference_out_valid[size] ||
+            fifo_count[size] !== reference_count[size] ||
+            (reference_out_valid[size] && fifo_out_data[size] !== reference_out_data[size])) begin
+          mismatch($sformatf("port FIFO of depth %0d", DEPTHS[size]));
+        end
+      end
+      if (stage_in_ready !== reference_in_ready[0] || stage_out_valid !== reference_out_valid[0] ||
+          (reference_out_valid[0] && stage_out_data !== reference_out_data[0])) begin
+        mismatch("port stage");
+      end
+      taken += int'(out_ready && reference_out_valid[0]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+  task automatic traffic(input int push_percent, input int pop_percent, input int cycles);
+    for (int cycle = 0; cycle < cycles; cycle++) begin
+      @(negedge clk);
+      in_valid  = $urandom_range(99) < push_percent;
+      out_ready = $urandom_range(99) < pop_percent;
+      in_data   = WIDTH'($urandom);
+    end
+  endtask
+
+  initial begin
+    reset     = 1'b1;
+    in_valid  = 1'b0;
+    out_ready = 1'b0;
+    in_data   = '0;
+    repeat (3) @(negedge clk);
+    reset = 1'b0;
+
+    // Random rates, each held for a phase, with a reset in traffic between
+    for (int phase = 0; phase < PHASES; phase++) begin
+      traffic($urandom_range(100), $urandom_range(100), PHASE_CYCLES);
+      if (phase % 8 == 7) begin
+        reset = 1'b1;
+        traffic(50, 50, 2);
+        reset = 1'b0;
+      end
+    end
+    traffic(100, 100, PHASE_CYCLES);
+    traffic(100, 50, PHASE_CYCLES);
+    traffic(50, 100, PHASE_CYCLES);
+
+    if (taken < PHASES * PHASE_CYCLES / 10) begin
+      $display("TEST FAILED: only %0d entries taken", taken);
+      errors++;
+    end
+    if (errors != 0) begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1);
+    end
+    $display("TEST PASSED: %0d entries taken", taken);
+    $finish;
+  end
+
+endmodule
