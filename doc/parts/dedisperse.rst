@@ -424,9 +424,11 @@ scrub           responder  pmt_scrub_if, scrub pacing and ECC reports
 cleared         out        the RAM sweep after reset has finished
 ==============  =========  ===================================================
 
-The tile_read and window_read requests and the series beats leave through a
-port register with a spare entry (pmt_port_stage), so each reaches its port
-one cycle after it is issued, at one per cycle. The done tokens of both units
+The tile_read requests and the series beats leave through a port register
+with a spare entry (pmt_port_stage), so each reaches its port one cycle after
+it is issued, at one per cycle. The window_read requests, which are issued at
+least three cycles apart, leave through a port register without a spare, also
+one cycle after they are issued. The done tokens of both units
 leave through the same kind of stage in place of a two-entry queue, with the
 same timing. A done token of pmt_sb1 reaches its port at the earliest two
 cycles after pmt_mem has accepted the last series beat of its block.

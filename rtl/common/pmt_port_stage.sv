@@ -3,7 +3,8 @@
 // =============================================================================
 
 module pmt_port_stage #(
-    parameter int WIDTH = 8
+    parameter int WIDTH = 8,
+    parameter bit SPARE = 1'b1
 ) (
     input logic clk,
     input logic reset,
@@ -19,7 +20,8 @@ module pmt_port_stage #(
 
   // out_ready reaches each flop below through one AO22 of pmt_pick, so
   // the port input stays registered. The spare takes the entry that arrives
-  // while the output waits, which keeps one transfer per cycle.
+  // while the output waits, which keeps one transfer per cycle. Without it
+  // the stage takes an entry only while the output register is empty.
   logic             spare_valid;
   logic [WIDTH-1:0] spare_data;
   logic             in_fire;
@@ -30,10 +32,9 @@ module pmt_port_stage #(
   logic             spare_kept;
   logic             out_valid_next;
   logic [WIDTH-1:0] out_data_next;
-  logic             spare_valid_next;
 
-  assign in_ready = !spare_valid;
-  assign in_fire = in_valid && !spare_valid;
+  assign in_ready = SPARE ? !spare_valid : !out_valid;
+  assign in_fire = in_valid && in_ready;
 
   // Candidates with the output taken and with it waiting
   assign refill_valid = !reset && (spare_valid || in_fire);
@@ -42,23 +43,46 @@ module pmt_port_stage #(
   assign hold_data = out_valid ? out_data : refill_data;
   assign spare_kept = !reset && out_valid && (spare_valid || in_fire);
 
-  pmt_pick #(
-      .WIDTH(WIDTH + 2)
-  ) u_pick (
-      .select  (out_ready),
-      .select_n(!out_ready),
-      .chosen  ({refill_valid, 1'b0, refill_data}),
-      .other   ({hold_valid, spare_kept, hold_data}),
-      .result  ({out_valid_next, spare_valid_next, out_data_next})
-  );
+  if (SPARE) begin : g_spare
+    logic spare_valid_next;
+
+    pmt_pick #(
+        .WIDTH(WIDTH + 2)
+    ) u_pick (
+        .select  (out_ready),
+        .select_n(!out_ready),
+        .chosen  ({refill_valid, 1'b0, refill_data}),
+        .other   ({hold_valid, spare_kept, hold_data}),
+        .result  ({out_valid_next, spare_valid_next, out_data_next})
+    );
+
+    always_ff @(posedge clk) begin
+      spare_valid <= spare_valid_next;
+      if (!spare_valid) begin
+        spare_data <= in_data;
+      end
+    end
+  end else begin : g_no_spare
+    // The data loads only into an empty register, so only valid needs the pick
+    pmt_pick u_pick (
+        .select  (out_ready),
+        .select_n(!out_ready),
+        .chosen  (refill_valid),
+        .other   (hold_valid),
+        .result  (out_valid_next)
+    );
+
+    assign spare_valid   = 1'b0;
+    assign spare_data    = '0;
+    assign out_data_next = in_fire ? in_data : out_data;
+
+    logic unused_spare;
+    assign unused_spare = spare_kept ^ (|hold_data) ^ (|refill_data);
+  end
 
   always_ff @(posedge clk) begin
-    out_valid   <= out_valid_next;
-    out_data    <= out_data_next;
-    spare_valid <= spare_valid_next;
-    if (!spare_valid) begin
-      spare_data <= in_data;
-    end
+    out_valid <= out_valid_next;
+    out_data  <= out_data_next;
   end
 
 endmodule

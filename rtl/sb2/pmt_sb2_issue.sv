@@ -209,10 +209,12 @@ module pmt_sb2_issue (
     end
   end
 
-  // Requests leave through a port stage, so that the request fields come from
-  // flops and req_ready reaches them through one gate
+  // Requests leave through a port register, so that the request fields come
+  // from flops and req_ready reaches them through one gate. It needs no spare,
+  // because requests are issued at least three cycles apart.
   pmt_port_stage #(
-      .WIDTH(BEAM_W + SUBBAND_W + COARSE_TRIAL_W + SEQ_W + 3 + 8)
+      .WIDTH(BEAM_W + SUBBAND_W + COARSE_TRIAL_W + SEQ_W + 3 + 8),
+      .SPARE(1'b0)
   ) u_request_port (
       .clk(clk),
       .reset(reset),

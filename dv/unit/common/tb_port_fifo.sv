@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_port_fifo.sv : port stage and port FIFO against FIFOs in flops
+// tb_port_fifo.sv : port stages and port FIFO against FIFOs in flops
 // =============================================================================
 
 module tb_port_fifo;
@@ -73,6 +73,43 @@ module tb_port_fifo;
   logic             stage_in_ready;
   logic             stage_out_valid;
   logic [WIDTH-1:0] stage_out_data;
+  logic             single_in_ready;
+  logic             single_out_valid;
+  logic [WIDTH-1:0] single_out_data;
+  logic             single_reference_in_ready;
+  logic             single_reference_out_valid;
+  logic [WIDTH-1:0] single_reference_out_data;
+
+  pmt_sync_fifo #(
+      .WIDTH(WIDTH),
+      .DEPTH(1)
+  ) u_single_reference (
+      .clk      (clk),
+      .reset    (reset),
+      .in_valid (in_valid),
+      .in_ready (single_reference_in_ready),
+      .in_data  (in_data),
+      .out_valid(single_reference_out_valid),
+      .out_ready(out_ready),
+      .out_data (single_reference_out_data),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  pmt_port_stage #(
+      .WIDTH(WIDTH),
+      .SPARE(1'b0)
+  ) u_single (
+      .clk      (clk),
+      .reset    (reset),
+      .in_valid (in_valid),
+      .in_ready (single_in_ready),
+      .in_data  (in_data),
+      .out_valid(single_out_valid),
+      .out_ready(out_ready),
+      .out_data (single_out_data)
+  );
 
   pmt_port_stage #(
       .WIDTH(WIDTH)
@@ -110,6 +147,11 @@ module tb_port_fifo;
       if (stage_in_ready !== reference_in_ready[0] || stage_out_valid !== reference_out_valid[0] ||
           (reference_out_valid[0] && stage_out_data !== reference_out_data[0])) begin
         mismatch("port stage");
+      end
+      if (single_in_ready !== single_reference_in_ready ||
+          single_out_valid !== single_reference_out_valid ||
+          (single_reference_out_valid && single_out_data !== single_reference_out_data)) begin
+        mismatch("port stage without spare");
       end
       taken += int'(out_ready && reference_out_valid[0]);
     end
