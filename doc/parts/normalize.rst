@@ -204,11 +204,6 @@ this or an earlier beat of the spectrum found a double-bit error, so its value
 on the last beat covers the whole spectrum. The data of an invalid spectrum
 must not be used.
 
-Beats wait for the port in a queue of four entries whose head is the output
-register (pmt_port_fifo), so every field of the port comes from a flop and
-``ready`` reaches the queue through one gate. The queue takes and gives beats
-in the cycles of a FIFO in flops.
-
 6. Initialization, epochs and resets
 ------------------------------------
 

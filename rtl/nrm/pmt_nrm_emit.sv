@@ -144,9 +144,7 @@ module pmt_nrm_emit
           data: out_data
       };
 
-  // The head waits in the output register, so every field of the spectrum
-  // port comes from a flop and ready reaches them through one gate
-  pmt_port_fifo #(
+  pmt_sync_fifo #(
       .WIDTH($bits(beat_t)),
       .DEPTH(OUT_DEPTH)
   ) u_out_fifo (

@@ -33,8 +33,8 @@ UNIT_TESTS += common_ecc_fifo
 common_ecc_fifo_TOP   := tb_ecc_fifo
 common_ecc_fifo_FILES := dv/unit/common/tb_ecc_fifo.sv
 
-# Port stage and port FIFO, compared with FIFOs in flops
-UNIT_TESTS += common_port_fifo
+# Port stages, compared with FIFOs in flops
+UNIT_TESTS += common_port_stage
 
-common_port_fifo_TOP   := tb_port_fifo
-common_port_fifo_FILES := dv/unit/common/tb_port_fifo.sv
+common_port_stage_TOP   := tb_port_stage
+common_port_stage_FILES := dv/unit/common/tb_port_stage.sv

@@ -1,14 +1,12 @@
 // =============================================================================
-// tb_port_fifo.sv : port stages and port FIFO against FIFOs in flops
+// tb_port_stage.sv : port stages against FIFOs in flops
 // =============================================================================
 
-module tb_port_fifo;
+module tb_port_stage;
 
   localparam int WIDTH = 24;
   localparam int PHASES = 40;
   localparam int PHASE_CYCLES = 2000;
-  localparam int SIZES = 3;
-  localparam int DEPTHS[SIZES] = '{2, 3, 4};
 
   logic             clk = 1'b0;
   logic             reset;
@@ -21,54 +19,28 @@ module tb_port_fifo;
   always #1 clk = ~clk;
 
   // ---------------------------------------------------------------------------
-  // References and queues under test
+  // References and stages under test
   // ---------------------------------------------------------------------------
-  logic             reference_in_ready [SIZES];
-  logic             reference_out_valid[SIZES];
-  logic [WIDTH-1:0] reference_out_data [SIZES];
-  logic [      2:0] reference_count    [SIZES];
-  logic             fifo_in_ready      [SIZES];
-  logic             fifo_out_valid     [SIZES];
-  logic [WIDTH-1:0] fifo_out_data      [SIZES];
-  logic [      2:0] fifo_count         [SIZES];
+  logic             reference_in_ready;
+  logic             reference_out_valid;
+  logic [WIDTH-1:0] reference_out_data;
 
-  for (genvar size = 0; size < SIZES; size++) begin : g_size
-    logic [$clog2(DEPTHS[size]+1)-1:0] reference_count_bits;
-    logic [$clog2(DEPTHS[size]+1)-1:0] fifo_count_bits;
-
-    pmt_sync_fifo #(
-        .WIDTH(WIDTH),
-        .DEPTH(DEPTHS[size])
-    ) u_reference (
-        .clk      (clk),
-        .reset    (reset),
-        .in_valid (in_valid),
-        .in_ready (reference_in_ready[size]),
-        .in_data  (in_data),
-        .out_valid(reference_out_valid[size]),
-        .out_ready(out_ready),
-        .out_data (reference_out_data[size]),
-        .count    (reference_count_bits)
-    );
-
-    pmt_port_fifo #(
-        .WIDTH(WIDTH),
-        .DEPTH(DEPTHS[size])
-    ) u_fifo (
-        .clk      (clk),
-        .reset    (reset),
-        .in_valid (in_valid),
-        .in_ready (fifo_in_ready[size]),
-        .in_data  (in_data),
-        .out_valid(fifo_out_valid[size]),
-        .out_ready(out_ready),
-        .out_data (fifo_out_data[size]),
-        .count    (fifo_count_bits)
-    );
-
-    assign reference_count[size] = 3'(reference_count_bits);
-    assign fifo_count[size]      = 3'(fifo_count_bits);
-  end
+  pmt_sync_fifo #(
+      .WIDTH(WIDTH),
+      .DEPTH(2)
+  ) u_reference (
+      .clk      (clk),
+      .reset    (reset),
+      .in_valid (in_valid),
+      .in_ready (reference_in_ready),
+      .in_data  (in_data),
+      .out_valid(reference_out_valid),
+      .out_ready(out_ready),
+      .out_data (reference_out_data),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
 
   logic             stage_in_ready;
   logic             stage_out_valid;
@@ -136,16 +108,8 @@ module tb_port_fifo;
 
   always @(negedge clk) begin
     if (!reset) begin
-      for (int size = 0; size < SIZES; size++) begin
-        if (fifo_in_ready[size] !== reference_in_ready[size] ||
-            fifo_out_valid[size] !== reference_out_valid[size] ||
-            fifo_count[size] !== reference_count[size] ||
-            (reference_out_valid[size] && fifo_out_data[size] !== reference_out_data[size])) begin
-          mismatch($sformatf("port FIFO of depth %0d", DEPTHS[size]));
-        end
-      end
-      if (stage_in_ready !== reference_in_ready[0] || stage_out_valid !== reference_out_valid[0] ||
-          (reference_out_valid[0] && stage_out_data !== reference_out_data[0])) begin
+      if (stage_in_ready !== reference_in_ready || stage_out_valid !== reference_out_valid ||
+          (reference_out_valid && stage_out_data !== reference_out_data)) begin
         mismatch("port stage");
       end
       if (single_in_ready !== single_reference_in_ready ||
@@ -153,7 +117,7 @@ module tb_port_fifo;
           (single_reference_out_valid && single_out_data !== single_reference_out_data)) begin
         mismatch("port stage without spare");
       end
-      taken += int'(out_ready && reference_out_valid[0]);
+      taken += int'(out_ready && reference_out_valid);
     end
   end
 
