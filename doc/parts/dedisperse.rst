@@ -431,7 +431,8 @@ least three cycles apart, leave through a port register without a spare, also
 one cycle after they are issued. The done tokens of both units
 leave through the same kind of stage in place of a two-entry queue, with the
 same timing. A done token of pmt_sb1 reaches its port at the earliest two
-cycles after pmt_mem has accepted the last series beat of its block.
+cycles after pmt_mem has accepted the last series beat of its block, and its
+BLOCKS increment is issued one cycle after the token is taken.
 
 The ports of pmt_sb2 are listed in the table below. All are on clk.
 

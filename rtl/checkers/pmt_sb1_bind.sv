@@ -24,7 +24,7 @@ bind pmt_sb1 pmt_sb1_checker u_checker (
     .writer_count    (writer_count),
     .use_count_0     (use_count[0]),
     .use_count_1     (use_count[1]),
-    .done_taken      (done_taken),
+    .done_taken      (done.valid && done.ready),
     .done_bank       (done.token.bank),
     .slot_release    (slot_release),
     .release_loaded  (slot_loaded[release_slot]),

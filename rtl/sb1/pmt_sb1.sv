@@ -240,24 +240,46 @@ module pmt_sb1 (
   // ---------------------------------------------------------------------------
   // Bank use: from token acceptance to the done token
   // ---------------------------------------------------------------------------
-  logic [2:0] use_count  [2];
-  logic       done_taken;
+  // done.ready reaches flops through one gate of pmt_pick. The bank counts
+  // take their next value with and without the done token taken, and the
+  // BLOCKS count follows the taken token one cycle later.
+  logic  [2:0] use_count          [2];
+  logic  [2:0] count_if_taken     [2];
+  logic  [2:0] count_if_kept      [2];
+  logic  [5:0] use_count_next;
+  logic        block_counted;
+  logic        block_counted_next;
+  beam_t       block_counted_beam;
 
-  assign done_taken = done.valid && done.ready;
-
-  always_ff @(posedge clk) begin
-    if (reset) begin
-      use_count[0] <= '0;
-      use_count[1] <= '0;
-    end else begin
-      for (int b = 0; b < 2; b++) begin
-        if ((accept_valid && accept_bank == 1'(b)) && !(done_taken && done.token.bank == 1'(b))) begin
-          use_count[b] <= use_count[b] + 1'b1;
-        end else if (!(accept_valid && accept_bank == 1'(b)) && (done_taken && done.token.bank == 1'(b))) begin
-          use_count[b] <= use_count[b] - 1'b1;
-        end
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      logic accepted;
+      logic finished;
+      accepted          = accept_valid && accept_bank == 1'(b);
+      finished          = done.valid && done.token.bank == 1'(b);
+      count_if_kept[b]  = use_count[b] + 3'(accepted);
+      count_if_taken[b] = use_count[b] + 3'(accepted) - 3'(finished);
+      if (reset) begin
+        count_if_kept[b]  = '0;
+        count_if_taken[b] = '0;
       end
     end
+  end
+
+  pmt_pick #(
+      .WIDTH(7)
+  ) u_done_pick (
+      .select  (done.ready),
+      .select_n(!done.ready),
+      .chosen  ({!reset && done.valid, count_if_taken[1], count_if_taken[0]}),
+      .other   ({1'b0, count_if_kept[1], count_if_kept[0]}),
+      .result  ({block_counted_next, use_count_next})
+  );
+
+  always_ff @(posedge clk) begin
+    {use_count[1], use_count[0]} <= use_count_next;
+    block_counted                <= block_counted_next;
+    block_counted_beam           <= done.token.beam;
   end
 
   assign in_use[0] = use_count[0] != '0;
@@ -343,8 +365,8 @@ module pmt_sb1 (
       count_beam[id] = '0;
     end
     count_pulse = '0;
-    count_pulse[COUNT_BLOCKS] = done_taken;
-    count_beam[COUNT_BLOCKS] = done.token.beam;
+    count_pulse[COUNT_BLOCKS] = block_counted;
+    count_beam[COUNT_BLOCKS] = block_counted_beam;
     count_pulse[COUNT_INVALID_UNITS] = tile_done && tile_bad;
     count_beam[COUNT_INVALID_UNITS] = tile_token.beam;
     count_pulse[COUNT_OVERRUNS] = overrun_pulse;
