@@ -151,7 +151,7 @@ final one. Each names the command that measured it.
 | Formal proofs | proved at small sizes | 10 proofs, all passed and all unbounded (induction) at commit 92a3d39: SECDED at 13, 32 and 64 data bits with zero, one and two flipped bits, the FIFO at depths 2 and 3, the round-robin arbiter, pmt_dma's record input never stalled and its record credits held to the FIFO's room (credits_match_room, credited_record_taken), the outstanding-read limit of a read port (with its burst count stated as the port's own, design review DR-49), reorder buffer ownership, and the asynchronous FIFO with both clocks and both resets free at every step and a free delay on each synchronizer bit (no entry read that was not written since the last reset of both sides, order kept, nothing read twice). Nine run abc pdr. The asynchronous FIFO proof, in which each clock is the enable of its flops on the solver clock, runs pdr on its five properties joined into one output and passed at commit 0e97745 in 0.9 CPU-minutes (53 s, 50 to 73 s in four runs on a shared machine), against 13.7 CPU-minutes under SymbiYosys's multiclock option with scorr, dc2 and dretime ahead of pdr at commit 0e9fefb on the same machine. Both figures are from `make formal-async_fifo.unbounded` | `make formal` |
 | Mutants (one-line RTL faults, half in control logic) | all killed, at most two waived | 43 rows at commit 92a3d39: 41 killed, 2 waived with written reasons (M15, M35), none open. M37 to M46 were drawn with the same script on the units restructured since the first draw (seed 37). Rows whose lines moved were re-pointed. M47 to M54 were drawn with the same script on the lines changed since by the bank lock, the record credit, the stage count ports and the phase handshake (seed 47, draw.py --commits with the commits of those changes). Five fell on the phase handshake of pmt_async_fifo and three on pmt_sb_events, none on the bank lock or the record credit. All eight were killed at commit 6c2b12e, M49 by sb1_done_held, in 296 CPU-seconds from an empty compiler cache (`make mutant-M47` to `make mutant-M54`). The whole table was not run at that commit | `make mutants` |
 | CI time (.ci/run) | half an hour on eight cores, within 80 minutes on two | two cores (clean clone of commit 92a3d39, empty HOME, taskset to cores 0 and 1 with every other process kept off them, JOBS=2, beside a layout on the other cores): 90.3 minutes, 173 passed, 0 failed, coverage met, 10 proofs passed, 41 mutants killed and 2 waived, 179.3 CPU-minutes (10,378 s user and 378 s system). This misses the 80-minute target (known issue). Eight cores at commit 5e557c0 (five tests fewer, under a load of 13 to 21): 32.3 minutes, 164.6 CPU-minutes | `.ci/run` |
-| Cells per unit at the reduced size, after buffering | at most 50,000 per unit | 8 of 11 units within, every unit meets its 375 ps of slack. pmt_mem (66,671), pmt_sb1 (81,968) and pmt_box (94,466) stay over after two attempts each; pmt_box is cut into three partitions within the budget, pmt_sb1 and pmt_mem into partitions that fit the cells but not yet the boundary rule (tables below) | `make synth-unit` |
+| Cells per unit at the reduced size, after buffering | at most 50,000 per unit | 8 of 11 units within, every unit meets its 375 ps of slack. pmt_mem (66,675), pmt_sb1 (84,823) and pmt_box (95,153) stay over after two attempts each; pmt_box is cut into three partitions within the budget, pmt_sb1 and pmt_mem into partitions that fit the cells but not yet the boundary rule (tables below) | `make synth-unit` |
 | Static timing of pmt_top at the reduced size, slow corner, 15 % margin | every path meets 400 MHz | every unit meets inside pmt_top at commit 19d864e, worst u_sb1 510 ps, then u_csr 537 ps and u_rob 548 ps, 52,034 buffers. The run took 6.6 minutes with JOBS=2 (buffering and timing 4.0 minutes) and peaked at 2.7 GB (2,719,520 KB) in its timing step | `make synth-reduced` |
 | Static timing at full size, slow corner, 15 % margin | every path meets 400 MHz | every unit meets at commit 19d864e, worst u_rob 443 ps (57 levels, flop to flop inside the reorder window), then u_csr 494 ps and u_sb1 513 ps, every other unit 567 ps or more. 991,702 cells and 111,167 flops before buffering, 108,724 buffers. The run took 21.6 minutes with JOBS=2 (elaboration and mapping 11.2 minutes, buffering and timing 10.3 minutes) and peaked at 4.8 GB (4,767,180 KB) in its timing step | `make synth-full` |
 | On-chip memory at full size, with check bits | about 75 Mbit (plan) | 76.14 Mbit in RAM wrappers at commit 19d864e, 1.02 times the plan: pmt_box 62.17 (boxcar history 60.82), pmt_rob 5.06 (pool 5.01), pmt_sb1 4.04, pmt_nrm 2.02, pmt_sb2 1.48, pmt_coi 0.83, pmt_csr 0.44, pmt_cnd 0.10 and pmt_mem 0.01. They tile onto 11,257 fakeregfile macros of 3.08 mm2 in all | `make synth-full` |
@@ -162,22 +162,22 @@ The cells of each unit at the reduced size, after buffering, are listed in the f
 synth-unit UNIT=<unit>`, RAM wrappers over 4,096 bits and arrays that their instance places on register-file
 macros are macros, the rest in cells, constants on tie cells, 375 ps of slack required). Each figure was
 measured on the commit named, which holds the unit's final RTL, with the synthesis scripts of the final tree.
-`make synth` at commit 0e9fefb gave the same cells, flops and slack for every unit but pmt_rob, whose RTL
-changed after it.
+`make synth` at commit 0e9fefb gave the same cells, flops and slack for every unit whose RTL has not changed
+since (pmt_ing, pmt_cnd, pmt_coi and pmt_dma).
 
 | Unit | Cells | Flops | Worst slack | Budget | Commit |
 |---|---|---|---|---|---|
 | pmt_ing | 18,687 | 3,298 | 763 ps | within | 4d05634 |
 | pmt_rob | 46,799 | 3,650 | 548 ps | within | 19d864e |
-| pmt_nrm | 48,880 | 4,828 | 499 ps | within | 4d05634 |
-| pmt_mem | 66,671 | 12,044 | 516 ps | over | 4d05634 |
-| pmt_sb1 | 81,968 | 5,168 | 510 ps | over | 4611da0 |
-| pmt_sb2 | 49,625 | 2,980 | 519 ps | within | 4611da0 |
-| pmt_box | 94,466 | 8,587 | 592 ps | over | 4d05634 |
+| pmt_nrm | 48,860 | 4,835 | 499 ps | within | 06ac612 |
+| pmt_mem | 66,675 | 12,044 | 516 ps | over | 06ac612 |
+| pmt_sb1 | 84,823 | 5,832 | 511 ps | over | 06ac612 |
+| pmt_sb2 | 49,807 | 3,031 | 519 ps | within | 06ac612 |
+| pmt_box | 95,153 | 8,744 | 592 ps | over | 06ac612 |
 | pmt_cnd | 44,630 | 5,517 | 623 ps | within | 4d05634 |
 | pmt_coi | 33,158 | 7,088 | 764 ps | within | 4d05634 |
 | pmt_dma | 24,117 | 5,464 | 452 ps | within | 4d05634 |
-| pmt_csr | 44,763 | 6,460 | 620 ps | within | 4611da0 |
+| pmt_csr | 45,121 | 6,580 | 571 ps | within | 06ac612 |
 
 The three units over the budget are cut into layout partitions at submodule boundaries (syn/partitions.tsv,
 Synthesis and Layout Flow, section 3). The partitions, measured the same way, are listed below. Those of
@@ -241,20 +241,22 @@ Each line gives the issue and its reason.
   only would save about 3 CPU-minutes more and was left out, because its coverage would rest on a
   measurement that later changes could leave stale. Shorter top-level cases were not found without checking
   less.
-- pmt_mem (66,671 cells), pmt_sb1 (81,968) and pmt_box (94,466) are over the 50,000-cell budget of one layout
-  run after two attempts each. In pmt_mem the series writer (17,300), the input writer (9,900) and the token
-  queues (8,400) remain in cells, and the tracking and token queues stay in flops on purpose, because a
-  double-bit error there would release a wrong block to stage 2 that nothing downstream could catch. In pmt_sb1
-  each of the 32 tile copies needs its own read multiplexer and decoder (about 27,000 together), because a row
-  reads both operands in one cycle. In pmt_box the seven S/N lanes take 57,148 cells while bit-exact to the
-  present detection arithmetic, and the budget needs an S/N computed once per sample for a width chosen by a
-  cheaper score, which changes the specification, the model and the sensitivity figure. pmt_box is cut into
-  three partitions that meet the cell budget and the registered-boundary rule. The partitions of pmt_sb1
-  (core, lanes, tiles) and pmt_mem (core, writers) fit the cell budget, but their cuts leave signals
-  unregistered on both sides (the row command, tile read data, result entries, scrub reports and the tile
-  write bus of pmt_sb1, which passes through its core as wires; the burst, write-data, response, token and
-  event handshakes of pmt_mem), so they miss the boundary budget by up to 1,035 and 381 ps until those signals
-  are registered. No partition was placed or routed, and a partition's netlist keeps its unit's module name.
+- pmt_mem (66,675 cells), pmt_sb1 (84,823) and pmt_box (95,153) are over the 50,000-cell budget of one layout
+  run after two attempts each. The port stages of the unit boundary added 2,855 cells to pmt_sb1 and 687 to
+  pmt_box, and the partitions were not synthesized again after them. In pmt_mem the series writer (17,300), the
+  input writer (9,900) and the token queues (8,400) remain in cells, and the tracking and token queues stay in
+  flops on purpose, because a double-bit error there would release a wrong block to stage 2 that nothing
+  downstream could catch. In pmt_sb1 each of the 32 tile copies needs its own read multiplexer and decoder
+  (about 27,000 together), because a row reads both operands in one cycle. In pmt_box the seven S/N lanes take
+  57,148 cells while bit-exact to the present detection arithmetic, and the budget needs an S/N computed once
+  per sample for a width chosen by a cheaper score, which changes the specification, the model and the
+  sensitivity figure. pmt_box is cut into three partitions that meet the cell budget and the registered-boundary
+  rule. The partitions of pmt_sb1 (core, lanes, tiles) and pmt_mem (core, writers) fit the cell budget, but
+  their cuts leave signals unregistered on both sides (the row command, tile read data, result entries, scrub
+  reports and the tile write bus of pmt_sb1, which passes through its core as wires; the burst, write-data,
+  response, token and event handshakes of pmt_mem), so they miss the boundary budget by up to 1,035 and 381 ps
+  until those signals are registered. No partition was placed or routed, and a partition's netlist keeps its
+  unit's module name.
 - Only pmt_ing, pmt_rob, pmt_dma and pmt_cnd are laid out, pmt_ing, pmt_rob and pmt_dma on their final RTL and
   pmt_cnd on its final logic. pmt_dma now meets setup on the path from reset to record.ready that its earlier
   layout missed (design review DR-47), and the other six units whose outputs reset closed through logic have
@@ -286,19 +288,15 @@ Each line gives the issue and its reason.
 - Static timing is an estimate before placement. `make synth` times the buffered netlist without wires and
   leaves out paths from the reset ports, which are buffered only in placement (design review DR-47 shows what
   that hides).
-- 59 unit-to-unit signals are combinational in both units (`make synth` at commit 0e9fefb, and the same 59 with
-  pmt_rob and pmt_top synthesized again at commit 19d864e). In the receiving unit each passes more than one gate
-  before a flop, and in the driving unit each is decoded from flops, except the upper bits of pmt_box's scrub
-  counts, whose cone holds the scrub.tick input. The event log ports account for 20 of them: log.valid of each of
-  the ten units into pmt_csr and log_<unit>.ready back. Into pmt_csr there are also cleared of pmt_box and
-  pmt_nrm (through the AND of rams_cleared in pmt_top), scrub.corrected and scrub.uncorrectable of pmt_box, and
-  busy of pmt_sb2. pmt_nrm sends slot.read_valid and slot.ready to pmt_rob and every field of its spectrum port
-  (valid, last, invalid, epoch_start, bank, beam, seq and data) to pmt_mem, which returns spectrum.ready. pmt_sb1
-  sends done.valid, 29 of the 31 done.token bits, every field of series_write, tile_read.req_valid and
-  token.ready to pmt_mem, which returns sb1_done.ready, series_write.ready and tile_read.req_ready. pmt_sb2 sends
-  done.valid, 29 of the 31 done.token bits, window_read.req_valid and token.ready to pmt_mem, which returns
-  sb2_done.ready and window_read.req_ready. The last three are fine.valid of pmt_sb2 and fine.ready of pmt_box
-  between those two units, and box.ready of pmt_cnd into pmt_box.
+- 9 unit-to-unit signals are combinational in both units (syn/synth_summary.py over the make synth-unit reports
+  of pmt_csr, pmt_nrm, pmt_sb1, pmt_sb2, pmt_box and pmt_mem for the RTL of commit 06ac612, with the reports of
+  the other units and pmt_top from commit 19d864e). They are the spectrum port from pmt_nrm to pmt_mem: valid,
+  last, invalid, epoch_start, bank, beam, seq and data, which pmt_nrm decodes from its output FIFO, and
+  spectrum.ready back, which pmt_mem decodes from its state. Each passes more than one gate in the receiving
+  unit. A four-entry queue whose head is the output register (pmt_port_fifo at commit aa1d2b6) registered the
+  whole port in pmt_nrm but took it to 51,664 cells, so it was taken out again, and the fix on the pmt_mem side
+  was not made. The units changed for the registered boundary were not run as netlists, laid out or synthesized
+  inside pmt_top.
 - The sensitivity and robustness figures rest on the reference model, which is bit-exact to the
   specification. The 200-pulse set was not run through the RTL, and of the robustness runs only the lossy case
   of seeds 1 and 2 was.
