@@ -32,3 +32,9 @@ UNIT_TESTS += common_ecc_fifo
 
 common_ecc_fifo_TOP   := tb_ecc_fifo
 common_ecc_fifo_FILES := dv/unit/common/tb_ecc_fifo.sv
+
+# Port stages, compared with FIFOs in flops
+UNIT_TESTS += common_port_stage
+
+common_port_stage_TOP   := tb_port_stage
+common_port_stage_FILES := dv/unit/common/tb_port_stage.sv
