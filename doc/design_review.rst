@@ -24,7 +24,8 @@ DR-34 in a review of the landed RTL and the plan, rows DR-35 to DR-39 while the 
 and the trigger rule was rebuilt, rows DR-40 to DR-54 while layout, timing, coverage, the netlist runs and the
 proofs were worked through, rows DR-55 to DR-63 in a second review of the landed RTL against the
 specification, row DR-64 while the bank lock was checked against resynchronizations, row DR-65 while the
-known issues of the stage count ports were decided, and row DR-66 while the time base was checked with beams lost. Each of these was shown with a failing case. The findings
+known issues of the stage count ports were decided, row DR-66 while the time base was checked with beams lost, and row DR-67 when the unit
+boundaries were listed again by make synth. Each of these was shown with a failing case. The findings
 are listed in the following table. The test column names the make target or test that covers the finding, as
 run on the design in this repository. A finding whose covering test does not exist yet says so.
 
@@ -367,3 +368,8 @@ run on the design in this repository. A finding whose covering test does not exi
      - serious
      - Only counting beams (not lost, or every beam while all are lost) move the time base and count for a resynchronization, and at each packet the time base moves to the newest sequence within ROB_WINDOW behind it that the quorum in force of counting beams has reached (Reorder, sections 5 and 9). The bound checker computes the expected step from the reaches at the lookup.
      - top_rob_lost_ahead, top_rob_quorum_fall (quorum 3 and 4), rob_lost_ahead_reduced, rob_lost_quorum_reduced, rob_lost_outside_reduced, rob_lost_bridge_reduced, rob_window_step_reduced, rob_rejoin_counts_reduced, model_selftest, make model
+   * - DR-67
+     - 59 unit-to-unit signals were combinational on both sides of their boundary (decoded from flops in the driving unit, more than one gate before a flop in the receiving one), against the rule that every signal between units is registered on at least one side: the event-log handshakes of all ten units, the status inputs of the register block, the slot port of pmt_nrm, the fine and box ports of pmt_box, and the stage-1 and stage-2 request, series, done and token handshakes with pmt_mem.
+     - moderate
+     - pmt_csr registers its log ports and status inputs on entry, pmt_nrm and pmt_box drive their readies from flops, and the other ports pass through a two-register port stage (pmt_port_stage) whose valid, data and ready are flops. The spectrum port from pmt_nrm to pmt_mem remains (a known issue), because the output queue that registers it takes pmt_nrm over the cell budget.
+     - make synth (syn/synth_summary.py), common_port_stage, the csr, nrm, box, sb1, sb2 and mem unit tests, top_pulses
