@@ -80,7 +80,8 @@ the flow stages (``synth floorplan`` for a quick check). RAM wrappers over 4,096
 platform's fakeram7 (one port) and fakeregfile (one read and one write port) macros, whose simulation
 models are in rtl/common/macros. A smaller 1R1W wrapper is tiled onto fakeregfile macros as well when its
 instance sets MACRO_MIN_BITS below its size, and synthesis then leaves it as a black box too. Setup and
-hold are checked at the WC and BC corners.
+hold are checked at the WC and BC corners. Hold is repaired after CTS and global routing with a margin of
+50 ps, because the routed wires can take back more than 20 ps of what was repaired on estimated ones.
 
 The wrappers rely on a macro keeping its read data while its read enable is low, as the models in
 rtl/common/macros do. The platform's own Verilog models of fakeram7 and fakeregfile drive the output
