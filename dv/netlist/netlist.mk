@@ -30,6 +30,7 @@ CELL_LIBERTY   := $(foreach group,AO INVBUF OA SIMPLE,$(wildcard $(PLATFORM_HOME
                   $(wildcard $(PLATFORM_HOME)/lib/NLDM/asap7sc7p5t_SEQ_RVT_TT_nldm_*.lib)
 CELL_LIB_TEXT  := $(addprefix $(BUILD)/netlist/,$(notdir $(CELL_LIBERTY:.gz=)))
 RAM_RTL        := rtl/common/pmt_ram_1r1w.sv rtl/common/pmt_ram_sp.sv
+MACRO_RTL      := $(shell grep -v '^#' rtl/common/macros/pmt_macros.f)
 
 # Known issues of the netlist runs, each with its reason
 # netlist_reset_pmt_ing: the handshake phases of the asynchronous FIFO have
@@ -75,7 +76,7 @@ $(BUILD)/netlist/cells.v:
 # Every net that a cell reads must have a driver. Neither run shows an
 # undriven net that its own stimulus does not reach.
 $(BUILD)/netlist/%/driven.txt: $(BUILD)/netlist/%/netlist.v $(BUILD)/netlist/%/rams.v $(BUILD)/netlist/cells.v
-	yosys -q -l $(@D)/check.log -p "read_liberty -lib $(CELL_LIB_TEXT); read_verilog -sv -lib $(@D)/rams.v; \
+	yosys -q -l $(@D)/check.log -p "read_liberty -lib $(CELL_LIB_TEXT); read_verilog -sv -lib $(@D)/rams.v $(MACRO_RTL); \
 	  read_verilog -sv $<; hierarchy -check -top $*_netlist; check -assert" > /dev/null || \
 	  { grep -m 10 'no driver' $(@D)/check.log; echo "undriven nets in the netlist of $*, see $(@D)/check.log"; exit 1; }
 	touch $@
@@ -90,7 +91,7 @@ $(BUILD)/netlist/%/files.f: $(BUILD)/netlist/%/driven.txt
 # Reset from X in Icarus
 # -----------------------------------------------------------------------------
 netlist-reset-%: $(BUILD)/netlist/%/driven.txt
-	iverilog -g2012 -I dv/netlist -o $(call NETLIST_DIR,$*)/reset.vvp -s tb_$*_reset $(CELL_MODELS) $(RAM_RTL) \
+	iverilog -g2012 -I dv/netlist -o $(call NETLIST_DIR,$*)/reset.vvp -s tb_$*_reset $(CELL_MODELS) $(RAM_RTL) $(MACRO_RTL) \
 	  $(call NETLIST_DIR,$*)/netlist.v $(call NETLIST_DIR,$*)/rams.v dv/netlist/tb_$*_reset.sv \
 	  2> $(call NETLIST_DIR,$*)/iverilog.log || { tail -20 $(call NETLIST_DIR,$*)/iverilog.log; exit 1; }
 	vvp -n $(call NETLIST_DIR,$*)/reset.vvp | tee $(call NETLIST_DIR,$*)/reset.log
