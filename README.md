@@ -152,7 +152,7 @@ final one. Each names the command that measured it.
 | Mutants (one-line RTL faults, half in control logic) | all killed, at most two waived | 43 rows at commit 92a3d39: 41 killed, 2 waived with written reasons (M15, M35), none open. M37 to M46 were drawn with the same script on the units restructured since the first draw (seed 37). Rows whose lines moved were re-pointed. M47 to M54 were drawn with the same script on the lines changed since by the bank lock, the record credit, the stage count ports and the phase handshake (seed 47, draw.py --commits with the commits of those changes). Five fell on the phase handshake of pmt_async_fifo and three on pmt_sb_events, none on the bank lock or the record credit. All eight were killed at commit 6c2b12e, M49 by sb1_done_held, in 296 CPU-seconds from an empty compiler cache (`make mutant-M47` to `make mutant-M54`). The whole table was not run at that commit | `make mutants` |
 | CI time (.ci/run) | half an hour on eight cores, within 80 minutes on two | two cores (clean clone of commit 92a3d39, empty HOME, taskset to cores 0 and 1 with every other process kept off them, JOBS=2, beside a layout on the other cores): 90.3 minutes, 173 passed, 0 failed, coverage met, 10 proofs passed, 41 mutants killed and 2 waived, 179.3 CPU-minutes (10,378 s user and 378 s system). This misses the 80-minute target (known issue). Eight cores at commit 5e557c0 (five tests fewer, under a load of 13 to 21): 32.3 minutes, 164.6 CPU-minutes | `.ci/run` |
 | Cells per unit at the reduced size, after buffering | at most 50,000 per unit | 8 of 11 units within, every unit meets its 375 ps of slack. pmt_mem (66,675), pmt_sb1 (84,823) and pmt_box (95,153) stay over after two attempts each; pmt_box is cut into three partitions within the budget, pmt_sb1 and pmt_mem into partitions that fit the cells but not yet the boundary rule (tables below) | `make synth-unit` |
-| Static timing of pmt_top at the reduced size, slow corner, 15 % margin | every path meets 400 MHz | every unit meets inside pmt_top at commit 19d864e, worst u_sb1 510 ps, then u_csr 537 ps and u_rob 548 ps, 52,034 buffers. The run took 6.6 minutes with JOBS=2 (buffering and timing 4.0 minutes) and peaked at 2.7 GB (2,719,520 KB) in its timing step | `make synth-reduced` |
+| Static timing of pmt_top at the reduced size, slow corner, 15 % margin | every path meets 400 MHz | every unit meets inside pmt_top at commit 5e0d26e (final RTL), worst u_sb1 511 ps, then u_csr 537 ps and u_rob 548 ps, 52,305 buffers. The run took 8.0 minutes with JOBS=2 beside other jobs (buffering and timing 4.9 minutes) and peaked at 2.7 GB (2,737,672 KB) | `make synth-reduced` |
 | Static timing at full size, slow corner, 15 % margin | every path meets 400 MHz | every unit meets at commit 19d864e, worst u_rob 443 ps (57 levels, flop to flop inside the reorder window), then u_csr 494 ps and u_sb1 513 ps, every other unit 567 ps or more. 991,702 cells and 111,167 flops before buffering, 108,724 buffers. The run took 21.6 minutes with JOBS=2 (elaboration and mapping 11.2 minutes, buffering and timing 10.3 minutes) and peaked at 4.8 GB (4,767,180 KB) in its timing step | `make synth-full` |
 | On-chip memory at full size, with check bits | about 75 Mbit (plan) | 76.14 Mbit in RAM wrappers at commit 19d864e, 1.02 times the plan: pmt_box 62.17 (boxcar history 60.82), pmt_rob 5.06 (pool 5.01), pmt_sb1 4.04, pmt_nrm 2.02, pmt_sb2 1.48, pmt_coi 0.83, pmt_csr 0.44, pmt_cnd 0.10 and pmt_mem 0.01. They tile onto 11,257 fakeregfile macros of 3.08 mm2 in all | `make synth-full` |
 | Layout, unit by unit at the reduced size | routed, no DRC, no negative setup or hold slack at WC and BC | pmt_ing, at commit bebee64 (its final RTL, with the phase handshake of pmt_async_fifo): every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC, 18,024 cells, 2,573 um2, 43 % utilization, 4.2 mW, in 1.8 hours with up to eight threads and at most 7.6 GB beside other jobs. pmt_dma, at commit bd8a034 (its final RTL): every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC, 23,156 cells, 3,609 um2, 42 % utilization, 9.0 mW, in 1.3 hours on eight cores with at most 9.9 GB beside other jobs. Its earlier layout, before the reset-gate flop (design review DR-47), had missed setup by 50.8 ps at WC on reset to record.ready. pmt_cnd, at commit 1af7cba (its logic is unchanged since, its record port has gained the credit input, which it leaves unused): every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC, 41,362 cells, 6,376 um2, 41 % utilization, 13.9 mW, in 2.2 hours on eight cores with at most 15.2 GB beside other jobs. pmt_rob, synthesized and placed at commit 41b5b3c and taken from CTS on at commit e8ea963 (its final RTL in both): every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC (worst setup slack 37.3 ps at WC, worst hold slack 36.2 ps at BC), 50,919 cells with the hold buffers (make synth-unit counts 46,799 before them), 15,825 um2 of which 10,138 um2 are its 38 RAM macros, in a core of 37,697 um2, 42 % utilization, 97.4 mW. The first run at that RTL (commit 41b5b3c, hold repaired with no margin) missed hold at BC by 22.3 ps (318.9 ps in total), because the routed wires took back what CTS and global routing had repaired on estimated ones. The flow now repairs hold with a margin of 50 ps, and the second run took the placement of the first and ran again from CTS. The runs took 2.0 and 2.2 hours on six threads beside other jobs, with at most 21.1 GB in detailed routing. pmt_coi, at commit bebee64, went through global routing only (43,481 instances, 43 % utilization, 152.5 ps of setup and 0.4 ps of hold slack before detailed routing). pmt_box.snr_high went through synthesis and floorplan only (28,068 instances, 3,546 um2 at 40 % utilization). No other unit or partition was laid out | `make pnr` |
@@ -295,7 +295,7 @@ Each line gives the issue and its reason.
   spectrum.ready back, which pmt_mem decodes from its state. Each passes more than one gate in the receiving
   unit. A four-entry queue whose head is the output register (pmt_port_fifo at commit aa1d2b6) registered the
   whole port in pmt_nrm but took it to 51,664 cells, so it was taken out again, and the fix on the pmt_mem side
-  was not made. The units changed for the registered boundary were not run as netlists, laid out or synthesized
+  was not made. The units changed for the registered boundary were not laid out or synthesized
   inside pmt_top.
 - The sensitivity and robustness figures rest on the reference model, which is bit-exact to the
   specification. The 200-pulse set was not run through the RTL, and of the robustness runs only the lossy case
