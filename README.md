@@ -139,7 +139,7 @@ final one. Each names the command that measured it.
 
 | Target (requirements) | Required | Measured | Command |
 |---|---|---|---|
-| Throughput at full load through pmt_top: LPDDR5 model with 200 ns latency and random stalls, random host backpressure, no testbench write into design state | no spectrum dropped, stage 2 under 70 % busy | PASS at commit 4611da0 (the final RTL): stage 2 busy 64.2 % (817,534 of 1,274,288 cycles of the MEASURE registers), 0 spectra dropped (OVERRUN), 82 of 82 records and 15 of 15 trigger messages matched to the model, 96 counters equal; 1,474,560 MAC beats, 41.7 minutes of simulation (2,500 s of CPU) | `make test-top_full_load` |
+| Throughput at full load through pmt_top: LPDDR5 model with 200 ns latency and random stalls, random host backpressure, no testbench write into design state | no spectrum dropped, stage 2 under 70 % busy | PASS at commit 5e0d26e (the final RTL): stage 2 busy 64.2 % (817,584 of 1,273,822 cycles of the MEASURE registers), 0 spectra dropped (OVERRUN), 82 of 82 records and 15 of 15 trigger messages matched to the model, 96 counters equal; 1,474,560 MAC beats, 41.3 minutes of simulation (2,477 s of CPU) | `make test-top_full_load` |
 | Stage 2 busy at full load, throughput testbench | under 70 % | 66.1 % at commit 1470376 (138,695 busy cycles, token to last fine sample, over 4 stage-2 beam-blocks of 52,428.8 cycles at the throughput size), no spectrum dropped, pool peak 3 of 68. The run starts warm: the testbench moves the first valid block inside pmt_mem back, so that every tile and window read goes to DRAM from the first block. The data read is power-up content and all 512 trial groups come out invalid, so the run measures timing only. 16 s of simulation after a 1-minute build | `make test-perf_throughput` |
 | Stage 1 time per beam-block at the widest band (885-1,500 MHz) | within the block period | 39,499 cycles mean of 52,428.8 (75 %), longest 40,437, no overrun, at commit 1470376 (same run as the row above) | `make test-perf_throughput` |
 | Sensitivity: pulses reaching 90 % of the brute-force S/N | at least 90 % of 200 | 92.5 % (185 of 200) at commit 1470376, on the reference model at the full per-beam size (1,024 channels, 1,024 trials, 1,200-1,500 MHz), pulses 3,072 samples apart, hold_limit 2. The 15 that miss are 13 width-1 and 2 width-2 pulses. 12 of them fall below 0.9 from the dedispersion tree alone (median tree loss 8.1 % at width 1), and 3 with a brute-force S/N of 7.03 or less leave no record. 70 minutes with JOBS=2 | `make sensitivity` |
