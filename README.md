@@ -145,7 +145,7 @@ final one. Each names the command that measured it.
 | Sensitivity: pulses reaching 90 % of the brute-force S/N | at least 90 % of 200 | 92.5 % (185 of 200) at commit 1470376, on the reference model at the full per-beam size (1,024 channels, 1,024 trials, 1,200-1,500 MHz), pulses 3,072 samples apart, hold_limit 2. The 15 that miss are 13 width-1 and 2 width-2 pulses. 12 of them fall below 0.9 from the dedispersion tree alone (median tree loss 8.1 % at width 1), and 3 with a brute-force S/N of 7.03 or less leave no record. 70 minutes with JOBS=2 | `make sensitivity` |
 | Robustness: extra candidates above 7 sigma, 1 % loss plus bursts up to 64 | at most 2 over 20 seeds | 0 over 20 seeds at commit 1470376, and the untouched beams of every seed identical in every field but the coincidence count and the vetoed, triggered and unknown-count flags (reference model, reduced size, 40 blocks per seed, records from 5 sigma). 4.5 minutes with JOBS=4 | `make robustness` |
 | Robustness seeds 1 and 2 through the RTL | record for record against the model | both matched at commit 6d94e11 (the final reorder RTL) at the full-load pace (360 idle cycles after each frame): 5 of 5 and 6 of 6 records, 100 and 97 counters equal, no trigger message expected. Only the lossy run of each seed goes through the RTL (reduced size, 40 blocks). Both runs and their build took 10.1 minutes with JOBS=2 on a shared machine | `make robustness-rtl` |
-| Latency of the trigger | within 20 ms | 11.36 ms at the worst position at commit 6d94e11 (the final reorder RTL): fill 8.43 ms (421,690 simulated cycles scaled by 8 to the full chip's per-beam input rate), processing 0.44 ms (simulated at the throughput size and full-load pace), 2.49 ms computed for the beam-blocks of the other 28 beams at the measured stage-2 spacing of 35,517 cycles (cold start). Every cycle count equals that of the run at commit cd5333a. 6.4 minutes with its build on a shared machine | `make latency` |
+| Latency of the trigger | within 20 ms | 11.36 ms at the worst position at commit 5e0d26e (the final RTL): fill 8.43 ms (421,690 simulated cycles scaled by 8 to the full chip's per-beam input rate), processing 0.44 ms (simulated at the throughput size and full-load pace, 140 cycles fewer than at commit 6d94e11 with the unit boundaries registered), 2.48 ms computed for the beam-blocks of the other 28 beams at the measured stage-2 spacing of 35,485 cycles (cold start) | `make latency` |
 | Delay tables against the cold-plasma law | (no target) | mean error 0.240 samples, 76.0 % of channels exact, worst 1 sample at full size; 0.272 samples, 72.8 %, worst 2 at the reduced size | `make test-tables_selftest` |
 | Coverage of lines and branches per unit, cover points | 90 % in every unit, every cover point | every unit over 90 %: lines 98.9 % and branches 98.0 % over the design, lowest pmt_dma with 94.8 % of lines and 93.4 % of branches; 128 of 135 cover points hit, the other 7 excluded with their reasons; the two build-option tests and perf_throughput, sb2_throughput and box_full are built without coverage, each with its reason in the exclusions, and testbench and checker files carry no line points (commit 92a3d39) | `make coverage` |
 | Formal proofs | proved at small sizes | 10 proofs, all passed and all unbounded (induction) at commit 92a3d39: SECDED at 13, 32 and 64 data bits with zero, one and two flipped bits, the FIFO at depths 2 and 3, the round-robin arbiter, pmt_dma's record input never stalled and its record credits held to the FIFO's room (credits_match_room, credited_record_taken), the outstanding-read limit of a read port (with its burst count stated as the port's own, design review DR-49), reorder buffer ownership, and the asynchronous FIFO with both clocks and both resets free at every step and a free delay on each synchronizer bit (no entry read that was not written since the last reset of both sides, order kept, nothing read twice). Nine run abc pdr. The asynchronous FIFO proof, in which each clock is the enable of its flops on the solver clock, runs pdr on its five properties joined into one output and passed at commit 0e97745 in 0.9 CPU-minutes (53 s, 50 to 73 s in four runs on a shared machine), against 13.7 CPU-minutes under SymbiYosys's multiclock option with scorr, dc2 and dretime ahead of pdr at commit 0e9fefb on the same machine. Both figures are from `make formal-async_fifo.unbounded` | `make formal` |
@@ -153,8 +153,8 @@ final one. Each names the command that measured it.
 | CI time (.ci/run) | half an hour on eight cores, within 80 minutes on two | two cores (clean clone of commit 92a3d39, empty HOME, taskset to cores 0 and 1 with every other process kept off them, JOBS=2, beside a layout on the other cores): 90.3 minutes, 173 passed, 0 failed, coverage met, 10 proofs passed, 41 mutants killed and 2 waived, 179.3 CPU-minutes (10,378 s user and 378 s system). This misses the 80-minute target (known issue). Eight cores at commit 5e557c0 (five tests fewer, under a load of 13 to 21): 32.3 minutes, 164.6 CPU-minutes | `.ci/run` |
 | Cells per unit at the reduced size, after buffering | at most 50,000 per unit | 8 of 11 units within, every unit meets its 375 ps of slack. pmt_mem (66,675), pmt_sb1 (84,823) and pmt_box (95,153) stay over after two attempts each; pmt_box is cut into three partitions within the budget, pmt_sb1 and pmt_mem into partitions that fit the cells but not yet the boundary rule (tables below) | `make synth-unit` |
 | Static timing of pmt_top at the reduced size, slow corner, 15 % margin | every path meets 400 MHz | every unit meets inside pmt_top at commit 5e0d26e (final RTL), worst u_sb1 511 ps, then u_csr 537 ps and u_rob 548 ps, 52,305 buffers. The run took 8.0 minutes with JOBS=2 beside other jobs (buffering and timing 4.9 minutes) and peaked at 2.7 GB (2,737,672 KB) | `make synth-reduced` |
-| Static timing at full size, slow corner, 15 % margin | every path meets 400 MHz | every unit meets at commit 19d864e, worst u_rob 443 ps (57 levels, flop to flop inside the reorder window), then u_csr 494 ps and u_sb1 513 ps, every other unit 567 ps or more. 991,702 cells and 111,167 flops before buffering, 108,724 buffers. The run took 21.6 minutes with JOBS=2 (elaboration and mapping 11.2 minutes, buffering and timing 10.3 minutes) and peaked at 4.8 GB (4,767,180 KB) in its timing step | `make synth-full` |
-| On-chip memory at full size, with check bits | about 75 Mbit (plan) | 76.14 Mbit in RAM wrappers at commit 19d864e, 1.02 times the plan: pmt_box 62.17 (boxcar history 60.82), pmt_rob 5.06 (pool 5.01), pmt_sb1 4.04, pmt_nrm 2.02, pmt_sb2 1.48, pmt_coi 0.83, pmt_csr 0.44, pmt_cnd 0.10 and pmt_mem 0.01. They tile onto 11,257 fakeregfile macros of 3.08 mm2 in all | `make synth-full` |
+| Static timing at full size, slow corner, 15 % margin | every path meets 400 MHz | every unit meets at commit 5e0d26e (final RTL), worst u_rob 443 ps (57 levels, flop to flop inside the reorder window), then u_csr 494 ps and u_sb1 513 ps, every other unit 567 ps or more. 995,748 cells and 112,202 flops before buffering, 109,015 buffers. The run took 22.1 minutes with JOBS=2 beside other jobs (buffering and timing 9.0 minutes) and peaked at 4.8 GB (4,783,808 KB) | `make synth-full` |
+| On-chip memory at full size, with check bits | about 75 Mbit (plan) | 76.14 Mbit in RAM wrappers at commit 5e0d26e (76,137,650 bits), 1.02 times the plan: pmt_box 62.17 (boxcar history 60.82), pmt_rob 5.06 (pool 5.01), pmt_sb1 4.04, pmt_nrm 2.02, pmt_sb2 1.48, pmt_coi 0.83, pmt_csr 0.44, pmt_cnd 0.10 and pmt_mem 0.01. They tile onto 11,257 fakeregfile macros of 3.08 mm2 in all | `make synth-full` |
 | Layout, unit by unit at the reduced size | routed, no DRC, no negative setup or hold slack at WC and BC | pmt_ing, at commit bebee64 (its final RTL, with the phase handshake of pmt_async_fifo): every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC, 18,024 cells, 2,573 um2, 43 % utilization, 4.2 mW, in 1.8 hours with up to eight threads and at most 7.6 GB beside other jobs. pmt_dma, at commit bd8a034 (its final RTL): every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC, 23,156 cells, 3,609 um2, 42 % utilization, 9.0 mW, in 1.3 hours on eight cores with at most 9.9 GB beside other jobs. Its earlier layout, before the reset-gate flop (design review DR-47), had missed setup by 50.8 ps at WC on reset to record.ready. pmt_cnd, at commit 1af7cba (its logic is unchanged since, its record port has gained the credit input, which it leaves unused): every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC, 41,362 cells, 6,376 um2, 41 % utilization, 13.9 mW, in 2.2 hours on eight cores with at most 15.2 GB beside other jobs. pmt_rob, synthesized and placed at commit 41b5b3c and taken from CTS on at commit e8ea963 (its final RTL in both): every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC (worst setup slack 37.3 ps at WC, worst hold slack 36.2 ps at BC), 50,919 cells with the hold buffers (make synth-unit counts 46,799 before them), 15,825 um2 of which 10,138 um2 are its 38 RAM macros, in a core of 37,697 um2, 42 % utilization, 97.4 mW. The first run at that RTL (commit 41b5b3c, hold repaired with no margin) missed hold at BC by 22.3 ps (318.9 ps in total), because the routed wires took back what CTS and global routing had repaired on estimated ones. The flow now repairs hold with a margin of 50 ps, and the second run took the placement of the first and ran again from CTS. The runs took 2.0 and 2.2 hours on six threads beside other jobs, with at most 21.1 GB in detailed routing. pmt_coi, at commit bebee64, went through global routing only (43,481 instances, 43 % utilization, 152.5 ps of setup and 0.4 ps of hold slack before detailed routing). pmt_box.snr_high went through synthesis and floorplan only (28,068 instances, 3,546 um2 at 40 % utilization). No other unit or partition was laid out | `make pnr` |
 | Netlist runs of every unit | every control output known after reset from X; one top-level test passes | In the buffered netlists of make synth-unit for the RTL of commit 4d05634, every net that a cell reads has a driver in all eleven units, and reset from X (Icarus, ASAP7 cell models, 512 cycles) leaves every control output known in ten of them. pmt_ing fails as a known issue. Its s_axis_mac_tready is X in every cycle after reset, because the handshake phase flops of pmt_async_fifo (write_phase, read_phase) have no reset and keep their X. top_pulses passes against the model (11 of 11 records, 97 counters equal) with the netlist of each of the eleven units in place of its RTL inside pmt_top, each run 1 to 2.5 minutes after a build of 5 to 15 minutes. The netlist of pmt_box in that run was synthesized before wires joined inside a module were given buffers, with the same cells and no undriven net. After the later changes, the six units whose RTL changed since (pmt_csr, pmt_nrm, pmt_sb2, pmt_box, pmt_sb1 and pmt_mem) were synthesized again at commit 5e0d26e (final RTL), and each passed the driver check, the reset run from X and top_pulses (11 of 11 records, 97 counters equal). The laid-out netlist of pmt_rob (make pnr at commit e8ea963, NETLIST_FROM=pnr) passed the same three runs (11 of 11 records, 97 counters equal), once the driver check and the reset run read the models of the RAM macros that a laid-out netlist instantiates. The other laid-out units were not run as laid-out netlists, and pmt_top was not run as a whole netlist | `make netlist-reset netlist-test` |
 
