@@ -140,17 +140,17 @@ final one. Each names the command that measured it.
 | Target (requirements) | Required | Measured | Command |
 |---|---|---|---|
 | Throughput at full load through pmt_top: LPDDR5 model with 200 ns latency and random stalls, random host backpressure, no testbench write into design state | no spectrum dropped, stage 2 under 70 % busy | PASS at commit 5e0d26e (the final RTL): stage 2 busy 64.2 % (817,584 of 1,273,822 cycles of the MEASURE registers), 0 spectra dropped (OVERRUN), 82 of 82 records and 15 of 15 trigger messages matched to the model, 96 counters equal; 1,474,560 MAC beats, 41.3 minutes of simulation (2,477 s of CPU) | `make test-top_full_load` |
-| Stage 2 busy at full load, throughput testbench | under 70 % | 66.1 % at commit 1470376 (138,695 busy cycles, token to last fine sample, over 4 stage-2 beam-blocks of 52,428.8 cycles at the throughput size), no spectrum dropped, pool peak 3 of 68. The run starts warm: the testbench moves the first valid block inside pmt_mem back, so that every tile and window read goes to DRAM from the first block. The data read is power-up content and all 512 trial groups come out invalid, so the run measures timing only. 16 s of simulation after a 1-minute build | `make test-perf_throughput` |
-| Stage 1 time per beam-block at the widest band (885-1,500 MHz) | within the block period | 39,499 cycles mean of 52,428.8 (75 %), longest 40,437, no overrun, at commit 1470376 (same run as the row above) | `make test-perf_throughput` |
+| Stage 2 busy at full load, throughput testbench | under 70 % | 66.2 % at commit 5e0d26e, in the CI run of that commit (138,730 busy cycles, token to last fine sample, over 4 stage-2 beam-blocks of 52,428.8 cycles at the throughput size), no spectrum dropped, pool peak 3 of 68. The run starts warm: the testbench moves the first valid block inside pmt_mem back, so that every tile and window read goes to DRAM from the first block. The data read is power-up content and all 512 trial groups come out invalid, so the run measures timing only. 16 s of simulation after a 1-minute build | `make test-perf_throughput` |
+| Stage 1 time per beam-block at the widest band (885-1,500 MHz) | within the block period | 39,458 cycles mean of 52,428.8 (75 %), longest 40,469, no overrun, at commit 5e0d26e (same run as the row above) | `make test-perf_throughput` |
 | Sensitivity: pulses reaching 90 % of the brute-force S/N | at least 90 % of 200 | 92.5 % (185 of 200) at commit 1470376, on the reference model at the full per-beam size (1,024 channels, 1,024 trials, 1,200-1,500 MHz), pulses 3,072 samples apart, hold_limit 2. The 15 that miss are 13 width-1 and 2 width-2 pulses. 12 of them fall below 0.9 from the dedispersion tree alone (median tree loss 8.1 % at width 1), and 3 with a brute-force S/N of 7.03 or less leave no record. 70 minutes with JOBS=2 | `make sensitivity` |
 | Robustness: extra candidates above 7 sigma, 1 % loss plus bursts up to 64 | at most 2 over 20 seeds | 0 over 20 seeds at commit 1470376, and the untouched beams of every seed identical in every field but the coincidence count and the vetoed, triggered and unknown-count flags (reference model, reduced size, 40 blocks per seed, records from 5 sigma). 4.5 minutes with JOBS=4 | `make robustness` |
 | Robustness seeds 1 and 2 through the RTL | record for record against the model | both matched at commit 6d94e11 (the final reorder RTL) at the full-load pace (360 idle cycles after each frame): 5 of 5 and 6 of 6 records, 100 and 97 counters equal, no trigger message expected. Only the lossy run of each seed goes through the RTL (reduced size, 40 blocks). Both runs and their build took 10.1 minutes with JOBS=2 on a shared machine | `make robustness-rtl` |
 | Latency of the trigger | within 20 ms | 11.36 ms at the worst position at commit 5e0d26e (the final RTL): fill 8.43 ms (421,690 simulated cycles scaled by 8 to the full chip's per-beam input rate), processing 0.44 ms (simulated at the throughput size and full-load pace, 140 cycles fewer than at commit 6d94e11), 2.48 ms computed for the beam-blocks of the other 28 beams at the measured stage-2 spacing of 35,485 cycles (cold start) | `make latency` |
 | Delay tables against the cold-plasma law | (no target) | mean error 0.240 samples, 76.0 % of channels exact, worst 1 sample at full size; 0.272 samples, 72.8 %, worst 2 at the reduced size | `make test-tables_selftest` |
-| Coverage of lines and branches per unit, cover points | 90 % in every unit, every cover point | every unit over 90 %: lines 98.9 % and branches 98.0 % over the design, lowest pmt_dma with 94.8 % of lines and 93.4 % of branches; 128 of 135 cover points hit, the other 7 excluded with their reasons; the two build-option tests and perf_throughput, sb2_throughput and box_full are built without coverage, each with its reason in the exclusions, and testbench and checker files carry no line points (commit 92a3d39) | `make coverage` |
-| Formal proofs | proved at small sizes | 10 proofs, all passed and all unbounded (induction) at commit 92a3d39: SECDED at 13, 32 and 64 data bits with zero, one and two flipped bits, the FIFO at depths 2 and 3, the round-robin arbiter, pmt_dma's record input never stalled and its record credits held to the FIFO's room (credits_match_room, credited_record_taken), the outstanding-read limit of a read port (with its burst count stated as the port's own, design review DR-49), reorder buffer ownership, and the asynchronous FIFO with both clocks and both resets free at every step and a free delay on each synchronizer bit (no entry read that was not written since the last reset of both sides, order kept, nothing read twice). Nine run abc pdr. The asynchronous FIFO proof, in which each clock is the enable of its flops on the solver clock, runs pdr on its five properties joined into one output and passed at commit 0e97745 in 0.9 CPU-minutes (53 s, 50 to 73 s in four runs on a shared machine), against 13.7 CPU-minutes under SymbiYosys's multiclock option with scorr, dc2 and dretime ahead of pdr at commit 0e9fefb on the same machine. Both figures are from `make formal-async_fifo.unbounded` | `make formal` |
-| Mutants (one-line RTL faults, half in control logic) | all killed, at most two waived | 43 rows at commit 92a3d39: 41 killed, 2 waived with written reasons (M15, M35), none open. M37 to M46 were drawn with the same script on the units restructured since the first draw (seed 37). Rows whose lines moved were re-pointed. M47 to M54 were drawn with the same script on the lines changed since by the bank lock, the record credit, the stage count ports and the phase handshake (seed 47, draw.py --commits with the commits of those changes). Five fell on the phase handshake of pmt_async_fifo and three on pmt_sb_events, none on the bank lock or the record credit. All eight were killed at commit 6c2b12e, M49 by sb1_done_held, in 296 CPU-seconds from an empty compiler cache (`make mutant-M47` to `make mutant-M54`). The whole table was not run at that commit | `make mutants` |
-| CI time (.ci/run) | half an hour on eight cores, within 80 minutes on two | two cores (clean clone of commit 92a3d39, empty HOME, taskset to cores 0 and 1 with every other process kept off them, JOBS=2, beside a layout on the other cores): 90.3 minutes, 173 passed, 0 failed, coverage met, 10 proofs passed, 41 mutants killed and 2 waived, 179.3 CPU-minutes (10,378 s user and 378 s system). This misses the 80-minute target (known issue). Eight cores at commit 5e557c0 (five tests fewer, under a load of 13 to 21): 32.3 minutes, 164.6 CPU-minutes | `.ci/run` |
+| Coverage of lines and branches per unit, cover points | 90 % in every unit, every cover point | every unit over 90 % at commit 5e0d26e: lines 99.0 % and branches 98.2 % over the design, lowest pmt_dma with 94.8 % of lines and 93.4 % of branches; 128 of 135 cover points hit, the other 7 excluded with their reasons; the two build-option tests and perf_throughput, sb2_throughput and box_full are built without coverage, each with its reason in the exclusions, and testbench and checker files carry no line points | `make coverage` |
+| Formal proofs | proved at small sizes | 10 proofs, all passed and all unbounded (induction) at commit 5e0d26e, 1.4 CPU-minutes together in the CI run of that commit: SECDED at 13, 32 and 64 data bits with zero, one and two flipped bits, the FIFO at depths 2 and 3, the round-robin arbiter, pmt_dma's record input never stalled and its record credits held to the FIFO's room (credits_match_room, credited_record_taken), the outstanding-read limit of a read port (with its burst count stated as the port's own, design review DR-49), reorder buffer ownership, and the asynchronous FIFO with both clocks and both resets free at every step and a free delay on each synchronizer bit (no entry read that was not written since the last reset of both sides, order kept, nothing read twice). Nine run abc pdr. The asynchronous FIFO proof, in which each clock is the enable of its flops on the solver clock, runs pdr on its five properties joined into one output and passed at commit 0e97745 in 0.9 CPU-minutes (53 s, 50 to 73 s in four runs on a shared machine), against 13.7 CPU-minutes under SymbiYosys's multiclock option with scorr, dc2 and dretime ahead of pdr at commit 0e9fefb on the same machine. Both figures are from `make formal-async_fifo.unbounded` | `make formal` |
+| Mutants (one-line RTL faults, half in control logic) | all killed, at most two waived | 51 rows at commit 5e0d26e: 49 killed, 2 waived with written reasons (M15, M35), none open. M37 to M46 were drawn with the same script on the units restructured since the first draw (seed 37). Rows whose lines moved were re-pointed. M47 to M54 were drawn with the same script on the lines changed since by the bank lock, the record credit, the stage count ports and the phase handshake (seed 47, draw.py --commits with the commits of those changes). Five fell on the phase handshake of pmt_async_fifo and three on pmt_sb_events, none on the bank lock or the record credit. All eight were killed at commit 6c2b12e, M49 by sb1_done_held, in 296 CPU-seconds from an empty compiler cache (`make mutant-M47` to `make mutant-M54`). M07 and M42 were re-pointed to the signals renamed by the registered unit boundaries | `make mutants` |
+| CI time (.ci/run) | half an hour on eight cores, within 80 minutes on two | 75.7 minutes on two cores: clean clone of commit 5e0d26e, empty HOME, taskset to cores 0 and 1 with every other process kept off them, JOBS=2, beside a layout and other runs on the other cores; the run was paused for 2.3 of those minutes while the layout's detailed routing needed the memory. 183 passed, 0 failed, coverage met, 10 proofs passed, 49 mutants killed and 2 waived, 146.3 CPU-minutes (8,440 s user and 341 s system); make cpu-report counts the top-level and unit runs at 75.6 CPU-minutes, the builds at 33.3, the mutants at 26.3, the input generation at 5.3 and the proofs at 1.4 | `.ci/run` |
 | Cells per unit at the reduced size, after buffering | at most 50,000 per unit | 8 of 11 units within, every unit meets its 375 ps of slack. pmt_mem (66,675), pmt_sb1 (84,823) and pmt_box (95,153) stay over after two attempts each; pmt_box is cut into three partitions within the budget, pmt_sb1 and pmt_mem into partitions that fit the cells but not yet the boundary rule (tables below) | `make synth-unit` |
 | Static timing of pmt_top at the reduced size, slow corner, 15 % margin | every path meets 400 MHz | every unit meets inside pmt_top at commit 5e0d26e (final RTL), worst u_sb1 511 ps, then u_csr 537 ps and u_rob 548 ps, 52,305 buffers. The run took 8.0 minutes with JOBS=2 beside other jobs (buffering and timing 4.9 minutes) and peaked at 2.7 GB (2,737,672 KB) | `make synth-reduced` |
 | Static timing at full size, slow corner, 15 % margin | every path meets 400 MHz | every unit meets at commit 5e0d26e (final RTL), worst u_rob 443 ps (57 levels, flop to flop inside the reorder window), then u_csr 494 ps and u_sb1 513 ps, every other unit 567 ps or more. 995,748 cells and 112,202 flops before buffering, 109,015 buffers. The run took 22.1 minutes with JOBS=2 beside other jobs (buffering and timing 9.0 minutes) and peaked at 4.8 GB (4,783,808 KB) | `make synth-full` |
@@ -229,18 +229,6 @@ core reset inside a MAC reset.
 
 Each line gives the issue and its reason.
 
-- CI misses its two-core target: 90.3 minutes on two cores at commit 92a3d39 against the 80 aimed at
-  (179.3 CPU-minutes). make cpu-report of that run counts the top-level runs at 86.8 CPU-minutes, the builds
-  at 34.7, the mutants at 25.1, the proofs at 21.5 (the asynchronous FIFO alone 20.9, against 12.2 in an
-  eight-core run) and the input generation at 6.3. The asynchronous FIFO proof takes 0.9 CPU-minutes at
-  commit 0e97745 (make formal-async_fifo.unbounded, same properties), and no whole CI run has been made at
-  that commit, so whether it meets the 80 minutes is not known. Most top-level cases run the MAC clock on the core
-  clock's edges, every testbench compiles with the precompiled header, the generated C++ is compiled in four
-  groups per kind, mutants build at -O0, the throughput and full-size unit tests build without coverage, and
-  testbench and checker files carry no line points. Building most top-level tests with their cover points
-  only would save about 3 CPU-minutes more and was left out, because its coverage would rest on a
-  measurement that later changes could leave stale. Shorter top-level cases were not found without checking
-  less.
 - pmt_mem (66,675 cells), pmt_sb1 (84,823) and pmt_box (95,153) are over the 50,000-cell budget of one layout
   run after two attempts each. The port stages of the unit boundary added 2,855 cells to pmt_sb1 and 687 to
   pmt_box, and the partitions were not synthesized again after them. In pmt_mem the series writer (17,300), the
