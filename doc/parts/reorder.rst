@@ -126,14 +126,27 @@ nothing but the ABORTED counter.
 
 Before the first resynchronization (section 9) there is no time base, and
 every packet is an outside packet. Afterwards the time base T follows the
-counting beams: the beams whose beam_lost bit (section 8) is clear, or every
-beam while all of them are lost. The quorum in force is
+counting beams. While at least one beam is live (its beam_lost bit of
+section 8 is clear), the counting beams are the live beams. While every beam
+is lost, they are the returning beams: the rejoining beams (section 8) with
+an accepted packet (section 6) in the last beam_timeout core cycles. While
+every beam is lost and none is returning, every beam counts. The quorum in
+force is
 
     Qe = max(1, min(Q, L))
 
-L is the number of beams whose beam_lost bit is clear. Q, L and the counting
-beams are taken in the cycle of the header lookup of each packet, so a loss
-declared during a packet counts from the next packet on.
+L is the number of live beams, or while every beam is lost the number of
+returning beams. Q, L and the counting beams are taken in the cycle of the
+header lookup of each packet, so a loss, a rejoin or the end of a return
+during a packet counts from the next packet on.
+
+After an outage of every beam, the first packet therefore counts alone. Its
+beam starts its rejoin (or is live at once at a block boundary) and from then
+on counts together with the beams that start theirs. A beam that comes back
+more than a window ahead of the returning beams does not move T and its
+packets are AHEAD, as while beams are live. A returning beam that falls
+silent before its rejoin slot stops counting after beam_timeout cycles, so
+that it cannot hold T for the beams that come back after it.
 
 Each beam b keeps reach(b), the newest sequence of a good packet of b that
 was not an outside packet. When a good packet of sequence q on beam b is not
@@ -151,7 +164,9 @@ packet. It follows that:
 
 - while at least Q beams are live, Qe equals Q, and a beam that jumps ahead
   moves T only together with Q - 1 other counting beams;
-- a lost or rejoining beam moves T only while every beam is lost;
+- a lost or rejoining beam moves T only while every beam is lost, a lost
+  beam only while no beam is returning, and a rejoining beam only while it
+  is returning;
 - beams that send nothing hold T only until they are declared lost. The
   next packet of a live beam after a loss that lowers Qe moves T to the
   newest sequence that Qe live beams have reached, if that lies within
@@ -311,8 +326,8 @@ comes up to NUM_BEAMS cycles after the limit. It is counted (BEAM_LOST) and
 logged. A lost beam keeps leaving flagged slots at the pace of the time base
 through the rule of section 7.1.
 
-A loss is declared once. A beam that is lost or rejoining is not timed, so it
-is not declared lost again until it is live, that is, until its rejoin
+A loss is declared once: a beam that is lost or rejoining is not declared
+lost again until it is live, that is, until its rejoin
 completes or a resynchronization (section 9) clears its state. A rejoining
 beam that falls silent again before R therefore stays in its rejoin, leaves
 flagged slots, and becomes live when its head passes R.
@@ -322,6 +337,11 @@ the beam is lost or rejoining. It falls in the cycle after the beam is live
 again. While it is set, the beam is not a counting beam (section 5) unless
 every beam is lost, so it moves neither the time base nor a
 resynchronization.
+
+The timeout check of a rejoining beam declares nothing: a rejoining beam
+with no accepted packet for beam_timeout core cycles is no longer returning
+(section 5) until its next accepted packet. The check runs in the same turn
+of one beam per cycle. It is neither counted nor logged.
 
 The first packet of a lost beam that reaches case 4 of section 6 starts the
 rejoin. R is the first block boundary (sequence with the five low bits zero)

@@ -30,6 +30,7 @@ bind pmt_rob pmt_rob_checker u_rob_checker (
     .packet_seq(u_window.packet_seq),
     .reach(u_window.u_base.reach),
     .beam_lost(beam_lost),
+    .beam_returning(u_window.beam_returning),
     .resync_beams(settings.resync_beams),
     .is_outside(u_window.is_outside),
     .time_base(u_window.time_base),

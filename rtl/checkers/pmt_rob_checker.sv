@@ -31,6 +31,7 @@ module pmt_rob_checker
     input seq_t                           packet_seq,
     input seq_t                           reach                [NUM_BEAMS],
     input logic        [   NUM_BEAMS-1:0] beam_lost,
+    input logic        [   NUM_BEAMS-1:0] beam_returning,
     input logic        [             3:0] resync_beams,
     input logic                           is_outside,
     input seq_t                           time_base,
@@ -215,8 +216,12 @@ module pmt_rob_checker
       int                   live;
       int                   configured;
       int                   in_force;
-      live = $countones(~beam_lost);
-      counts = (live == 0) ? '1 : ~beam_lost;
+      // Live beams, or the returning ones while every beam is lost
+      counts = (beam_lost == '1) ? beam_returning : ~beam_lost;
+      live   = $countones(counts);
+      if (live == 0) begin
+        counts = '1;
+      end
       configured = (resync_beams == 4'd0) ? 1
           : (int'(resync_beams) > NUM_BEAMS) ? NUM_BEAMS : int'(resync_beams);
       in_force = (live >= configured) ? configured : (live == 0) ? 1 : live;

@@ -21,6 +21,7 @@ module pmt_rob_base
     // Window
     input  seq_t                  head            [NUM_BEAMS],
     input  logic  [NUM_BEAMS-1:0] beam_lost,
+    input  logic  [NUM_BEAMS-1:0] beam_returning,
     input  logic                  walk_busy,
     input  logic                  emit_jumping,
     // Time base
@@ -55,13 +56,17 @@ module pmt_rob_base
 
   logic signed [      SEQ_W-1:0] max_jump;
   logic        [NUM_COUNT_W-1:0] quorum;
+  logic        [  NUM_BEAMS-1:0] members;
   logic        [  NUM_BEAMS-1:0] counting;
 
   assign max_jump = signed'({16'd0, cfg_max_jump});
   assign quorum = (cfg_resync_beams == 4'd0) ? NUM_COUNT_W'(1)
       : (int'(cfg_resync_beams) > NUM_BEAMS) ? NUM_COUNT_W'(NUM_BEAMS)
       : NUM_COUNT_W'(cfg_resync_beams);
-  assign counting = (&beam_lost) ? '1 : ~beam_lost;
+  // L counts the live beams, or the returning beams while every beam is lost;
+  // with none of either, every beam counts
+  assign members = (&beam_lost) ? beam_returning : ~beam_lost;
+  assign counting = (members == '0) ? '1 : members;
 
   // ---------------------------------------------------------------------------
   // Per-beam comparisons at the header lookup
@@ -117,7 +122,7 @@ module pmt_rob_base
         outside_offset[c] <= NO_OFFSET;
       end
     end else if (lookup) begin
-      beam_live     <= ~beam_lost;
+      beam_live     <= members;
       packet_counts <= counting[packet_beam];
       configured    <= quorum;
       base_distance <= lookup_distance;

@@ -83,61 +83,65 @@ module pmt_rob_window
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  seq_t                        head              [NUM_BEAMS];
-  seq_t                        walk              [NUM_BEAMS];
-  logic                        jump              [NUM_BEAMS];
-  mode_t                       mode              [NUM_BEAMS];
-  seq_t                        rejoin_at         [NUM_BEAMS];
-  logic           [ SEQ_W-1:0] last_accept       [NUM_BEAMS];
-  logic                        ahead_logged      [NUM_BEAMS];
-  logic                        has_buffer        [NUM_BEAMS] [WINDOW];
-  buffer_t                     buffer            [NUM_BEAMS] [WINDOW];
-  present_t                    present           [NUM_BEAMS] [WINDOW];
-  logic           [ SEQ_W-1:0] now;
+  seq_t                           head              [NUM_BEAMS];
+  seq_t                           walk              [NUM_BEAMS];
+  logic                           jump              [NUM_BEAMS];
+  mode_t                          mode              [NUM_BEAMS];
+  seq_t                           rejoin_at         [NUM_BEAMS];
+  logic           [    SEQ_W-1:0] last_accept       [NUM_BEAMS];
+  logic                           recent            [NUM_BEAMS];
+  logic                           ahead_logged      [NUM_BEAMS];
+  logic                           has_buffer        [NUM_BEAMS] [WINDOW];
+  buffer_t                        buffer            [NUM_BEAMS] [WINDOW];
+  present_t                       present           [NUM_BEAMS] [WINDOW];
+  logic           [    SEQ_W-1:0] now;
 
   // Packet in flight
-  logic                        lookup;
-  logic                        finish;
-  logic                        good_packet;
-  logic                        in_packet;
-  beam_t                       packet_beam;
-  channel_block_t              packet_block;
-  seq_t                        packet_seq;
-  logic           [       5:0] packet_words;
-  target_t                     target;
-  buffer_t                     target_buffer;
-  logic                        target_enable;
-  logic                        word_valid_q;
-  logic           [WORD_W-1:0] word_index_q;
-  logic           [      63:0] word_q;
+  logic                           lookup;
+  logic                           finish;
+  logic                           good_packet;
+  logic                           in_packet;
+  beam_t                          packet_beam;
+  channel_block_t                 packet_block;
+  seq_t                           packet_seq;
+  logic           [          5:0] packet_words;
+  target_t                        target;
+  buffer_t                        target_buffer;
+  logic                           target_enable;
+  logic                           word_valid_q;
+  logic           [   WORD_W-1:0] word_index_q;
+  logic           [         63:0] word_q;
 
   // Pending placement of a packet buffer
-  logic                        place_valid;
-  beam_t                       place_beam;
-  seq_t                        place_seq;
-  buffer_t                     place_buffer;
-  present_t                    place_present;
+  logic                           place_valid;
+  beam_t                          place_beam;
+  seq_t                           place_seq;
+  buffer_t                        place_buffer;
+  present_t                       place_present;
 
   // Complete-head scan, asked for by a write or a placement, else in turn
-  logic                        scan_ask;
-  beam_t                       scan_ask_beam;
-  logic                        scan_advance;
-  beam_t                       scan_advance_beam;
-  seq_t                        scan_advance_head;
+  logic                           scan_ask;
+  beam_t                          scan_ask_beam;
+  logic                           scan_advance;
+  beam_t                          scan_advance_beam;
+  seq_t                           scan_advance_head;
 
   // Timeout scan
-  beam_t                       timeout_beam;
+  beam_t                          timeout_beam;
 
   // ---------------------------------------------------------------------------
   // Time base
   // ---------------------------------------------------------------------------
-  seq_t                        time_base;
-  logic                        is_outside;
-  logic                        advance;
-  seq_t                        base_target;
-  logic                        base_settled;
-  logic                        walk_busy;
-  seq_t                        resync_target;
+  seq_t                           time_base;
+  logic                           is_outside;
+  logic                           advance;
+  seq_t                           base_target;
+  logic                           base_settled;
+  logic                           walk_busy;
+  seq_t                           resync_target;
+
+  // Rejoining beams with an accepted packet within the timeout
+  logic           [NUM_BEAMS-1:0] beam_returning;
 
   pmt_rob_base u_base (
       .clk             (clk),
@@ -151,6 +155,7 @@ module pmt_rob_window
       .good_packet     (good_packet),
       .head            (head),
       .beam_lost       (beam_lost),
+      .beam_returning  (beam_returning),
       .walk_busy       (walk_busy),
       .emit_jumping    (emit_jumping),
       .synced          (synced),
@@ -348,10 +353,12 @@ module pmt_rob_window
   // ---------------------------------------------------------------------------
   // Timeout scan, one beam per cycle
   // ---------------------------------------------------------------------------
+  logic timeout_elapsed;
   logic timeout_hit;
 
-  assign timeout_hit = synced && mode[timeout_beam] == MODE_LIVE && cfg_reorder.beam_timeout != '0
+  assign timeout_elapsed = synced && cfg_reorder.beam_timeout != '0
       && (now - last_accept[timeout_beam]) >= cfg_reorder.beam_timeout;
+  assign timeout_hit = timeout_elapsed && mode[timeout_beam] == MODE_LIVE;
   assign lost_valid = timeout_hit;
   assign lost_beam = timeout_beam;
   assign lost_head = head[timeout_beam];
@@ -385,6 +392,7 @@ module pmt_rob_window
         mode[c]         <= MODE_LIVE;
         rejoin_at[c]    <= '0;
         last_accept[c]  <= '0;
+        recent[c]       <= 1'b1;
         ahead_logged[c] <= 1'b0;
         for (int s = 0; s < WINDOW; s++) begin
           has_buffer[c][s] <= 1'b0;
@@ -465,7 +473,10 @@ module pmt_rob_window
         place_valid <= 1'b0;
       end
 
-      // Timeout
+      // Timeout; a rejoining beam only stops returning
+      if (timeout_elapsed && mode[timeout_beam] == MODE_REJOIN) begin
+        recent[timeout_beam] <= 1'b0;
+      end
       if (timeout_hit) begin
         if (lost_ready) begin
           mode[timeout_beam] <= MODE_LOST;
@@ -486,6 +497,7 @@ module pmt_rob_window
 
         if (decided_accept) begin
           last_accept[packet_beam] <= now;
+          recent[packet_beam]      <= 1'b1;
           if (decided_slide) begin
             head[packet_beam] <= packet_seq - seq_t'(WINDOW - 1);
           end
@@ -527,6 +539,7 @@ module pmt_rob_window
             head[c]         <= resync_target;
             mode[c]         <= MODE_LIVE;
             last_accept[c]  <= now;
+            recent[c]       <= 1'b1;
             ahead_logged[c] <= 1'b0;
           end
         end
@@ -539,10 +552,12 @@ module pmt_rob_window
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (reset) begin
-      beam_lost <= '0;
+      beam_lost      <= '0;
+      beam_returning <= '0;
     end else begin
       for (int c = 0; c < NUM_BEAMS; c++) begin
-        beam_lost[c] <= mode[c] != MODE_LIVE;
+        beam_lost[c]      <= mode[c] != MODE_LIVE;
+        beam_returning[c] <= mode[c] == MODE_REJOIN && recent[c];
       end
     end
   end

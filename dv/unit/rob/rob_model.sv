@@ -160,14 +160,21 @@ package rob_model_pkg;
       end
     endfunction
 
-    // Quorum in force and counting beams, from the beams that are live at the
-    // header lookup, or every beam while none is
+    // Quorum in force and counting beams at the header lookup: the live beams,
+    // or while none is the rejoining beams with an accepted packet within the
+    // timeout, or every beam while there are none of either
     function void sample_quorum(longint now);
       int live = 0;
+      int members = 0;
       check_timeouts(now);
       for (int c = 0; c < NUM_BEAMS; c++) if (mode[c] == LIVE) live++;
-      for (int c = 0; c < NUM_BEAMS; c++) counting[c] = (live == 0) || (mode[c] == LIVE);
-      in_force = (live < quorum) ? live : quorum;
+      for (int c = 0; c < NUM_BEAMS; c++) begin
+        counting[c] = (live > 0) ? (mode[c] == LIVE)
+            : (mode[c] == REJOIN && (timeout == 0 || now - last_accept[c] < longint'(timeout)));
+        members += int'(counting[c]);
+      end
+      if (members == 0) foreach (counting[c]) counting[c] = 1;
+      in_force = (members < quorum) ? members : quorum;
       if (in_force == 0) in_force = 1;
     endfunction
 
