@@ -24,8 +24,8 @@ DR-34 in a review of the landed RTL and the plan, rows DR-35 to DR-39 while the 
 and the trigger rule was rebuilt, rows DR-40 to DR-54 while layout, timing, coverage, the netlist runs and the
 proofs were worked through, rows DR-55 to DR-63 in a second review of the landed RTL against the
 specification, row DR-64 while the bank lock was checked against resynchronizations, row DR-65 while the
-known issues of the stage count ports were decided, row DR-66 while the time base was checked with beams lost, and row DR-67 when the unit
-boundaries were listed again by make synth. Each of these was shown with a failing case. The findings
+known issues of the stage count ports were decided, row DR-66 while the time base was checked with beams lost, row DR-67 when the unit
+boundaries were listed again by make synth, and row DR-68 while outages of every beam were checked. Each of these was shown with a failing case. The findings
 are listed in the following table. The test column names the make target or test that covers the finding, as
 run on the design in this repository. A finding whose covering test does not exist yet says so.
 
@@ -373,3 +373,8 @@ run on the design in this repository. A finding whose covering test does not exi
      - moderate
      - pmt_csr registers its log ports and status inputs on entry, pmt_nrm and pmt_box drive their readies from flops, and the other ports pass through a two-register port stage (pmt_port_stage) whose valid, data and ready are flops. The spectrum port from pmt_nrm to pmt_mem remains (a known issue), because the output queue that registers it takes pmt_nrm over the cell budget.
      - make synth (syn/synth_summary.py), common_port_stage, the csr, nrm, box, sb1, sb2 and mem unit tests, top_pulses
+   * - DR-68
+     - After an outage of every beam, every beam counted until the first beam reached its rejoin slot, because a rejoining beam still has its beam_lost bit set. With quorum 2, beams 0 and 1 back at s0 + 43 and in their rejoin, beam 2 back 50 spectra ahead moved the time base alone, and 190 of the 192 packets that beams 0, 1 and 3 sent after the outage were dropped as LATE.
+     - serious
+     - While every beam is lost, the counting beams are the returning beams, the rejoining beams with an accepted packet within beam_timeout, and L is their number. Every beam counts only while none is returning. A returning beam that falls silent stops counting after the timeout, so it cannot hold the time base for the beams that come back after it (Reorder, sections 5 and 8).
+     - top_rob_outage_slip, rob_outage_slip_reduced, rob_returning_silent_reduced, model_selftest, make model

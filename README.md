@@ -350,8 +350,10 @@ Each line gives the issue and its reason.
 - Beams that run more than ROB_WINDOW ahead of the live beams, within max_jump, send only AHEAD packets, which
   do not count as accepted for the timeout, so they are declared lost, and then they move no time base and
   cannot rejoin until a resynchronization, even when they outnumber the live beams. In a run of the reference
-  model with Q = 4, beams 0 to 2 running 20 spectra ahead of beam 3 lost 292 of 300 spectra each as AHEAD. While every beam is lost, the first packet of any beam sets the time base, so a beam far ahead
-  at the end of an outage pushes the windows of the beams that come back after it.
+  model with Q = 4, beams 0 to 2 running 20 spectra ahead of beam 3 lost 292 of 300 spectra each as AHEAD. After an outage of every beam, the first packet to come back counts alone and sets the time base, so
+  when it comes from a beam far ahead, within max_jump, it pushes the windows of the beams that come back after
+  it, and their packets are LATE. A beam that comes back far ahead after another beam has begun its rejoin is
+  AHEAD instead (Reorder, section 5).
 - pmt_coi sends a record without a credit after it has waited 1,024 cycles, so behind a host that takes no
   writes a trigger message can wait up to that long for each record queued ahead of it (about 5 ms at the
   full size with the record queue just short of forcing, computed, not run). A record dropped as FIFO_FULL in
