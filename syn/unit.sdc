@@ -52,6 +52,10 @@ proc pmt_matches {name patterns} {
 # -----------------------------------------------------------------------------
 # Port delays
 # -----------------------------------------------------------------------------
+# The delays refer to the ideal clock edge. syn/corner_report.tcl reads this
+# file again with pmt_reference_pin set, to time the unit-to-unit ports
+# against the clock at one register of the unit, as a neighbouring unit on a
+# balanced chip clock tree would launch and capture them.
 foreach port [get_ports *] {
   set name [get_full_name $port]
   if {[pmt_matches $name {clk mac_clk}]} {
@@ -64,18 +68,22 @@ foreach port [get_ports *] {
     set clock  core_clk
     set period $clk_period
   }
+  set reference {}
   if {[pmt_matches $name $chip_pattern]} {
     set input_share  $chip_share
     set output_share $chip_share
   } else {
     set input_share  $driver_share
     set output_share $receiver_share
+    if {[info exists ::pmt_reference_pin] && $clock eq "core_clk"} {
+      set reference [list -reference_pin $::pmt_reference_pin]
+    }
   }
   if {[get_property $port direction] == "input"} {
-    set_input_delay -max [expr {$period * $input_share}] -clock $clock $port
-    set_input_delay -min [expr {$period * $hold_share}] -clock $clock $port
+    set_input_delay -max [expr {$period * $input_share}] -clock $clock {*}$reference $port
+    set_input_delay -min [expr {$period * $hold_share}] -clock $clock {*}$reference $port
   } else {
-    set_output_delay -max [expr {$period * $output_share}] -clock $clock $port
-    set_output_delay -min [expr {-$period * $hold_share}] -clock $clock $port
+    set_output_delay -max [expr {$period * $output_share}] -clock $clock {*}$reference $port
+    set_output_delay -min [expr {-$period * $hold_share}] -clock $clock {*}$reference $port
   }
 }
