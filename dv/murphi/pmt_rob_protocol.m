@@ -48,6 +48,7 @@ type
     outside_seq   : seq_t;
     mode          : mode_t;
     rejoin_seq    : seq_t;
+    recent        : boolean;
     epoch_pending : boolean;
     epoch_seq     : seq_t;
     jump_pending  : boolean;
@@ -125,7 +126,8 @@ begin
   end;
   if beams[b].mode = REJOIN then
     if sdiff(beams[b].head, beams[b].rejoin_seq) > 0 then
-      beams[b].mode := LIVE;
+      beams[b].mode   := LIVE;
+      beams[b].recent := false;
       undefine beams[b].rejoin_seq;
     end;
   end;
@@ -206,6 +208,7 @@ begin
     beams[c].outside_valid := false;
     undefine beams[c].outside_seq;
     beams[c].mode          := LIVE;
+    beams[c].recent        := false;
     undefine beams[c].rejoin_seq;
   end;
   synced    := true;
@@ -222,36 +225,63 @@ begin
   return false;
 end;
 
--- Quorum in force: the quorum limited to the beams that are not lost, and at least one
-function quorum_in_force() : int_t;
-var live : int_t;
+-- A rejoining beam returns while it has had an accepted packet recently
+function returning(c : beam_t) : boolean;
 begin
-  live := 0;
-  for c : beam_t do
-    if beams[c].mode = LIVE then
-      live := live + 1;
-    end;
+  if beams[c].mode = REJOIN then
+    return beams[c].recent;
   end;
-  if live = 0 then
-    return 1;
-  elsif live < QUORUM then
-    return live;
-  end;
-  return QUORUM;
+  return false;
 end;
 
--- Counting beams: the live ones, or every beam while none is live
-function counting(c : beam_t) : boolean;
+function all_lost() : boolean;
 begin
-  if beams[c].mode = LIVE then
-    return true;
-  end;
-  for other : beam_t do
-    if beams[other].mode = LIVE then
+  for c : beam_t do
+    if beams[c].mode = LIVE then
       return false;
     end;
   end;
   return true;
+end;
+
+-- Members: the live beams, or the returning beams while every beam is lost
+function member(c : beam_t) : boolean;
+begin
+  if all_lost() then
+    return returning(c);
+  end;
+  return beams[c].mode = LIVE;
+end;
+
+function members() : int_t;
+var n : int_t;
+begin
+  n := 0;
+  for c : beam_t do
+    if member(c) then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+-- Quorum in force: the quorum limited to the members, and at least one
+function quorum_in_force() : int_t;
+var n : int_t;
+begin
+  n := members();
+  if n = 0 then
+    return 1;
+  elsif n < QUORUM then
+    return n;
+  end;
+  return QUORUM;
+end;
+
+-- Counting beams: the members, or every beam while there are none
+function counting(c : beam_t) : boolean;
+begin
+  return member(c) | members() = 0;
 end;
 
 procedure record_outside(b : beam_t; q : seq_t);
@@ -280,8 +310,29 @@ end;
 -- -----------------------------------------------------------------------------
 -- Packet classification, in order of precedence
 -- -----------------------------------------------------------------------------
+-- After an outage of every beam, the packet lies more than a window ahead of
+-- every other returning beam
+function ahead_of_returning(b : beam_t; q : seq_t) : boolean;
+var others : boolean;
+begin
+  if !all_lost() then
+    return false;
+  end;
+  others := false;
+  for r : beam_t do
+    if r != b & returning(r) then
+      if sdiff(q, beams[r].reach) <= WINDOW then
+        return false;
+      end;
+      others := true;
+    end;
+  end;
+  return others;
+end;
+
 procedure accept_packet(b : beam_t; q : seq_t);
 var d : int_t; count : 0..NUM_BEAMS; slot : slot_t; found : boolean; in_force : int_t;
+    ahead : boolean; previous_base : seq_t;
 begin
   in_force := quorum_in_force();
   if !synced then
@@ -295,6 +346,8 @@ begin
   end;
 
   -- Time base by quorum
+  ahead         := ahead_of_returning(b, q);
+  previous_base := time_base;
   if sdiff(q, beams[b].reach) > 0 then
     beams[b].reach := q;
   end;
@@ -317,6 +370,9 @@ begin
       end;
     end;
   end;
+  if ahead & time_base != previous_base then
+    error "beam ahead of the returning beams moved the time base";
+  end;
 
   if sdiff(q, time_base) > WINDOW then
     return;
@@ -335,10 +391,12 @@ begin
     end;
   end;
   if beams[b].mode = REJOIN then
+    beams[b].recent := true;
     if sdiff(q, beams[b].rejoin_seq) < 0 then
       return;
     end;
-    beams[b].mode := LIVE;
+    beams[b].mode   := LIVE;
+    beams[b].recent := false;
     undefine beams[b].rejoin_seq;
   end;
 
@@ -518,6 +576,14 @@ ruleset b : beam_t do
     beams[b].mode := LOST;
   end;
 
+  -- A rejoining beam that falls silent stays in its rejoin and stops returning
+  rule "rejoining beam times out"
+    returning(b)
+  ==>
+  begin
+    beams[b].recent := false;
+  end;
+
   rule "behind the time base"
     behind(b)
   ==>
@@ -669,6 +735,7 @@ begin
     undefine beams[c].outside_seq;
     beams[c].mode          := LIVE;
     undefine beams[c].rejoin_seq;
+    beams[c].recent        := false;
     beams[c].epoch_pending := false;
     undefine beams[c].epoch_seq;
     beams[c].jump_pending  := false;
