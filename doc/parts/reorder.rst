@@ -635,7 +635,11 @@ a double-bit error, in the main copy or in both copies (section 10.4). The
 model checks that the slot of the dropped entry still leaves once, in order,
 and that the buffer of an entry lost in both copies is released by the
 repair once the entries behind it have left. A beam times out only while it
-is live (section 8). Beams are a symmetric set, and every state is shifted so
+is live (section 8). A rejoining beam is returning from each accepted packet
+on, and because the model has no clock it stops returning by a free rule, as
+a live beam times out. The model checks that, while every beam is lost, a
+packet more than a window ahead of the reach of every other returning beam
+leaves T where it was. Beams are a symmetric set, and every state is shifted so
 that the time base lies in block zero. The search is bounded at a depth of 12
 rules, because the full space of three beams runs far past five minutes. The
 model leaves out channel blocks, bad frames, counters, the log, the commit
@@ -657,12 +661,18 @@ the next ``done``, and slot order. It leaves out other beams, resynchronization,
 rejoin, ECC errors, the pipelined time base (section 5) and the second cycle
 of the complete-head scan (section 7.1).
 
-The protocol model explores between 680,000 and 770,000 states at its bound
-(the count depends on the interleaving of the search threads) in about a
-minute, and the pipeline model 581,621 states in under a minute. No counterexample was found in
-the ownership of section 10.1. The repair of section 10.4 was checked by
-breaking it in a copy of the model, which then fails its invariant that a
-quiescent window has released everything.
+Measured by ``make model`` at commit 4b9e680 on three cores, the protocol
+model explores between 1,270,000 and 1,370,000 states at its bound in four
+runs (the count depends on the interleaving of the search threads), in 30 to
+42 seconds. The pipeline model explores 581,621 states in 14 seconds. No
+counterexample was found in the ownership of section 10.1. The returning-beam
+rule of section 5 was checked by restoring the former rule (every beam counts
+while all are lost) in a copy of the protocol model. The copy fails the check
+of T, with a shortest counterexample of eight rules (one search thread) in
+which a lost beam more than a window ahead of the only returning beam moves
+T. The repair of section 10.4 was checked by breaking it in a copy of the
+model, which then fails its invariant that a quiescent window has released
+everything.
 
 The counterexamples found while the models were first written are listed
 below.
