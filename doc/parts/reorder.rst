@@ -699,44 +699,51 @@ specification. The scenarios are listed in the next table. Each runs at the
 reduced size, and those marked T also at the throughput size, which has four
 channel blocks per spectrum.
 
-=============  ===================================================================================
-Scenario       Content
-=============  ===================================================================================
-basic          sync, swaps inside the window, duplicates (T)
-dr1            one lost packet of spectrum 100, then spectra 116 and 132 intact, slow consumer (T)
-burst          bursts of 17, 64 and 65 spectra on one beam and on every beam, across a block boundary (T)
-silent         a beam silent past its timeout, lost, rejoining at a block boundary
-jump           every beam jumps by 90 (slide) and by 500 (resynchronization)
-wrap           sequence wrap inside a 30-spectrum burst and a 70-spectrum jump
-overrun        pool exhausted by a stalled consumer, overruns, recovery (T)
-hijack         one beam 64 ahead of the others (review case 1)
-outage         outage with a dead beam, then a restart at sequence 0 (review case 2)
-model          M1 and M3, and a slide past slots that still hold buffers (T)
-commit         bank switch at a block with a new epoch, one commit_passed pulse
-commit_passed  commit with a new epoch at a block every beam has passed, two beams at its end and two
-               within it, no commit_passed until the two have sent the next block's first slot
-reset          reset in the middle of a packet, a packet in the first cycle after it
-ecc            double-bit errors in five queue entries in turn and in the queue copy alone, then a
-               pool exhausted by a stalled consumer
-ecc_both       double-bit errors in both copies of a queue entry, then its beam silent
-log_stall      the outage scenario with the log port stalled until its end
-quorum         quorum 2, 3 and 4 with all but quorum - 1 beams silent past a timeout of 3,000 cycles,
-               then a jump of the live beams to a new epoch and a rejoin of the silent beams
-free_error     a return of a buffer that pmt_nrm does not hold, then a pool exhausted by a stalled
-               consumer
-lost_ahead     beams 1 to 3 lost, beam 2 back 24, 56 and 100 ahead of beam 0, its packets AHEAD
-lost_quorum    quorum 3 and 4 with two and three beams AHEAD until the others are lost, then T
-               moves to their reach and the next packet is written
-lost_outside   outside packets of lost beams while beam 0 is live, then of one beam once every
-               beam is lost
-lost_bridge    beams 2 and 3 lost, outside packets of beams 0 and 1 200 apart with max_jump 128
-               and of beam 2 between them, no resynchronization until beam 0 comes within 1 of
-               beam 1
-window_step    beam 3 lost, reaches T + 3, T + 9 and T + 14, a packet 17 past the second-newest
-               reach that leaves T, then packets 16 and 17 past T
-rejoin_counts  beam 3 lost, its packets in cases 4 and 5 and at R leave T, and the next packet
-               counts it
-=============  ===================================================================================
+================  ===================================================================================
+Scenario          Content
+================  ===================================================================================
+basic             sync, swaps inside the window, duplicates (T)
+dr1               one lost packet of spectrum 100, then spectra 116 and 132 intact, slow consumer (T)
+burst             bursts of 17, 64 and 65 spectra on one beam and on every beam, across a block boundary (T)
+silent            a beam silent past its timeout, lost, rejoining at a block boundary
+jump              every beam jumps by 90 (slide) and by 500 (resynchronization)
+wrap              sequence wrap inside a 30-spectrum burst and a 70-spectrum jump
+overrun           pool exhausted by a stalled consumer, overruns, recovery (T)
+hijack            one beam 64 ahead of the others (review case 1)
+outage            outage with a dead beam, then a restart at sequence 0 (review case 2)
+model             M1 and M3, and a slide past slots that still hold buffers (T)
+commit            bank switch at a block with a new epoch, one commit_passed pulse
+commit_passed     commit with a new epoch at a block every beam has passed, two beams at its end and two
+                  within it, no commit_passed until the two have sent the next block's first slot
+reset             reset in the middle of a packet, a packet in the first cycle after it
+ecc               double-bit errors in five queue entries in turn and in the queue copy alone, then a
+                  pool exhausted by a stalled consumer
+ecc_both          double-bit errors in both copies of a queue entry, then its beam silent
+log_stall         the outage scenario with the log port stalled until its end
+quorum            quorum 2, 3 and 4 with all but quorum - 1 beams silent past a timeout of 3,000 cycles,
+                  then a jump of the live beams to a new epoch and a rejoin of the silent beams
+free_error        a return of a buffer that pmt_nrm does not hold, then a pool exhausted by a stalled
+                  consumer
+lost_ahead        beams 1 to 3 lost, beam 2 back 24, 56 and 100 ahead of beam 0, its packets AHEAD
+lost_quorum       quorum 3 and 4 with two and three beams AHEAD until the others are lost, then T
+                  moves to their reach and the next packet is written
+lost_outside      outside packets of lost beams while beam 0 is live, then of one beam once every
+                  beam is lost
+lost_bridge       beams 2 and 3 lost, outside packets of beams 0 and 1 200 apart with max_jump 128
+                  and of beam 2 between them, no resynchronization until beam 0 comes within 1 of
+                  beam 1
+window_step       beam 3 lost, reaches T + 3, T + 9 and T + 14, a packet 17 past the second-newest
+                  reach that leaves T, then packets 16 and 17 past T
+rejoin_counts     beam 3 lost, its packets in cases 4 and 5 and at R leave T, and the next packet
+                  counts it
+outage_slip       outage of every beam, beams 0, 1 and 3 back at 43, beam 2 back 50 ahead at quorum 2
+                  and 28 and 56 ahead at quorum 3, beam 2 AHEAD and the others written from R
+returning_silent  outage of every beam, beam 0 back and silent before R, beams 1 to 3 back 40 ahead
+                  and AHEAD until beam 0 stops returning, then T moved by beam 1 and beams 1 to 3
+                  written
+outage_first      outage of every beam, beam 2 back first 50 ahead sets T and the others are LATE
+                  until they move up, then one beam back alone moves the stream on
+================  ===================================================================================
 
 The ecc scenario flips two bits of a queue RAM word while the consumer is
 stalled, by hierarchical writes into the RAM wrappers. It checks that the

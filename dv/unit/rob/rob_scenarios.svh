@@ -266,13 +266,14 @@ task automatic restart(int quorum, int timeout);
   idle(POOL_BUFFERS * WORDS + 16);
 endtask
 
-// The model declares a loss a few cycles after the design does, so no header
-// lookup is sent while a live beam is that close to its timeout
+// The design declares a loss, or the end of a return, up to NUM_BEAMS cycles
+// after the limit and the model does not follow its turn, so no header lookup
+// is sent while a live or rejoining beam is that close to its timeout
 function automatic bit timeout_near();
   for (int b = 0; b < NUM_BEAMS; b++) begin
     longint silence;
     silence = cycle + 2 - model.last_accept[b];
-    if (model.synced && model.mode[b] == LIVE && silence >= longint'(cfg.beam_timeout) - 2
+    if (model.synced && model.mode[b] != LOST && silence >= longint'(cfg.beam_timeout) - 2
         && silence <= longint'(cfg.beam_timeout) + 4 * NUM_BEAMS)
       return 1;
   end
@@ -551,6 +552,123 @@ task automatic scenario_rejoin_counts(seq_t first);
   expect_status("rejoin_counts, live", 4'b0000, 4'b0000);
 endtask
 
+// Every beam sends first to first + 15, then all fall silent until lost
+task automatic outage_of_every_beam(int quorum, seq_t first);
+  restart(quorum, 3000);
+  start_stream(first);
+  stream(first + 1, 15);
+  await_lost('1);
+endtask
+
+// Waits until the beam has had no accepted packet for its timeout and the
+// design has checked it since
+task automatic await_silence(int beam);
+  while (cycle - model.last_accept[beam] <= longint'(cfg.beam_timeout) + 4 * NUM_BEAMS) idle(1);
+endtask
+
+task automatic expect_counts(string phase, counter_e id, int values[NUM_BEAMS]);
+  for (int b = 0; b < NUM_BEAMS; b++) expect_count(phase, id, b, values[b]);
+endtask
+
+// After an outage of every beam, beams 0, 1 and 3 come back at first + 43
+// (R = first + 64) and beam 2 comes back slipped ahead of them. Beam 2 does
+// not return, so it must not move T and its packets stay AHEAD.
+task automatic scenario_outage_slip(seq_t first);
+  int quorums[3] = '{2, 3, 3};
+  int slips  [3] = '{50, 28, 56};
+  foreach (slips[p]) begin
+    string phase;
+    phase = $sformatf("outage_slip Q %0d slip %0d", quorums[p], slips[p]);
+    outage_of_every_beam(quorums[p], first);
+
+    for (int i = 43; i < 84; i++) begin
+      send_spectrum(0, first + i);
+      send_spectrum(1, first + i);
+      send_spectrum(2, first + i + slips[p]);
+      send_spectrum(3, first + i);
+    end
+
+    check_all(phase);
+    expect_counts(phase, LATE, '{0, 0, 0, 0});
+    expect_counts(phase, AHEAD, '{0, 0, 41, 0});
+    expect_counts(phase, REJOIN_DROP, '{21, 21, 0, 21});
+    expect_counts(phase, WRITTEN, '{35, 35, (quorums[p] == 2) ? 16 : 15, 36});
+    expect_status(phase, 4'b0100, 4'b0100);
+  end
+endtask
+
+// After an outage of every beam, beam 0 starts its rejoin (R = first + 64)
+// and falls silent. Beams 1 to 3 come back 40 ahead and are AHEAD while beam
+// 0 is returning. Once it is not, every beam counts and beam 1 moves T.
+task automatic scenario_returning_silent(seq_t first);
+  string phase;
+  phase = "returning_silent";
+  outage_of_every_beam(2, first);
+
+  // Beam 0 returns and falls silent
+  for (int i = 36; i < 40; i++) send_spectrum(0, first + i);
+  expect_count({phase, ", beam 0 back"}, REJOIN_DROP, 0, 4);
+
+  // Beams 1 to 3 held off by beam 0
+  for (int i = 76; i < 80; i++) for (int b = 1; b < NUM_BEAMS; b++) paced_send(b, first + i);
+  expect_counts({phase, ", beam 0 returning"}, AHEAD, '{0, 4, 4, 4});
+  expect_status({phase, ", beam 0 returning"}, 4'b1111, 4'b1110);
+
+  // T passes R of beam 0, which is live with an old last packet and is lost
+  // again at its next turn
+  await_silence(0);
+  paced_send(1, first + 80);
+  expect_count({phase, ", beam 0 no longer returning"}, REJOIN_DROP, 1, 1);
+  expect_count({phase, ", beam 0 no longer returning"}, BEAM_LOST, 0, 2);
+  expect_status({phase, ", beam 0 no longer returning"}, 4'b1111, 4'b0000);
+
+  // Beams 1 to 3 rejoin at first + 96
+  send_spectrum(2, first + 80);
+  send_spectrum(3, first + 80);
+  stream(first + 81, 39, 0);
+
+  check_all(phase);
+  expect_counts(phase, LATE, '{0, 0, 0, 0});
+  expect_counts(phase, AHEAD, '{0, 4, 4, 4});
+  expect_counts(phase, REJOIN_DROP, '{4, 16, 16, 16});
+  expect_counts(phase, WRITTEN, '{15, 39, 40, 40});
+  expect_counts(phase, BEAM_LOST, '{2, 1, 1, 1});
+  expect_status(phase, 4'b0001, 4'b0000);
+endtask
+
+// The first packet after an outage of every beam sets T, also from a beam 50
+// ahead of the others, which are then LATE until they move up to it. Then one
+// beam that comes back alone moves the stream on.
+task automatic scenario_outage_first(seq_t first);
+  string phase;
+  phase = "outage_first, beam 2 first";
+  outage_of_every_beam(2, first);
+
+  for (int i = 43; i < 53; i++) begin
+    send_spectrum(2, first + i + 50);
+    for (int b = 0; b < NUM_BEAMS; b++) if (b != 2) send_spectrum(b, first + i);
+  end
+  stream(first + 103, 41);
+
+  check_all(phase);
+  expect_counts(phase, LATE, '{10, 10, 0, 10});
+  expect_counts(phase, AHEAD, '{0, 0, 0, 0});
+  expect_counts(phase, REJOIN_DROP, '{25, 25, 3, 25});
+  expect_counts(phase, WRITTEN, '{31, 31, 64, 32});
+  expect_status(phase, 4'b0000, 4'b0000);
+
+  phase = "outage_first, beam 1 alone";
+  outage_of_every_beam(2, first);
+
+  for (int i = 43; i < 84; i++) send_spectrum(1, first + i);
+
+  check_all(phase);
+  expect_counts(phase, LATE, '{0, 0, 0, 0});
+  expect_counts(phase, REJOIN_DROP, '{0, 21, 0, 0});
+  expect_counts(phase, WRITTEN, '{15, 35, 16, 16});
+  expect_status(phase, 4'b1101, 4'b0000);
+endtask
+
 // Pool exhausted by a stalled consumer, so every buffer must be usable
 task automatic exhaust_pool(seq_t first);
   consumer_stall = 1;
@@ -622,29 +740,32 @@ endtask
 
 task automatic run_scenario(string name);
   case (name)
-    "basic":         scenario_basic(32'd1024, 200);
-    "dr1":           scenario_dr1(32'd2048);
-    "burst":         scenario_burst(32'd4096);
-    "silent":        scenario_silent(32'd640);
-    "jump":          scenario_jump(32'd960);
-    "wrap":          scenario_wrap();
-    "overrun":       scenario_overrun(32'd512);
-    "hijack":        scenario_hijack(32'd320);
-    "outage":        scenario_outage(32'd100_000_000);
-    "model":         scenario_model(32'd256);
-    "commit":        scenario_commit(32'd96);
-    "commit_passed": scenario_commit_passed(32'd96);
-    "reset":         scenario_reset(32'd192);
-    "ecc":           scenario_ecc(32'd1280);
-    "ecc_both":      scenario_ecc_both(32'd1536);
-    "free_error":    scenario_free_error(32'd1792);
-    "quorum":        scenario_quorum(32'd2304);
-    "lost_ahead":    scenario_lost_ahead(32'd2560);
-    "lost_quorum":   scenario_lost_quorum(32'd2816);
-    "lost_outside":  scenario_lost_outside(32'd3072);
-    "lost_bridge":   scenario_lost_bridge(32'd3328);
-    "window_step":   scenario_window_step(32'd3584);
-    "rejoin_counts": scenario_rejoin_counts(32'd3840);
+    "basic":            scenario_basic(32'd1024, 200);
+    "dr1":              scenario_dr1(32'd2048);
+    "burst":            scenario_burst(32'd4096);
+    "silent":           scenario_silent(32'd640);
+    "jump":             scenario_jump(32'd960);
+    "wrap":             scenario_wrap();
+    "overrun":          scenario_overrun(32'd512);
+    "hijack":           scenario_hijack(32'd320);
+    "outage":           scenario_outage(32'd100_000_000);
+    "model":            scenario_model(32'd256);
+    "commit":           scenario_commit(32'd96);
+    "commit_passed":    scenario_commit_passed(32'd96);
+    "reset":            scenario_reset(32'd192);
+    "ecc":              scenario_ecc(32'd1280);
+    "ecc_both":         scenario_ecc_both(32'd1536);
+    "free_error":       scenario_free_error(32'd1792);
+    "quorum":           scenario_quorum(32'd2304);
+    "lost_ahead":       scenario_lost_ahead(32'd2560);
+    "lost_quorum":      scenario_lost_quorum(32'd2816);
+    "lost_outside":     scenario_lost_outside(32'd3072);
+    "lost_bridge":      scenario_lost_bridge(32'd3328);
+    "window_step":      scenario_window_step(32'd3584);
+    "rejoin_counts":    scenario_rejoin_counts(32'd3840);
+    "outage_slip":      scenario_outage_slip(32'd4352);
+    "returning_silent": scenario_returning_silent(32'd4608);
+    "outage_first":     scenario_outage_first(32'd4864);
     "log_stall": begin
       log.ready = 0;
       scenario_outage(32'd100_000_000);
@@ -652,6 +773,6 @@ task automatic run_scenario(string name);
       log.ready = 1;
       idle(100);
     end
-    default:         fail({"unknown test ", name});
+    default:            fail({"unknown test ", name});
   endcase
 endtask

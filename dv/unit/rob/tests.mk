@@ -17,6 +17,11 @@ endef
 
 ROB_SCENARIOS := basic dr1 burst silent jump wrap overrun hijack outage model commit reset ecc ecc_both \
                  log_stall free_error quorum commit_passed \
-                 lost_ahead lost_quorum lost_outside lost_bridge window_step rejoin_counts
+                 lost_ahead lost_quorum lost_outside lost_bridge window_step rejoin_counts \
+                 outage_slip returning_silent outage_first
 $(foreach s,$(ROB_SCENARIOS),$(eval $(call rob_test,$(s),reduced)))
 $(foreach s,basic dr1 burst overrun model,$(eval $(call rob_test,$(s),throughput)))
+
+# Slot R of the beam whose packet is the first after an outage of every beam
+# leaves without epoch_start here, so these scenarios fail as known issues
+KNOWN_ISSUES += rob_outage_slip_reduced rob_returning_silent_reduced rob_outage_first_reduced
