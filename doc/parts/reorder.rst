@@ -140,13 +140,30 @@ returning beams. Q, L and the counting beams are taken in the cycle of the
 header lookup of each packet, so a loss, a rejoin or the end of a return
 during a packet counts from the next packet on.
 
-After an outage of every beam, the first packet therefore counts alone. Its
-beam starts its rejoin (or is live at once at a block boundary) and from then
-on counts together with the beams that start theirs. A beam that comes back
-more than a window ahead of the returning beams does not move T and its
-packets are AHEAD, as while beams are live. A returning beam that falls
-silent before its rejoin slot stops counting after beam_timeout cycles, so
-that it cannot hold T for the beams that come back after it.
+While every beam is lost and L is less than Q, the time base is provisional:
+it rests on fewer beams than the quorum. The beams that are not returning
+then form a second group, which can move the stream elsewhere:
+
+- a packet of a beam of that group that lies before the beam's head at the
+  header lookup is an outside packet (case 1 of section 6), not a late one;
+- the group counts for a resynchronization (section 9), which needs L + 1 of
+  its beams to agree, one more than the beams that carry T;
+- a move of T while every beam is lost clears the outside records of the
+  counting beams only, so the group's records outlast the steps of the
+  returning beams.
+
+After an outage of every beam, the first packet therefore counts alone (L is
+0) and sets T. Its beam starts its rejoin (or is live at once at a block
+boundary) and from then on counts together with the beams that start theirs.
+A beam that comes back more than a window ahead of the returning beams does
+not move T and its packets are AHEAD, as while beams are live. When the first
+packet came from a beam that has slipped ahead, the beams that come back
+more than a window behind it record outside packets, and once L + 1 of them
+agree they resynchronize the stream at the first block boundary at or after
+their newest packet. The slipped beam's packets are then AHEAD while it
+stays more than a window ahead. A returning beam that falls silent before
+its rejoin slot stops counting after beam_timeout cycles, so that it cannot
+hold T for the beams that come back after it.
 
 Each beam b keeps reach(b), the newest sequence of a good packet of b that
 was not an outside packet. When a good packet of sequence q on beam b is not
@@ -176,7 +193,9 @@ A beam whose head has been pushed by the time base has reach raised to
 head - 1, so that a silent beam's reach never ages past half the sequence
 space. The raise never changes T, because head - 1 is then at most T - 16.
 
-Whenever T moves, the outside records of all beams (section 9) are cleared.
+Whenever T moves while at least one beam is live, the outside records of all
+beams (section 9) are cleared, and while every beam is lost those of the
+counting beams.
 
 beam_ahead(b) is set while the time base exists and reach(b) - T is greater
 than ROB_WINDOW, so it rises with the first AHEAD packet of the beam (case 2
@@ -192,7 +211,8 @@ at or after q. A beam that does not count holds ROB_WINDOW + 1. The Qe-th
 smallest distance d is selected one bit per cycle, and v is q - d when d is
 at most ROB_WINDOW. A tree with one level per clock cycle sums and selects
 the resynchronization counts over the beams in log2(NUM_BEAMS) further
-cycles, and one more cycle compares the counts with Qe. A good packet has
+cycles, and one more cycle compares the counts with Qe, and L with Q for the
+provisional time base. A good packet has
 PACKET_WORDS payload words, so the results are ready well before its
 ``done``. The bound checker asserts this.
 
@@ -206,10 +226,13 @@ head(b) at ``done``.
 ====  ==============================================================  ===========  ========================================
 Rank  Condition                                                       Counter      Action
 ====  ==============================================================  ===========  ========================================
-1     no time base yet, or q - T beyond +max_jump or -max_jump        OUTSIDE      outside record, resync check (section 9)
+1     no time base yet, or q - T beyond +max_jump or -max_jump, or    OUTSIDE      outside record, resync check (section 9)
+      q before head(b) at the lookup while T is provisional and b is
+      not returning (section 5)
 2     q - T > ROB_WINDOW                                              AHEAD        dropped, beam reported (log once)
 3     q before head(b)                                                LATE         dropped
-4     beam lost, q not at a block boundary                            REJOIN_DROP  rejoin starts (section 8), dropped
+4     beam lost, and q not at a block boundary or no mark free for    REJOIN_DROP  rejoin starts if a mark is free
+      R (section 7.4)                                                              (section 8), dropped
 5     beam rejoining, q before its rejoin sequence R                  REJOIN_DROP  dropped
 6     slot q already holds this channel block                         DUPLICATE    dropped
 7     slot q holds a buffer, or one could be taken at the header      WRITTEN      block written, present set
@@ -218,9 +241,9 @@ Rank  Condition                                                       Counter   
 
 In cases 4 to 8, when q lies past the window (q - head(b) >= ROB_WINDOW), the
 window slides first, so that it ends at q: head(b) becomes q - 15. A lost beam
-whose packet lies exactly at a block boundary rejoins and is decided from
-case 6 on. A packet of a beam in cases 2 to 8 is an accepted packet for the
-beam timeout only in cases 4 to 8.
+whose packet lies exactly at a block boundary rejoins, when a mark is free,
+and is decided from case 6 on. A packet of a beam in cases 2 to 8 is an
+accepted packet for the beam timeout only in cases 4 to 8.
 
 The buffer is taken at the header lookup. If the slot already has a buffer, the
 packet writes into it at its channel block. Otherwise a buffer is taken from
@@ -296,9 +319,17 @@ a commit that completes when every beam is at a block boundary past
 commit_block (section 7.5) still starts the epoch on the next block of every
 beam.
 
-A rejoin does not mark R while an earlier epoch start of the beam has not
-been sent yet. That earlier start then covers the rejoin, because every slot
-between them leaves flagged.
+The emitter keeps two marks per beam for epoch starts still to be sent: the
+start after the first resynchronization and rejoin slots. A rejoin marks R
+in a free mark, so R carries epoch_start also when an earlier start of the
+beam has not been sent yet, as the slots between them can hold data. No
+mark is free while both marks of the beam are in use or while the beam
+still finishes an old epoch after a resynchronization (section 9), whose
+end is tracked apart from the marks. Either needs a slot of the beam that
+left the window beam_timeout or more cycles earlier to be still unsent,
+that is, slot tokens stalled for that long. Meanwhile the beam starts no
+rejoin (section 8). A mark is freed when its slot is sent, and a
+resynchronization frees the marks that lie after the end of the old epoch.
 
 7.5 Commit
 ~~~~~~~~~~
@@ -348,19 +379,25 @@ rejoin. R is the first block boundary (sequence with the five low bits zero)
 at or after q. The beam drops its packets before R (REJOIN_DROP) and is live
 again with its first packet at or after R, or when its head passes R. The
 rejoin is logged with R, and slot R carries epoch_start. The other beams are
-not affected.
+not affected. While no mark is free for R (section 7.4), the packets of the
+lost beam that reach case 4 are dropped as REJOIN_DROP and start no rejoin,
+so the beam stays lost and is not returning.
 
 9. Resynchronization
 --------------------
 
-A good packet of sequence q is outside when there is no time base or when
-q - T is beyond max_jump in either direction. Its beam records q as its
-outside sequence. When b is a counting beam (section 5), the counting beams
-whose outside record lies within max_jump of q (b included) are consistent
-with it. When at least Qe beams are consistent and no beam is still
-finishing an earlier epoch, the stream is resynchronized at N, the first
-block boundary at or after the newest consistent outside sequence. The
-outside packet itself is dropped.
+A good packet of sequence q is outside when there is no time base, when
+q - T is beyond max_jump in either direction, or when the time base is
+provisional, its beam is not returning and q lies before the beam's head at
+the header lookup (section 5). Its beam records q as its outside sequence.
+When b is a counting beam (section 5), the counting beams whose outside
+record lies within max_jump of q (b included) are consistent with it, and at
+least Qe of them are needed. While the time base is provisional and b is not
+returning, the beams that are not returning take the place of the counting
+beams, and at least L + 1 of them are needed. When enough beams are
+consistent and no beam is still finishing an earlier epoch, the stream is
+resynchronized at N, the first block boundary at or after the newest
+consistent outside sequence. The outside packet itself is dropped.
 
 At a resynchronization every beam ends its epoch after the last slot of its
 window (head + 15), every slot of the window leaves as it is, and the beam
