@@ -57,6 +57,7 @@ module pmt_rob
   logic                         walk_jump          [NUM_BEAMS];
   seq_t                         head_seq           [NUM_BEAMS];
   logic                         emit_jumping;
+  logic    [     NUM_BEAMS-1:0] rejoin_blocked;
   logic                         resync_fire;
   logic                         resync_first;
   seq_t                         resync_start;
@@ -105,6 +106,7 @@ module pmt_rob
       .walk_jump         (walk_jump),
       .head_seq          (head_seq),
       .emit_jumping      (emit_jumping),
+      .rejoin_blocked    (rejoin_blocked),
       .resync_fire       (resync_fire),
       .resync_first      (resync_first),
       .resync_start      (resync_start),
@@ -223,6 +225,7 @@ module pmt_rob
       .rejoin_beam     (rejoin_beam),
       .rejoin_seq      (rejoin_seq),
       .emit_jumping    (emit_jumping),
+      .rejoin_blocked  (rejoin_blocked),
       .queue_push      (queue_push),
       .queue_push_beam (queue_push_beam),
       .queue_valid     (queue_valid),

@@ -16,6 +16,7 @@ module pmt_rob_base
     input  logic                  lookup,
     input  beam_t                 packet_beam,
     input  seq_t                  packet_seq,
+    input  logic                  packet_late,
     input  logic                  finish,
     input  logic                  good_packet,
     // Window
@@ -58,6 +59,8 @@ module pmt_rob_base
   logic        [NUM_COUNT_W-1:0] quorum;
   logic        [  NUM_BEAMS-1:0] members;
   logic        [  NUM_BEAMS-1:0] counting;
+  logic                          rebase_now;
+  logic        [  NUM_BEAMS-1:0] voters;
 
   assign max_jump = signed'({16'd0, cfg_max_jump});
   assign quorum = (cfg_resync_beams == 4'd0) ? NUM_COUNT_W'(1)
@@ -68,12 +71,21 @@ module pmt_rob_base
   assign members = (&beam_lost) ? beam_returning : ~beam_lost;
   assign counting = (members == '0) ? '1 : members;
 
+  // While every beam is lost, the beams that are not returning can outvote
+  // the returning ones. Whether the base is provisional (fewer than Q
+  // returning) is known once the tree has counted them.
+  assign rebase_now = (&beam_lost) && !beam_returning[packet_beam];
+  assign voters = rebase_now ? ~beam_returning : counting;
+
   // ---------------------------------------------------------------------------
   // Per-beam comparisons at the header lookup
   // ---------------------------------------------------------------------------
   logic        [  NUM_BEAMS-1:0] consistent;
   logic        [  NUM_BEAMS-1:0] beam_live;
+  logic        [  NUM_BEAMS-1:0] clearing;
   logic                          packet_counts;
+  logic                          packet_rebase;
+  logic                          packet_behind;
   logic        [NUM_COUNT_W-1:0] configured;
   logic signed [   OFFSET_W-1:0] outside_offset  [NUM_BEAMS];
   logic        [ DISTANCE_W-1:0] distance        [NUM_BEAMS];
@@ -114,7 +126,10 @@ module pmt_rob_base
     if (reset) begin
       consistent    <= '0;
       beam_live     <= '0;
+      clearing      <= '0;
       packet_counts <= 1'b0;
+      packet_rebase <= 1'b0;
+      packet_behind <= 1'b0;
       configured    <= '0;
       base_distance <= '0;
       jump_exceeded <= 1'b0;
@@ -123,7 +138,10 @@ module pmt_rob_base
       end
     end else if (lookup) begin
       beam_live     <= members;
+      clearing      <= (&beam_lost) ? counting : '1;
       packet_counts <= counting[packet_beam];
+      packet_rebase <= rebase_now;
+      packet_behind <= packet_late;
       configured    <= quorum;
       base_distance <= lookup_distance;
       jump_exceeded <= lookup_distance > max_jump || lookup_distance < -max_jump;
@@ -131,7 +149,7 @@ module pmt_rob_base
         logic signed [SEQ_W-1:0] offset;
         logic                    agrees;
         offset = sdiff(outside_seq[c], packet_seq);
-        agrees = counting[c] && (beam_t'(c) == packet_beam
+        agrees = voters[c] && (beam_t'(c) == packet_beam
             || (outside_valid[c] && offset <= max_jump && offset >= -max_jump));
         consistent[c] <= agrees;
         outside_offset[c] <= !agrees ? NO_OFFSET
@@ -200,6 +218,7 @@ module pmt_rob_base
   // ---------------------------------------------------------------------------
   logic [NUM_COUNT_W-1:0] in_force;
   logic                   quorum_agreed;
+  logic                   provisional;
 
   always_comb begin
     in_force = (total.live < configured) ? total.live : configured;
@@ -208,11 +227,15 @@ module pmt_rob_base
     end
   end
 
+  // A provisional base of L returning beams gives way to L + 1 others
   always_ff @(posedge clk) begin
     if (reset) begin
       quorum_agreed <= 1'b0;
+      provisional   <= 1'b0;
     end else begin
-      quorum_agreed <= total.agreeing >= in_force;
+      provisional <= packet_rebase && total.live < configured;
+      quorum_agreed <= packet_rebase ? total.live < configured && total.agreeing > total.live
+          : total.agreeing >= in_force;
     end
   end
 
@@ -290,9 +313,10 @@ module pmt_rob_base
   // ---------------------------------------------------------------------------
   logic go_resync;
 
-  assign is_outside = !synced || jump_exceeded;
+  assign is_outside = !synced || jump_exceeded || (packet_behind && provisional);
   assign advance = !is_outside && base_moves;
-  assign go_resync = is_outside && packet_counts && quorum_agreed && !emit_jumping && !walk_busy;
+  assign go_resync = is_outside && (packet_counts || packet_rebase) && quorum_agreed && !emit_jumping
+      && !walk_busy;
   assign resync_fire = finish && good_packet && go_resync;
   assign resync_target = block_ceiling(
       packet_seq + {{(SEQ_W - OFFSET_W) {total.newest[OFFSET_W-1]}}, total.newest}
@@ -334,7 +358,9 @@ module pmt_rob_base
         if (advance) begin
           time_base <= base_target;
           for (int c = 0; c < NUM_BEAMS; c++) begin
-            outside_valid[c] <= 1'b0;
+            if (clearing[c]) begin
+              outside_valid[c] <= 1'b0;
+            end
           end
         end
       end

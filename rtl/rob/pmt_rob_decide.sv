@@ -14,6 +14,7 @@ module pmt_rob_decide
     input  seq_t                       base_after,
     input  seq_t                       head,
     input  logic                       lost,
+    input  logic                       rejoin_blocked,
     input  logic                       rejoining,
     input  seq_t                       rejoin_at,
     input  logic                       duplicate,
@@ -76,8 +77,8 @@ module pmt_rob_decide
     end else begin
       decided_accept = 1'b1;
       decided_slide = sdiff(packet_seq, head) >= WINDOW;
-      decided_rejoin_start = lost;
-      if (lost && packet_seq != rejoin_target) begin
+      decided_rejoin_start = lost && !rejoin_blocked;
+      if (lost && (rejoin_blocked || packet_seq != rejoin_target)) begin
         decided_rejoin_drop = 1'b1;
       end else if (rejoining && sdiff(packet_seq, rejoin_at) < 0) begin
         decided_rejoin_drop = 1'b1;

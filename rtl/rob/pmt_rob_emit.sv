@@ -20,6 +20,7 @@ module pmt_rob_emit
     input  beam_t                            rejoin_beam,
     input  seq_t                             rejoin_seq,
     output logic                             emit_jumping,
+    output logic        [     NUM_BEAMS-1:0] rejoin_blocked,
     // Data queue
     input  logic                             queue_push,
     input  beam_t                            queue_push_beam,
@@ -65,6 +66,8 @@ module pmt_rob_emit
   logic                  jump_epoch    [NUM_BEAMS];
   logic                  marker_valid  [NUM_BEAMS];
   seq_t                  marker_seq    [NUM_BEAMS];
+  logic                  spare_valid   [NUM_BEAMS];
+  seq_t                  spare_seq     [NUM_BEAMS];
   logic  [   BUFFER_W:0] queued        [NUM_BEAMS];
   logic  [   BUFFER_W:0] noted         [NUM_BEAMS];
   seq_t                  next_start;
@@ -143,6 +146,7 @@ module pmt_rob_emit
   logic [NUM_BEAMS-1:0] at_commit_block;
   logic [NUM_BEAMS-1:0] keep_old;
   logic [NUM_BEAMS-1:0] marker_hit;
+  logic [NUM_BEAMS-1:0] spare_hit;
   logic [NUM_BEAMS-1:0] bank_epoch;
   logic [NUM_BEAMS-1:0] epoch_hit;
   logic [NUM_BEAMS-1:0] slot_bank;
@@ -167,7 +171,8 @@ module pmt_rob_emit
       owed = epoch_owed[slot_bank[c]][c] || (commit_rise && commit_new_epoch && new_bank);
       bank_epoch[c] = owed && emit[c][SAMPLE_INDEX_W-1:0] == '0;
       marker_hit[c] = marker_valid[c] && marker_seq[c] == emit[c];
-      epoch_hit[c] = jump_epoch[c] || marker_hit[c] || bank_epoch[c];
+      spare_hit[c] = spare_valid[c] && spare_seq[c] == emit[c];
+      epoch_hit[c] = jump_epoch[c] || marker_hit[c] || spare_hit[c] || bank_epoch[c];
     end
   end
 
@@ -217,6 +222,8 @@ module pmt_rob_emit
         jump_epoch[c]   <= 1'b0;
         marker_valid[c] <= 1'b0;
         marker_seq[c]   <= '0;
+        spare_valid[c]  <= 1'b0;
+        spare_seq[c]    <= '0;
         queued[c]       <= '0;
         noted[c]        <= '0;
       end
@@ -258,6 +265,9 @@ module pmt_rob_emit
         if (marker_hit[pick_beam]) begin
           marker_valid[pick_beam] <= 1'b0;
         end
+        if (spare_hit[pick_beam]) begin
+          spare_valid[pick_beam] <= 1'b0;
+        end
         if (flag_go || !data_complete) begin
           flagged_valid <= 1'b1;
           flagged_beam  <= pick_beam;
@@ -293,10 +303,15 @@ module pmt_rob_emit
         end
       end
 
-      // Rejoin mark, kept back by an earlier epoch start
-      if (rejoin_fire && !marker_valid[rejoin_beam] && !jump[rejoin_beam] && !jump_epoch[rejoin_beam]) begin
-        marker_valid[rejoin_beam] <= 1'b1;
-        marker_seq[rejoin_beam]   <= rejoin_seq;
+      // Rejoin mark; a rejoin starts only while a mark is free
+      if (rejoin_fire) begin
+        if (!marker_valid[rejoin_beam]) begin
+          marker_valid[rejoin_beam] <= 1'b1;
+          marker_seq[rejoin_beam]   <= rejoin_seq;
+        end else begin
+          spare_valid[rejoin_beam] <= 1'b1;
+          spare_seq[rejoin_beam]   <= rejoin_seq;
+        end
       end
 
       // Resynchronization
@@ -307,11 +322,15 @@ module pmt_rob_emit
             emit[c]         <= resync_start;
             marker_valid[c] <= 1'b1;
             marker_seq[c]   <= resync_start;
+            spare_valid[c]  <= 1'b0;
           end else begin
             jump[c]     <= 1'b1;
             jump_end[c] <= head_seq[c] + seq_t'(WINDOW);
             if (marker_valid[c] && sdiff(marker_seq[c], head_seq[c] + seq_t'(WINDOW)) >= 0) begin
               marker_valid[c] <= 1'b0;
+            end
+            if (spare_valid[c] && sdiff(spare_seq[c], head_seq[c] + seq_t'(WINDOW)) >= 0) begin
+              spare_valid[c] <= 1'b0;
             end
           end
         end
@@ -319,10 +338,13 @@ module pmt_rob_emit
     end
   end
 
+  // A rejoin mark made while the old epoch still leaves could match one of
+  // its slots, so a beam in a jump starts no rejoin
   always_comb begin
     emit_jumping = 1'b0;
     for (int c = 0; c < NUM_BEAMS; c++) begin
       emit_jumping |= jump[c];
+      rejoin_blocked[c] = jump[c] || (marker_valid[c] && spare_valid[c]);
     end
   end
 

@@ -43,6 +43,7 @@ module pmt_rob_window
     output logic                                walk_jump         [NUM_BEAMS],
     output seq_t                                head_seq          [NUM_BEAMS],
     input  logic                                emit_jumping,
+    input  logic           [     NUM_BEAMS-1:0] rejoin_blocked,
     output logic                                resync_fire,
     output logic                                resync_first,
     output seq_t                                resync_start,
@@ -142,6 +143,7 @@ module pmt_rob_window
 
   // Rejoining beams with an accepted packet within the timeout
   logic           [NUM_BEAMS-1:0] beam_returning;
+  logic                           late_now;
 
   pmt_rob_base u_base (
       .clk             (clk),
@@ -151,6 +153,7 @@ module pmt_rob_window
       .lookup          (lookup),
       .packet_beam     (packet_beam),
       .packet_seq      (packet_seq),
+      .packet_late     (late_now),
       .finish          (finish),
       .good_packet     (good_packet),
       .head            (head),
@@ -206,7 +209,6 @@ module pmt_rob_window
   // ---------------------------------------------------------------------------
   // Header lookup and buffer choice
   // ---------------------------------------------------------------------------
-  logic late_now;
   logic take_buffer;
   logic buffer_available;
 
@@ -296,6 +298,7 @@ module pmt_rob_window
       .base_after          (advance ? base_target : time_base),
       .head                (head[packet_beam]),
       .lost                (mode[packet_beam] == MODE_LOST),
+      .rejoin_blocked      (rejoin_blocked[packet_beam]),
       .rejoining           (mode[packet_beam] == MODE_REJOIN),
       .rejoin_at           (rejoin_at[packet_beam]),
       .duplicate           (view_has && view_present[packet_block]),
