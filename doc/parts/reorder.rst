@@ -140,17 +140,22 @@ returning beams. Q, L and the counting beams are taken in the cycle of the
 header lookup of each packet, so a loss, a rejoin or the end of a return
 during a packet counts from the next packet on.
 
-While every beam is lost and L is less than Q, the time base is provisional:
-it rests on fewer beams than the quorum. The beams that are not returning
-then form a second group, which can move the stream elsewhere:
+After an outage of every beam, the time base is provisional until enough
+beams carry it again. The carrying beams are the live beams and the returning
+beams, and C is their number at the header lookup. The time base becomes
+provisional in the cycle in which every beam is lost. A good packet whose
+header lookup finds at least Q carrying beams ends that state, and so does a
+resynchronization. A packet whose lookup finds the time base provisional and
+fewer than Q carrying beams is decided under the provisional rules, in which
+the lost beams that are not returning form a second group that can move the
+stream elsewhere:
 
 - a packet of a beam of that group that lies before the beam's head at the
   header lookup is an outside packet (case 1 of section 6), not a late one;
-- the group counts for a resynchronization (section 9), which needs L + 1 of
+- the group counts for a resynchronization (section 9), which needs C + 1 of
   its beams to agree, one more than the beams that carry T;
-- a move of T while every beam is lost clears the outside records of the
-  counting beams only, so the group's records outlast the steps of the
-  returning beams.
+- a move of T clears the outside records of the counting beams only, so the
+  group's records outlast the steps of the beams that carry T.
 
 After an outage of every beam, the first packet therefore counts alone (L is
 0) and sets T. Its beam starts its rejoin (or is live at once at a block
@@ -158,12 +163,13 @@ boundary) and from then on counts together with the beams that start theirs.
 A beam that comes back more than a window ahead of the returning beams does
 not move T and its packets are AHEAD, as while beams are live. When the first
 packet came from a beam that has slipped ahead, the beams that come back
-more than a window behind it record outside packets, and once L + 1 of them
+more than a window behind it record outside packets, and once C + 1 of them
 agree they resynchronize the stream at the first block boundary at or after
-their newest packet. The slipped beam's packets are then AHEAD while it
-stays more than a window ahead. A returning beam that falls silent before
-its rejoin slot stops counting after beam_timeout cycles, so that it cannot
-hold T for the beams that come back after it.
+their newest packet, also after the slipped beam is live again. The slipped
+beam's packets are then AHEAD while it stays more than a window ahead. A
+returning beam that falls silent before its rejoin slot stops counting after
+beam_timeout cycles, so that it cannot hold T for the beams that come back
+after it.
 
 Each beam b keeps reach(b), the newest sequence of a good packet of b that
 was not an outside packet. When a good packet of sequence q on beam b is not
@@ -193,9 +199,8 @@ A beam whose head has been pushed by the time base has reach raised to
 head - 1, so that a silent beam's reach never ages past half the sequence
 space. The raise never changes T, because head - 1 is then at most T - 16.
 
-Whenever T moves while at least one beam is live, the outside records of all
-beams (section 9) are cleared, and while every beam is lost those of the
-counting beams.
+Whenever T moves, the outside records of all beams (section 9) are cleared,
+or under the provisional rules those of the counting beams only.
 
 beam_ahead(b) is set while the time base exists and reach(b) - T is greater
 than ROB_WINDOW, so it rises with the first AHEAD packet of the beam (case 2
@@ -211,8 +216,8 @@ at or after q. A beam that does not count holds ROB_WINDOW + 1. The Qe-th
 smallest distance d is selected one bit per cycle, and v is q - d when d is
 at most ROB_WINDOW. A tree with one level per clock cycle sums and selects
 the resynchronization counts over the beams in log2(NUM_BEAMS) further
-cycles, and one more cycle compares the counts with Qe, and L with Q for the
-provisional time base. A good packet has
+cycles, and one more cycle compares the counts with Qe, and C with Q for the
+provisional rules. A good packet has
 PACKET_WORDS payload words, so the results are ready well before its
 ``done``. The bound checker asserts this.
 
@@ -227,8 +232,8 @@ head(b) at ``done``.
 Rank  Condition                                                       Counter      Action
 ====  ==============================================================  ===========  ========================================
 1     no time base yet, or q - T beyond +max_jump or -max_jump, or    OUTSIDE      outside record, resync check (section 9)
-      q before head(b) at the lookup while T is provisional and b is
-      not returning (section 5)
+      q before head(b) at the lookup, b lost and not returning,
+      under the provisional rules (section 5)
 2     q - T > ROB_WINDOW                                              AHEAD        dropped, beam reported (log once)
 3     q before head(b)                                                LATE         dropped
 4     beam lost, and q not at a block boundary or no mark free for    REJOIN_DROP  rejoin starts if a mark is free
@@ -387,14 +392,14 @@ so the beam stays lost and is not returning.
 --------------------
 
 A good packet of sequence q is outside when there is no time base, when
-q - T is beyond max_jump in either direction, or when the time base is
-provisional, its beam is not returning and q lies before the beam's head at
-the header lookup (section 5). Its beam records q as its outside sequence.
-When b is a counting beam (section 5), the counting beams whose outside
-record lies within max_jump of q (b included) are consistent with it, and at
-least Qe of them are needed. While the time base is provisional and b is not
-returning, the beams that are not returning take the place of the counting
-beams, and at least L + 1 of them are needed. When enough beams are
+q - T is beyond max_jump in either direction, or when, under the provisional
+rules of section 5, its beam is lost and not returning and q lies before the
+beam's head at the header lookup. Its beam records q as its outside
+sequence. When b is a counting beam (section 5), the counting beams whose
+outside record lies within max_jump of q (b included) are consistent with
+it, and at least Qe of them are needed. Under the provisional rules, when b
+is lost and not returning, the lost beams that are not returning take the
+place of the counting beams, and at least C + 1 of them are needed. When enough beams are
 consistent and no beam is still finishing an earlier epoch, the stream is
 resynchronized at N, the first block boundary at or after the newest
 consistent outside sequence. The outside packet itself is dropped.

@@ -59,8 +59,10 @@ module pmt_rob_base
   logic        [NUM_COUNT_W-1:0] quorum;
   logic        [  NUM_BEAMS-1:0] members;
   logic        [  NUM_BEAMS-1:0] counting;
-  logic                          rebase_now;
+  logic        [  NUM_BEAMS-1:0] carrying;
+  logic                          outvoter;
   logic        [  NUM_BEAMS-1:0] voters;
+  logic                          outage;
 
   assign max_jump = signed'({16'd0, cfg_max_jump});
   assign quorum = (cfg_resync_beams == 4'd0) ? NUM_COUNT_W'(1)
@@ -71,20 +73,23 @@ module pmt_rob_base
   assign members = (&beam_lost) ? beam_returning : ~beam_lost;
   assign counting = (members == '0) ? '1 : members;
 
-  // While every beam is lost, the beams that are not returning can outvote
-  // the returning ones. Whether the base is provisional (fewer than Q
-  // returning) is known once the tree has counted them.
-  assign rebase_now = (&beam_lost) && !beam_returning[packet_beam];
-  assign voters = rebase_now ? ~beam_returning : counting;
+  // After an outage of every beam, the lost beams that are not returning can
+  // outvote the beams that carry the time base. Whether they are few enough
+  // for that is known once the tree has counted them.
+  assign carrying = ~beam_lost | beam_returning;
+  assign outvoter = !carrying[packet_beam];
+  assign voters = outvoter ? ~carrying : counting;
 
   // ---------------------------------------------------------------------------
   // Per-beam comparisons at the header lookup
   // ---------------------------------------------------------------------------
   logic        [  NUM_BEAMS-1:0] consistent;
   logic        [  NUM_BEAMS-1:0] beam_live;
-  logic        [  NUM_BEAMS-1:0] clearing;
+  logic        [  NUM_BEAMS-1:0] beam_carrying;
+  logic        [  NUM_BEAMS-1:0] beam_counting;
   logic                          packet_counts;
-  logic                          packet_rebase;
+  logic                          packet_outvote;
+  logic                          packet_outage;
   logic                          packet_behind;
   logic        [NUM_COUNT_W-1:0] configured;
   logic signed [   OFFSET_W-1:0] outside_offset  [NUM_BEAMS];
@@ -124,27 +129,31 @@ module pmt_rob_base
 
   always_ff @(posedge clk) begin
     if (reset) begin
-      consistent    <= '0;
-      beam_live     <= '0;
-      clearing      <= '0;
-      packet_counts <= 1'b0;
-      packet_rebase <= 1'b0;
-      packet_behind <= 1'b0;
-      configured    <= '0;
-      base_distance <= '0;
-      jump_exceeded <= 1'b0;
+      consistent     <= '0;
+      beam_live      <= '0;
+      beam_carrying  <= '0;
+      beam_counting  <= '0;
+      packet_counts  <= 1'b0;
+      packet_outvote <= 1'b0;
+      packet_outage  <= 1'b0;
+      packet_behind  <= 1'b0;
+      configured     <= '0;
+      base_distance  <= '0;
+      jump_exceeded  <= 1'b0;
       for (int c = 0; c < NUM_BEAMS; c++) begin
         outside_offset[c] <= NO_OFFSET;
       end
     end else if (lookup) begin
-      beam_live     <= members;
-      clearing      <= (&beam_lost) ? counting : '1;
-      packet_counts <= counting[packet_beam];
-      packet_rebase <= rebase_now;
-      packet_behind <= packet_late;
-      configured    <= quorum;
-      base_distance <= lookup_distance;
-      jump_exceeded <= lookup_distance > max_jump || lookup_distance < -max_jump;
+      beam_live      <= members;
+      beam_carrying  <= carrying;
+      beam_counting  <= counting;
+      packet_counts  <= counting[packet_beam];
+      packet_outvote <= outvoter;
+      packet_outage  <= outage || (&beam_lost);
+      packet_behind  <= packet_late;
+      configured     <= quorum;
+      base_distance  <= lookup_distance;
+      jump_exceeded  <= lookup_distance > max_jump || lookup_distance < -max_jump;
       for (int c = 0; c < NUM_BEAMS; c++) begin
         logic signed [SEQ_W-1:0] offset;
         logic                    agrees;
@@ -164,6 +173,7 @@ module pmt_rob_base
   typedef struct packed {
     logic [NUM_COUNT_W-1:0]     agreeing;
     logic [NUM_COUNT_W-1:0]     live;
+    logic [NUM_COUNT_W-1:0]     carried;
     logic signed [OFFSET_W-1:0] newest;
   } node_t;
 
@@ -184,6 +194,7 @@ module pmt_rob_base
           if (i < NUM_BEAMS) begin
             node[i].agreeing = NUM_COUNT_W'(consistent[i]);
             node[i].live     = NUM_COUNT_W'(beam_live[i]);
+            node[i].carried  = NUM_COUNT_W'(beam_carrying[i]);
             node[i].newest   = outside_offset[i];
           end
         end
@@ -202,6 +213,7 @@ module pmt_rob_base
             right = g_level[level-1].node[2*i+1];
             node[i].agreeing <= left.agreeing + right.agreeing;
             node[i].live     <= left.live + right.live;
+            node[i].carried  <= left.carried + right.carried;
             node[i].newest   <= newer(left.newest, right.newest);
           end
         end
@@ -219,6 +231,7 @@ module pmt_rob_base
   logic [NUM_COUNT_W-1:0] in_force;
   logic                   quorum_agreed;
   logic                   provisional;
+  logic                   base_carried;
 
   always_comb begin
     in_force = (total.live < configured) ? total.live : configured;
@@ -227,15 +240,17 @@ module pmt_rob_base
     end
   end
 
-  // A provisional base of L returning beams gives way to L + 1 others
+  // A provisional base of C carrying beams gives way to C + 1 others
   always_ff @(posedge clk) begin
     if (reset) begin
       quorum_agreed <= 1'b0;
       provisional   <= 1'b0;
+      base_carried  <= 1'b0;
     end else begin
-      provisional <= packet_rebase && total.live < configured;
-      quorum_agreed <= packet_rebase ? total.live < configured && total.agreeing > total.live
-          : total.agreeing >= in_force;
+      base_carried <= total.carried >= configured;
+      provisional <= packet_outage && total.carried < configured;
+      quorum_agreed <= packet_outvote ? packet_outage && total.carried < configured
+          && total.agreeing > total.carried : total.agreeing >= in_force;
     end
   end
 
@@ -313,9 +328,9 @@ module pmt_rob_base
   // ---------------------------------------------------------------------------
   logic go_resync;
 
-  assign is_outside = !synced || jump_exceeded || (packet_behind && provisional);
+  assign is_outside = !synced || jump_exceeded || (packet_behind && packet_outvote && provisional);
   assign advance = !is_outside && base_moves;
-  assign go_resync = is_outside && (packet_counts || packet_rebase) && quorum_agreed && !emit_jumping
+  assign go_resync = is_outside && (packet_counts || packet_outvote) && quorum_agreed && !emit_jumping
       && !walk_busy;
   assign resync_fire = finish && good_packet && go_resync;
   assign resync_target = block_ceiling(
@@ -358,7 +373,7 @@ module pmt_rob_base
         if (advance) begin
           time_base <= base_target;
           for (int c = 0; c < NUM_BEAMS; c++) begin
-            if (clearing[c]) begin
+            if (!provisional || beam_counting[c]) begin
               outside_valid[c] <= 1'b0;
             end
           end
@@ -373,6 +388,19 @@ module pmt_rob_base
           outside_valid[c] <= 1'b0;
         end
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outage of every beam, until Q beams carry the time base again
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (reset || resync_fire) begin
+      outage <= 1'b0;
+    end else if (&beam_lost) begin
+      outage <= 1'b1;
+    end else if (finish && good_packet && base_carried) begin
+      outage <= 1'b0;
     end
   end
 
