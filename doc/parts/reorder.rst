@@ -793,8 +793,17 @@ outage_slip       outage of every beam, beams 0, 1 and 3 back at 43, beam 2 back
 returning_silent  outage of every beam, beam 0 back and silent before R, beams 1 to 3 back 40 ahead
                   and AHEAD until beam 0 stops returning, then T moved by beam 1 and beams 1 to 3
                   written
-outage_first      outage of every beam, beam 2 back first 50 ahead sets T and the others are LATE
-                  until they move up, then one beam back alone moves the stream on
+outage_first      outage of every beam, beam 2 back first 50 ahead sets T, beams 0 and 1 outside behind
+                  its head resynchronize the stream, the same with beam 2 back 36 ahead at a block
+                  boundary and live at once, then one beam back alone moves the stream on
+slipped_first     quorum 2, 3 and 4 with max_jump 128 and a timeout of 4,000 cycles, outage of every
+                  beam, beam 1 back first 35 ahead, the other beams resynchronize the stream and must
+                  have the last 32 of their 64 spectra written
+rejoin_mark       first resynchronization at N from outside packets, slot N empty, N + 1 to N + 15
+                  sent, outage of every beam, every beam back at N + 20 with epoch_start at N + 32
+marks_busy        slot tokens stalled, beam 0 lost again after two rejoins and after one rejoin with
+                  the start at N unsent, its next packets start no rejoin, then a rejoin once tokens
+                  flow
 ================  ===================================================================================
 
 The ecc scenario flips two bits of a queue RAM word while the consumer is
@@ -811,6 +820,11 @@ LOG_DROPPED counts add up to the BEAM_LOST and STREAM_RESYNC events of the
 model, with at least one drop. The testbench waits for the pool clear
 after reset before its first packet in every scenario, because the model does
 not follow the clear.
+
+The model counts the epoch marks of a beam as busy until the testbench has
+taken their slots, which matches the design only to within a few cycles of a
+token. marks_busy therefore keeps the slot tokens stalled at every decision
+that finds no mark free, and no other scenario has such a decision.
 
 M2 needs 2^31 spectra and is covered by the protocol model only. The bound
 checker asserts exactly-once order per beam on every token, the token

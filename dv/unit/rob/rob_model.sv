@@ -36,6 +36,8 @@ package rob_model_pkg;
     seq_t                      seq;
     logic                      epoch;
     logic [CHANNEL_BLOCKS-1:0] present;
+    int                        marks;
+    int                        era;
   } expect_t;
 
   function automatic int sdiff(seq_t a, seq_t b);
@@ -52,11 +54,19 @@ package rob_model_pkg;
     int unsigned                      timeout;
     int                               quorum;
 
-    // Time base
+    // Time base, and the quorum in force at the header lookup
     bit                               synced;
     seq_t                             time_base;
     int                               in_force;
+    int                               members;
+    int                               carrying;
+    bit                               all_lost;
+    bit                               provisional;
+    bit                               provisional_rules;
     bit                               counting          [   NUM_BEAMS];
+    bit                               returning         [   NUM_BEAMS];
+    bit                               stray             [   NUM_BEAMS];
+    seq_t                             lookup_head;
 
     // Beams
     seq_t                             head              [   NUM_BEAMS];
@@ -66,8 +76,10 @@ package rob_model_pkg;
     mode_e                            mode              [   NUM_BEAMS];
     seq_t                             rejoin_at         [   NUM_BEAMS];
     longint                           last_accept       [   NUM_BEAMS];
-    bit                               marker_valid      [   NUM_BEAMS];
-    seq_t                             marker_seq        [   NUM_BEAMS];
+    seq_t                             marks             [   NUM_BEAMS] [        $];
+    bit                               jump_valid        [   NUM_BEAMS];
+    seq_t                             jump_seq          [   NUM_BEAMS];
+    int                               era;
     logic        [CHANNEL_BLOCKS-1:0] slots             [   NUM_BEAMS] [    seq_t];
 
     // Expected tokens per beam, in order
@@ -92,6 +104,8 @@ package rob_model_pkg;
       foreach (counting[b]) counting[b] = 1;
       synced        = 0;
       time_base     = 0;
+      provisional   = 0;
+      era           = 0;
       released_held = 0;
       lost_held     = 0;
       for (int b = 0; b < NUM_BEAMS; b++) begin
@@ -100,7 +114,7 @@ package rob_model_pkg;
         outside_valid[b]      = 0;
         mode[b]               = LIVE;
         last_accept[b]        = 0;
-        marker_valid[b]       = 0;
+        jump_valid[b]         = 0;
         commit_epoch_valid[b] = 0;
         bank_switch_seq[b]    = 0;
         for (int c = 0; c < NUM_COUNTERS; c++) counts[c][b] = 0;
@@ -115,14 +129,22 @@ package rob_model_pkg;
       return held;
     endfunction
 
-    // Slot s of beam b leaves the window
-    function void pass_slot(int b, bit new_epoch = 0);
+    // The slot at the head of beam b leaves the window
+    function void pass_slot(int b);
       expect_t e;
       e.seq = head[b];
       e.present = slots[b].exists(head[b]) ? slots[b][head[b]] : '0;
-      e.epoch   = new_epoch || (marker_valid[b] && marker_seq[b] == head[b])
+      e.era = era;
+      e.marks = 0;
+      for (int i = marks[b].size() - 1; i >= 0; i--) begin
+        if (marks[b][i] == head[b]) begin
+          e.marks++;
+          marks[b].delete(i);
+        end
+      end
+      e.epoch = e.marks > 0 || (jump_valid[b] && jump_seq[b] == head[b])
           || (commit_epoch_valid[b] && commit_epoch_seq[b] == head[b]);
-      if (marker_valid[b] && marker_seq[b] == head[b]) marker_valid[b] = 0;
+      if (jump_valid[b] && jump_seq[b] == head[b]) jump_valid[b] = 0;
       if (commit_epoch_valid[b] && commit_epoch_seq[b] == head[b]) commit_epoch_valid[b] = 0;
       if (slots[b].exists(head[b])) slots[b].delete(head[b]);
       if (e.present != 0) released_held++;
@@ -130,6 +152,26 @@ package rob_model_pkg;
       expected[b].push_back(e);
       head[b] = head[b] + 1;
       if (mode[b] == REJOIN && sdiff(head[b], rejoin_at[b]) > 0) mode[b] = LIVE;
+    endfunction
+
+    // A beam finishes an old epoch until its last slot before a
+    // resynchronization has been taken by the consumer
+    function bit finishing(int b);
+      return expected[b].size() > 0 && expected[b][0].era != era;
+    endfunction
+
+    function bit any_finishing();
+      for (int b = 0; b < NUM_BEAMS; b++) if (finishing(b)) return 1;
+      return 0;
+    endfunction
+
+    // A mark stays busy until the testbench takes its slot. The count is exact
+    // only while slot tokens are stalled or far from the rejoin decision.
+    function bit mark_free(int b);
+      int busy;
+      busy = marks[b].size();
+      foreach (expected[b][i]) busy += expected[b][i].marks;
+      return !finishing(b) && busy < 2;
     endfunction
 
     function void advance_to(int b, seq_t target);
@@ -150,29 +192,43 @@ package rob_model_pkg;
       end
     endfunction
 
+    // The time base turns provisional when the last live beam is lost
     function void check_timeouts(longint now);
+      bit declared = 0;
+      bit live = 0;
       if (!synced || timeout == 0) return;
       for (int b = 0; b < NUM_BEAMS; b++) begin
         if (mode[b] == LIVE && now - last_accept[b] >= longint'(timeout) + 2 * NUM_BEAMS) begin
           mode[b] = LOST;
           counts[BEAM_LOST][b]++;
+          declared = 1;
         end
+        live |= (mode[b] == LIVE);
       end
+      if (declared && !live) provisional = 1;
     endfunction
 
     // Quorum in force and counting beams at the header lookup: the live beams,
-    // or while none is the rejoining beams with an accepted packet within the
-    // timeout, or every beam while there are none of either
+    // or while none is the returning beams, or every beam while there are none
+    // of either. A provisional time base with fewer than the quorum of live
+    // and returning beams puts the packet under the provisional rules, where
+    // the lost beams that are not returning (stray) can move the stream.
     function void sample_quorum(longint now);
       int live = 0;
-      int members = 0;
       check_timeouts(now);
+      members = 0;
       for (int c = 0; c < NUM_BEAMS; c++) if (mode[c] == LIVE) live++;
+      all_lost = (live == 0);
+      carrying = live;
       for (int c = 0; c < NUM_BEAMS; c++) begin
-        counting[c] = (live > 0) ? (mode[c] == LIVE)
-            : (mode[c] == REJOIN && (timeout == 0 || now - last_accept[c] < longint'(timeout)));
+        returning[c] = mode[c] == REJOIN
+            && (timeout == 0 || now - last_accept[c] < longint'(timeout));
+        stray[c] = mode[c] != LIVE && !returning[c];
+        counting[c] = all_lost ? returning[c] : (mode[c] == LIVE);
         members += int'(counting[c]);
+        carrying += int'(returning[c]);
       end
+      provisional_rules = provisional && carrying < quorum;
       if (members == 0) foreach (counting[c]) counting[c] = 1;
       in_force = (members < quorum) ? members : quorum;
       if (in_force == 0) in_force = 1;
@@ -181,6 +237,7 @@ package rob_model_pkg;
     // Header lookup: a buffer is taken when the slot has none and one is not held
     function void header(int b, int block, seq_t q, longint now);
       sample_quorum(now);
+      lookup_head   = head[b];
       header_buffer = 0;
       if (synced && sdiff(q, head[b]) < 0) return;
       if (slots[b].exists(q) && slots[b][q] != 0) return;
@@ -206,28 +263,29 @@ package rob_model_pkg;
       lost_held = 0;
     endfunction
 
+    // The start after the first resynchronization takes a mark. A later one
+    // ends the old epoch and is kept apart from the marks.
     function void resync(seq_t start);
       if (synced) begin
         for (int b = 0; b < NUM_BEAMS; b++) begin
           repeat (WINDOW) pass_slot(b);
-          if (marker_valid[b] && sdiff(marker_seq[b], head[b]) >= 0) marker_valid[b] = 0;
+          marks[b].delete();
+          jump_valid[b] = 1;
+          jump_seq[b]   = start;
         end
+        era++;
+      end else begin
+        for (int b = 0; b < NUM_BEAMS; b++) marks[b].push_back(start);
       end
       for (int b = 0; b < NUM_BEAMS; b++) begin
         head[b]          = start;
         reach[b]         = start - 1;
         outside_valid[b] = 0;
         mode[b]          = LIVE;
-        if (!synced) begin
-          marker_valid[b] = 1;
-          marker_seq[b]   = start;
-        end else begin
-          marker_valid[b] = 1;
-          marker_seq[b]   = start;
-        end
       end
-      synced    = 1;
-      time_base = start - 1;
+      synced      = 1;
+      provisional = 0;
+      time_base   = start - 1;
     endfunction
 
     // End of frame of a packet
@@ -238,14 +296,25 @@ package rob_model_pkg;
         counts[ABORTED][b]++;
         return;
       end
+      if (carrying >= quorum) provisional = 0;
       d = synced ? sdiff(q, time_base) : 0;
-      if (!synced || d > int'(max_jump) || d < -int'(max_jump)) begin
+      if (!synced || d > int'(max_jump) || d < -int'(max_jump)
+          || (provisional_rules && stray[b] && sdiff(
+              q, lookup_head
+          ) < 0)) begin
+        bit own_group;
+        int needed;
         int agreeing = 0;
         int newest = -(1 << 30);
         outside_valid[b] = 1;
-        outside_seq[b]   = q;
+        outside_seq[b] = q;
+
+        // Under the provisional rules a stray beam agrees with the other
+        // stray beams, and needs one more of them than the carrying beams
+        own_group = provisional_rules && stray[b];
+        needed = own_group ? carrying + 1 : in_force;
         for (int c = 0; c < NUM_BEAMS; c++) begin
-          if (counting[c] && outside_valid[c] && sdiff(
+          if ((own_group ? stray[c] : counting[c]) && outside_valid[c] && sdiff(
                   outside_seq[c], q
               ) <= int'(max_jump) && sdiff(
                   outside_seq[c], q
@@ -255,7 +324,7 @@ package rob_model_pkg;
           end
         end
         counts[OUTSIDE][b]++;
-        if (counting[b] && agreeing >= in_force) begin
+        if ((own_group || counting[b]) && agreeing >= needed && !any_finishing()) begin
           counts[STREAM_RESYNC][b]++;
           resync(block_ceiling(q + newest));
           for (int c = 0; c < NUM_BEAMS; c++) last_accept[c] = now;
@@ -274,7 +343,8 @@ package rob_model_pkg;
         if (hits >= in_force) begin
           if (sdiff(v, time_base) > 0) begin
             time_base = v;
-            for (int c = 0; c < NUM_BEAMS; c++) outside_valid[c] = 0;
+            for (int c = 0; c < NUM_BEAMS; c++)
+            if (!provisional_rules || counting[c]) outside_valid[c] = 0;
           end
           break;
         end
@@ -294,12 +364,14 @@ package rob_model_pkg;
       last_accept[b] = now;
       if (sdiff(q, head[b]) >= WINDOW) advance_to(b, q - (WINDOW - 1));
       if (mode[b] == LOST) begin
+        if (!mark_free(b)) begin
+          counts[REJOIN_DROP][b]++;
+          apply_time_base();
+          return;
+        end
         mode[b]      = (q == block_ceiling(q)) ? LIVE : REJOIN;
         rejoin_at[b] = block_ceiling(q);
-        if (!marker_valid[b]) begin
-          marker_valid[b] = 1;
-          marker_seq[b]   = block_ceiling(q);
-        end
+        marks[b].push_back(block_ceiling(q));
       end
       if (mode[b] == REJOIN) begin
         if (sdiff(q, rejoin_at[b]) < 0) begin

@@ -552,9 +552,15 @@ task automatic scenario_rejoin_counts(seq_t first);
   expect_status("rejoin_counts, live", 4'b0000, 4'b0000);
 endtask
 
+// Paced only by the timeout turn of the design
+task automatic guarded_send(int beam, seq_t seq);
+  while (timeout_near()) idle(1);
+  send_spectrum(beam, seq);
+endtask
+
 // Every beam sends first to first + 15, then all fall silent until lost
-task automatic outage_of_every_beam(int quorum, seq_t first);
-  restart(quorum, 3000);
+task automatic outage_of_every_beam(int quorum, seq_t first, int timeout = 3000);
+  restart(quorum, timeout);
   start_stream(first);
   stream(first + 1, 15);
   await_lost('1);
@@ -636,9 +642,12 @@ task automatic scenario_returning_silent(seq_t first);
   expect_status(phase, 4'b0001, 4'b0000);
 endtask
 
-// The first packet after an outage of every beam sets T, also from a beam 50
-// ahead of the others, which are then LATE until they move up to it. Then one
-// beam that comes back alone moves the stream on.
+// The first packet after an outage of every beam sets T, here from beam 2
+// slipped 50 ahead. The time base is provisional, so beams 0 and 1, which
+// come back behind beam 2's head, are outside and resynchronize the stream at
+// the next block boundary. The other beams are then LATE and beam 2 AHEAD
+// until they jump up to it. The same holds when beam 2 is live at once. Then
+// one beam that comes back alone moves the stream on.
 task automatic scenario_outage_first(seq_t first);
   string phase;
   phase = "outage_first, beam 2 first";
@@ -651,11 +660,32 @@ task automatic scenario_outage_first(seq_t first);
   stream(first + 103, 41);
 
   check_all(phase);
-  expect_counts(phase, LATE, '{10, 10, 0, 10});
-  expect_counts(phase, AHEAD, '{0, 0, 0, 0});
-  expect_counts(phase, REJOIN_DROP, '{25, 25, 3, 25});
-  expect_counts(phase, WRITTEN, '{31, 31, 64, 32});
+  expect_counts(phase, OUTSIDE, '{2, 2, 0, 0});
+  expect_counts(phase, STREAM_RESYNC, '{0, 2, 0, 0});
+  expect_counts(phase, LATE, '{9, 9, 0, 10});
+  expect_counts(phase, AHEAD, '{0, 0, 9, 0});
+  expect_counts(phase, REJOIN_DROP, '{0, 0, 1, 0});
+  expect_counts(phase, WRITTEN, '{56, 56, 57, 57});
   expect_status(phase, 4'b0000, 4'b0000);
+
+  // Beam 2 comes back 36 ahead at a block boundary and is live at once, and
+  // the time base stays provisional until beams 0 and 1 move the stream
+  phase = "outage_first, beam 2 live at once";
+  outage_of_every_beam(2, first);
+
+  for (int i = 0; i < 36; i++) begin
+    guarded_send(2, first + 96 + i);
+    for (int b = 0; b < NUM_BEAMS; b++) if (b != 2) guarded_send(b, first + 60 + i);
+  end
+
+  check_all(phase);
+  expect_counts(phase, OUTSIDE, '{2, 2, 0, 0});
+  expect_counts(phase, STREAM_RESYNC, '{0, 2, 0, 0});
+  expect_counts(phase, LATE, '{3, 3, 0, 4});
+  expect_counts(phase, AHEAD, '{0, 0, 35, 0});
+  expect_counts(phase, WRITTEN, '{47, 47, 17, 48});
+  expect_counts(phase, BEAM_LOST, '{1, 1, 2, 1});
+  expect_status(phase, 4'b0100, 4'b0100);
 
   phase = "outage_first, beam 1 alone";
   outage_of_every_beam(2, first);
@@ -667,6 +697,141 @@ task automatic scenario_outage_first(seq_t first);
   expect_counts(phase, REJOIN_DROP, '{0, 21, 0, 0});
   expect_counts(phase, WRITTEN, '{15, 35, 16, 16});
   expect_status(phase, 4'b1101, 4'b0000);
+endtask
+
+// After an outage of every beam, beam 1 comes back first and 35 ahead of the
+// others, which resynchronize the stream from their outside packets. Beams
+// 0, 2 and 3 must then keep at least their last 32 spectra.
+task automatic scenario_slipped_first(seq_t first);
+  int    written  [NUM_BEAMS];
+  string shortfall;
+  shortfall    = "";
+  cfg.max_jump = 16'd128;
+  for (int quorum = 2; quorum <= NUM_BEAMS; quorum++) begin
+    string phase;
+    phase = $sformatf("slipped_first Q %0d", quorum);
+    outage_of_every_beam(quorum, first, 4000);
+
+    for (int i = 0; i < 64; i++) begin
+      if (i == 32) foreach (written[b]) written[b] = actual_counts[WRITTEN][b];
+      guarded_send(1, first + 68 + i);
+      guarded_send(2, first + 33 + i);
+      guarded_send(3, first + 33 + i);
+      guarded_send(0, first + 33 + i);
+    end
+
+    // Every token and count follows the model in each phase, and the beams
+    // that did not slip are checked once all phases have run
+    check_all(phase);
+    for (int b = 0; b < NUM_BEAMS; b++) begin
+      if (b != 1 && actual_counts[WRITTEN][b] - written[b] != 32)
+        shortfall = {
+          shortfall,
+          $sformatf(
+              " (Q %0d beam %0d: %0d written)", quorum, b, actual_counts[WRITTEN][b] - written[b]
+          )
+        };
+    end
+  end
+  if (shortfall != "") fail({"slipped_first: last 32 spectra not all written", shortfall});
+endtask
+
+// Every beam sends n + 1 to n + 15 after a first resynchronization at n from
+// outside packets, so slot n stays in the window with its epoch start. After
+// an outage the beams come back in turn, and slot n + 32 of each, beam 1
+// first, must carry epoch_start.
+task automatic scenario_rejoin_mark(seq_t n);
+  string phase;
+  phase = "rejoin_mark";
+  restart(2, 3000);
+  send_spectrum(0, n - 5);
+  send_spectrum(1, n - 5);
+  stream(n + 1, 15);
+  await_lost('1);
+
+  for (int i = 20; i < 51; i++) begin
+    guarded_send(1, n + i);
+    guarded_send(2, n + i);
+    guarded_send(3, n + i);
+    guarded_send(0, n + i);
+  end
+
+  check_all(phase);
+  expect_counts(phase, OUTSIDE, '{1, 1, 0, 0});
+  expect_counts(phase, STREAM_RESYNC, '{0, 1, 0, 0});
+  expect_counts(phase, REJOIN_DROP, '{12, 12, 12, 12});
+  expect_counts(phase, WRITTEN, '{34, 34, 34, 34});
+  expect_status(phase, 4'b0000, 4'b0000);
+endtask
+
+// Beams 0 and 1 resynchronize the stream at n from outside packets and send
+// from n_sent to n + 15, and beams 2 and 3 stay silent until every beam is
+// lost. Slot n of beam 0 is sent when n_sent is n.
+task automatic outage_after_sync(seq_t n, seq_t n_sent);
+  restart(2, 3000);
+  send_spectrum(0, n - 5);
+  send_spectrum(1, n - 5);
+  for (seq_t s = n_sent; s != n + 16; s++) begin
+    send_spectrum(0, s);
+    send_spectrum(1, s);
+  end
+  await_lost('1);
+endtask
+
+// Beam 0 comes back at n + base, rejoins at the next block boundary, sends up
+// to n + base + 20 and falls silent until lost again
+task automatic rejoin_and_lose(seq_t n, int base);
+  for (int i = base; i < base + 21; i++) guarded_send(0, n + i);
+  await_lost(4'b0001);
+endtask
+
+// With slot tokens stalled, beam 0 rejoins until both of its marks are in use
+// and its next packets start no rejoin: first after two rejoins, then with
+// the start at n unsent and one rejoin. Once the tokens flow it rejoins again.
+task automatic scenario_marks_busy(seq_t n);
+  string phase;
+  phase = "marks_busy, two rejoins";
+  outage_after_sync(n, n);
+  consumer_stall = 1;
+  rejoin_and_lose(n, 20);
+  rejoin_and_lose(n, 50);
+  guarded_send(0, n + 80);
+  guarded_send(0, n + 81);
+  expect_count(phase, REJOIN_DROP, 0, 28);
+  expect_status(phase, 4'b1111, 4'b0000);
+
+  consumer_stall = 0;
+  drain();
+  for (int i = 100; i < 131; i++) guarded_send(0, n + i);
+
+  check_all(phase);
+  expect_counts(phase, OUTSIDE, '{1, 1, 0, 0});
+  expect_counts(phase, STREAM_RESYNC, '{0, 1, 0, 0});
+  expect_counts(phase, REJOIN_DROP, '{56, 0, 0, 0});
+  expect_counts(phase, WRITTEN, '{35, 16, 0, 0});
+  expect_counts(phase, BEAM_LOST, '{3, 1, 1, 1});
+  expect_status(phase, 4'b1110, 4'b0000);
+
+  phase = "marks_busy, start and rejoin";
+  outage_after_sync(n, n + 1);
+  consumer_stall = 1;
+  rejoin_and_lose(n, 20);
+  guarded_send(0, n + 50);
+  guarded_send(0, n + 51);
+  expect_count(phase, REJOIN_DROP, 0, 14);
+  expect_status(phase, 4'b1111, 4'b0000);
+
+  consumer_stall = 0;
+  drain();
+  for (int i = 70; i < 101; i++) guarded_send(0, n + i);
+
+  check_all(phase);
+  expect_counts(phase, OUTSIDE, '{1, 1, 0, 0});
+  expect_counts(phase, STREAM_RESYNC, '{0, 1, 0, 0});
+  expect_counts(phase, REJOIN_DROP, '{40, 0, 0, 0});
+  expect_counts(phase, WRITTEN, '{29, 15, 0, 0});
+  expect_counts(phase, BEAM_LOST, '{2, 1, 1, 1});
+  expect_status(phase, 4'b1110, 4'b0000);
 endtask
 
 // Pool exhausted by a stalled consumer, so every buffer must be usable
@@ -766,6 +931,9 @@ task automatic run_scenario(string name);
     "outage_slip":      scenario_outage_slip(32'd4352);
     "returning_silent": scenario_returning_silent(32'd4608);
     "outage_first":     scenario_outage_first(32'd4864);
+    "slipped_first":    scenario_slipped_first(32'd5120);
+    "rejoin_mark":      scenario_rejoin_mark(32'd5408);
+    "marks_busy":       scenario_marks_busy(32'd5664);
     "log_stall": begin
       log.ready = 0;
       scenario_outage(32'd100_000_000);

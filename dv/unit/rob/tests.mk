@@ -18,10 +18,16 @@ endef
 ROB_SCENARIOS := basic dr1 burst silent jump wrap overrun hijack outage model commit reset ecc ecc_both \
                  log_stall free_error quorum commit_passed \
                  lost_ahead lost_quorum lost_outside lost_bridge window_step rejoin_counts \
-                 outage_slip returning_silent outage_first
+                 outage_slip returning_silent outage_first \
+                 slipped_first rejoin_mark marks_busy
 $(foreach s,$(ROB_SCENARIOS),$(eval $(call rob_test,$(s),reduced)))
 $(foreach s,basic dr1 burst overrun model,$(eval $(call rob_test,$(s),throughput)))
 
-# Slot R of the beam whose packet is the first after an outage of every beam
-# leaves without epoch_start here, so these scenarios fail as known issues
-KNOWN_ISSUES += rob_outage_slip_reduced rob_returning_silent_reduced rob_outage_first_reduced
+# Beams 0, 2 and 3 send only late packets for the 31 spectra up to the
+# resynchronization slot, which takes longer than beam_timeout. They are
+# declared lost, and beam 1 alone then moves T past them.
+KNOWN_ISSUES += rob_slipped_first_reduced
+
+# The design lets beam 0 rejoin while the start after the first
+# resynchronization and an earlier rejoin slot are both unsent
+KNOWN_ISSUES += rob_marks_busy_reduced
