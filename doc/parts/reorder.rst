@@ -248,7 +248,8 @@ In cases 4 to 8, when q lies past the window (q - head(b) >= ROB_WINDOW), the
 window slides first, so that it ends at q: head(b) becomes q - 15. A lost beam
 whose packet lies exactly at a block boundary rejoins, when a mark is free,
 and is decided from case 6 on. A packet of a beam in cases 2 to 8 is an
-accepted packet for the beam timeout only in cases 4 to 8.
+accepted packet for the beam timeout in cases 4 to 8, and in case 3 while
+the beam's head has not moved since the last resynchronization (section 9).
 
 The buffer is taken at the header lookup. If the slot already has a buffer, the
 packet writes into it at its channel block. Otherwise a buffer is taken from
@@ -333,7 +334,8 @@ still finishes an old epoch after a resynchronization (section 9), whose
 end is tracked apart from the marks. Either needs a slot of the beam that
 left the window beam_timeout or more cycles earlier to be still unsent,
 that is, slot tokens stalled for that long. Meanwhile the beam starts no
-rejoin (section 8). A mark is freed when its slot is sent, and a
+rejoin (section 8). A mark is freed in the cycle in which the token of its
+slot is offered on pmt_slot_if (token_valid rises with it), and a
 resynchronization frees the marks that lie after the end of the old epoch.
 
 7.5 Commit
@@ -408,7 +410,11 @@ At a resynchronization every beam ends its epoch after the last slot of its
 window (head + 15), every slot of the window leaves as it is, and the beam
 continues at N with epoch_start. T becomes N - 1, every reach N - 1, every
 outside record and every lost or rejoin state is cleared, and every beam's
-timeout restarts. The first resynchronization after reset creates the time
+timeout restarts. The packets that a beam still sends for the block before
+N are LATE, but they count as accepted for the timeout until the beam's head
+first moves (section 6), because the resynchronization and not the beam put
+them behind the window. A beam on its way to N is therefore not declared
+lost when the rest of that block takes longer than beam_timeout. The first resynchronization after reset creates the time
 base and ends no epoch. A beam that stays silent after a resynchronization is
 declared lost by its timeout, so one dead beam never prevents it. The event
 is counted (STREAM_RESYNC, on the beam of the packet that completed the

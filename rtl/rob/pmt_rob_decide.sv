@@ -26,6 +26,7 @@ module pmt_rob_decide
     // Outcome
     output decide_t                    decided,
     output logic                       decided_ahead,
+    output logic                       decided_late,
     output logic                       decided_accept,
     output logic                       decided_slide,
     output logic                       decided_rejoin_start,
@@ -59,6 +60,7 @@ module pmt_rob_decide
   // ---------------------------------------------------------------------------
   always_comb begin
     decided_ahead        = 1'b0;
+    decided_late         = 1'b0;
     decided_rejoin_start = 1'b0;
     decided_rejoin_drop  = 1'b0;
     decided_slide        = 1'b0;
@@ -73,6 +75,7 @@ module pmt_rob_decide
       decided_ahead  = 1'b1;
       decide_counter = COUNT_AHEAD;
     end else if (sdiff(packet_seq, head) < 0) begin
+      decided_late   = 1'b1;
       decide_counter = COUNT_LATE;
     end else begin
       decided_accept = 1'b1;

@@ -91,6 +91,7 @@ module pmt_rob_window
   seq_t                           rejoin_at         [NUM_BEAMS];
   logic           [    SEQ_W-1:0] last_accept       [NUM_BEAMS];
   logic                           recent            [NUM_BEAMS];
+  logic                           fresh             [NUM_BEAMS];
   logic                           ahead_logged      [NUM_BEAMS];
   logic                           has_buffer        [NUM_BEAMS] [WINDOW];
   buffer_t                        buffer            [NUM_BEAMS] [WINDOW];
@@ -278,6 +279,7 @@ module pmt_rob_window
   // Decision at end of frame
   // ---------------------------------------------------------------------------
   logic    decided_ahead;
+  logic    decided_late;
   logic    decided_rejoin_start;
   logic    decided_rejoin_drop;
   logic    decided_slide;
@@ -309,6 +311,7 @@ module pmt_rob_window
       .resync_target       (resync_target),
       .decided             (decided),
       .decided_ahead       (decided_ahead),
+      .decided_late        (decided_late),
       .decided_accept      (decided_accept),
       .decided_slide       (decided_slide),
       .decided_rejoin_start(decided_rejoin_start),
@@ -396,6 +399,7 @@ module pmt_rob_window
         rejoin_at[c]    <= '0;
         last_accept[c]  <= '0;
         recent[c]       <= 1'b1;
+        fresh[c]        <= 1'b0;
         ahead_logged[c] <= 1'b0;
         for (int s = 0; s < WINDOW; s++) begin
           has_buffer[c][s] <= 1'b0;
@@ -446,7 +450,8 @@ module pmt_rob_window
       // Time base follows every beam head
       for (int c = 0; c < NUM_BEAMS; c++) begin
         if (synced && sdiff(time_base, head[c]) >= WINDOW) begin
-          head[c] <= time_base - seq_t'(WINDOW - 1);
+          head[c]  <= time_base - seq_t'(WINDOW - 1);
+          fresh[c] <= 1'b0;
         end
         if (mode[c] == MODE_REJOIN && sdiff(head[c], rejoin_at[c]) > 0) begin
           mode[c] <= MODE_LIVE;
@@ -455,7 +460,8 @@ module pmt_rob_window
 
       // Complete slots at the head leave the window
       if (scan_advance) begin
-        head[scan_advance_beam] <= scan_advance_head;
+        head[scan_advance_beam]  <= scan_advance_head;
+        fresh[scan_advance_beam] <= 1'b0;
       end
 
       // Walk
@@ -498,11 +504,17 @@ module pmt_rob_window
           ahead_logged[packet_beam] <= 1'b1;
         end
 
-        if (decided_accept) begin
+        // The resynchronization put the rest of its block behind the window,
+        // so those late packets still show the beam alive
+        if (decided_accept || (decided_late && fresh[packet_beam])) begin
           last_accept[packet_beam] <= now;
           recent[packet_beam]      <= 1'b1;
+        end
+
+        if (decided_accept) begin
           if (decided_slide) begin
-            head[packet_beam] <= packet_seq - seq_t'(WINDOW - 1);
+            head[packet_beam]  <= packet_seq - seq_t'(WINDOW - 1);
+            fresh[packet_beam] <= 1'b0;
           end
           if (decided_rejoin_start) begin
             mode[packet_beam]      <= decided_rejoin_drop ? MODE_REJOIN : MODE_LIVE;
@@ -543,6 +555,7 @@ module pmt_rob_window
             mode[c]         <= MODE_LIVE;
             last_accept[c]  <= now;
             recent[c]       <= 1'b1;
+            fresh[c]        <= 1'b1;
             ahead_logged[c] <= 1'b0;
           end
         end
