@@ -807,9 +807,9 @@ slipped_first     quorum 2, 3 and 4 with max_jump 128 and a timeout of 4,000 cyc
                   have the last 32 of their 64 spectra written
 rejoin_mark       first resynchronization at N from outside packets, slot N empty, N + 1 to N + 15
                   sent, outage of every beam, every beam back at N + 20 with epoch_start at N + 32
-marks_busy        slot tokens stalled, beam 0 lost again after two rejoins and after one rejoin with
-                  the start at N unsent, its next packets start no rejoin, then a rejoin once tokens
-                  flow
+marks_busy        slot tokens stalled, beam 0 lost again after two rejoins or after one rejoin with
+                  the start at N waiting behind a token of beam 1, no rejoin until tokens flow, then
+                  the same with the start at N offered, and beam 0 rejoins at once
 ================  ===================================================================================
 
 The ecc scenario flips two bits of a queue RAM word while the consumer is
@@ -827,10 +827,11 @@ model, with at least one drop. The testbench waits for the pool clear
 after reset before its first packet in every scenario, because the model does
 not follow the clear.
 
-The model counts the epoch marks of a beam as busy until the testbench has
-taken their slots, which matches the design only to within a few cycles of a
-token. marks_busy therefore keeps the slot tokens stalled at every decision
-that finds no mark free, and no other scenario has such a decision.
+At the ``done`` of every packet the testbench passes the token then on
+offer to the model, also while ready is low, and the model frees the epoch
+marks of that slot and of every slot already taken. marks_busy keeps the
+slot tokens stalled at its rejoin decisions, so the token on offer is fixed
+and checked by the scenario.
 
 M2 needs 2^31 spectra and is covered by the protocol model only. The bound
 checker asserts exactly-once order per beam on every token, the token

@@ -38,6 +38,7 @@ package rob_model_pkg;
     logic [CHANNEL_BLOCKS-1:0] present;
     int                        marks;
     int                        era;
+    bit                        offered;
   } expect_t;
 
   function automatic int sdiff(seq_t a, seq_t b);
@@ -76,6 +77,7 @@ package rob_model_pkg;
     mode_e                            mode              [   NUM_BEAMS];
     seq_t                             rejoin_at         [   NUM_BEAMS];
     longint                           last_accept       [   NUM_BEAMS];
+    bit                               unmoved           [   NUM_BEAMS];
     seq_t                             marks             [   NUM_BEAMS] [        $];
     bit                               jump_valid        [   NUM_BEAMS];
     seq_t                             jump_seq          [   NUM_BEAMS];
@@ -114,6 +116,7 @@ package rob_model_pkg;
         outside_valid[b]      = 0;
         mode[b]               = LIVE;
         last_accept[b]        = 0;
+        unmoved[b]            = 0;
         jump_valid[b]         = 0;
         commit_epoch_valid[b] = 0;
         bank_switch_seq[b]    = 0;
@@ -136,6 +139,7 @@ package rob_model_pkg;
       e.present = slots[b].exists(head[b]) ? slots[b][head[b]] : '0;
       e.era = era;
       e.marks = 0;
+      e.offered = 0;
       for (int i = marks[b].size() - 1; i >= 0; i--) begin
         if (marks[b][i] == head[b]) begin
           e.marks++;
@@ -150,7 +154,8 @@ package rob_model_pkg;
       if (e.present != 0) released_held++;
       if (e.present != '1) counts[SLOT_FLAGGED][b]++;
       expected[b].push_back(e);
-      head[b] = head[b] + 1;
+      head[b]    = head[b] + 1;
+      unmoved[b] = 0;
       if (mode[b] == REJOIN && sdiff(head[b], rejoin_at[b]) > 0) mode[b] = LIVE;
     endfunction
 
@@ -165,12 +170,16 @@ package rob_model_pkg;
       return 0;
     endfunction
 
-    // A mark stays busy until the testbench takes its slot. The count is exact
-    // only while slot tokens are stalled or far from the rejoin decision.
+    // The token on offer, held until it is taken and popped from the queue
+    function void offer(int b, seq_t s);
+      if (expected[b].size() > 0 && expected[b][0].seq == s) expected[b][0].offered = 1;
+    endfunction
+
+    // A mark is busy until the token of its slot is offered
     function bit mark_free(int b);
       int busy;
       busy = marks[b].size();
-      foreach (expected[b][i]) busy += expected[b][i].marks;
+      foreach (expected[b][i]) if (!expected[b][i].offered) busy += expected[b][i].marks;
       return !finishing(b) && busy < 2;
     endfunction
 
@@ -282,6 +291,7 @@ package rob_model_pkg;
         reach[b]         = start - 1;
         outside_valid[b] = 0;
         mode[b]          = LIVE;
+        unmoved[b]       = 1;
       end
       synced      = 1;
       provisional = 0;
@@ -355,8 +365,11 @@ package rob_model_pkg;
         apply_time_base();
         return;
       end
+      // Late packets keep the beam alive until its head first moves after a
+      // resynchronization, which put the rest of the old block behind it
       if (sdiff(q, head[b]) < 0) begin
         counts[LATE][b]++;
+        if (unmoved[b]) last_accept[b] = now;
         apply_time_base();
         return;
       end

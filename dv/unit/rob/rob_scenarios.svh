@@ -785,9 +785,24 @@ task automatic rejoin_and_lose(seq_t n, int base);
   await_lost(4'b0001);
 endtask
 
+// The token on offer while slot tokens are stalled
+task automatic expect_offer(string phase, int beam, seq_t seq);
+  if (!slot.valid || int'(slot.token.beam) != beam || slot.token.seq !== seq)
+    fail($sformatf(
+         "%s: offered token valid %b beam %0d seq %0d, expected beam %0d seq %0d",
+         phase,
+         slot.valid,
+         slot.token.beam,
+         slot.token.seq,
+         beam,
+         seq
+         ));
+endtask
+
 // With slot tokens stalled, beam 0 rejoins until both of its marks are in use
 // and its next packets start no rejoin: first after two rejoins, then with
-// the start at n unsent and one rejoin. Once the tokens flow it rejoins again.
+// the start at n not yet offered and one rejoin. Once the tokens flow it
+// rejoins again. A start that is offered but not taken has a free mark.
 task automatic scenario_marks_busy(seq_t n);
   string phase;
   phase = "marks_busy, two rejoins";
@@ -812,10 +827,13 @@ task automatic scenario_marks_busy(seq_t n);
   expect_counts(phase, BEAM_LOST, '{3, 1, 1, 1});
   expect_status(phase, 4'b1110, 4'b0000);
 
-  phase = "marks_busy, start and rejoin";
+  // Slot n of beam 0 is the first to leave, so the start is offered and its
+  // mark is free, and n + 50 rejoins at n + 64
+  phase = "marks_busy, start offered";
   outage_after_sync(n, n + 1);
   consumer_stall = 1;
   rejoin_and_lose(n, 20);
+  expect_offer(phase, 0, n);
   guarded_send(0, n + 50);
   guarded_send(0, n + 51);
   expect_count(phase, REJOIN_DROP, 0, 14);
@@ -828,9 +846,35 @@ task automatic scenario_marks_busy(seq_t n);
   check_all(phase);
   expect_counts(phase, OUTSIDE, '{1, 1, 0, 0});
   expect_counts(phase, STREAM_RESYNC, '{0, 1, 0, 0});
-  expect_counts(phase, REJOIN_DROP, '{40, 0, 0, 0});
-  expect_counts(phase, WRITTEN, '{29, 15, 0, 0});
+  expect_counts(phase, REJOIN_DROP, '{14, 0, 0, 0});
+  expect_counts(phase, WRITTEN, '{55, 15, 0, 0});
   expect_counts(phase, BEAM_LOST, '{2, 1, 1, 1});
+  expect_status(phase, 4'b1110, 4'b0000);
+
+  // Beam 1 rejoins first, so slot n of beam 1 holds the token register and
+  // the start of beam 0 waits behind it with its mark in use
+  phase = "marks_busy, start waiting";
+  outage_after_sync(n, n + 1);
+  consumer_stall = 1;
+  guarded_send(1, n + 20);
+  expect_offer(phase, 1, n);
+  rejoin_and_lose(n, 20);
+  expect_offer(phase, 1, n);
+  guarded_send(0, n + 50);
+  guarded_send(0, n + 51);
+  expect_count(phase, REJOIN_DROP, 0, 14);
+  expect_status(phase, 4'b1111, 4'b0000);
+
+  consumer_stall = 0;
+  drain();
+  for (int i = 70; i < 101; i++) guarded_send(0, n + i);
+
+  check_all(phase);
+  expect_counts(phase, OUTSIDE, '{1, 1, 0, 0});
+  expect_counts(phase, STREAM_RESYNC, '{0, 1, 0, 0});
+  expect_counts(phase, REJOIN_DROP, '{40, 1, 0, 0});
+  expect_counts(phase, WRITTEN, '{29, 15, 0, 0});
+  expect_counts(phase, BEAM_LOST, '{2, 2, 1, 1});
   expect_status(phase, 4'b1110, 4'b0000);
 endtask
 

@@ -111,6 +111,7 @@ module tb_rob;
     pkt.word_valid = 0;
     pkt.done       = 1;
     pkt.good       = good;
+    if (slot.valid) model.offer(int'(slot.token.beam), slot.token.seq);
     model.packet(beam, block, seq, good && words == PACKET_WORDS, cycle);
     @(negedge clk);
     pkt.done = 0;

@@ -22,12 +22,3 @@ ROB_SCENARIOS := basic dr1 burst silent jump wrap overrun hijack outage model co
                  slipped_first rejoin_mark marks_busy
 $(foreach s,$(ROB_SCENARIOS),$(eval $(call rob_test,$(s),reduced)))
 $(foreach s,basic dr1 burst overrun model,$(eval $(call rob_test,$(s),throughput)))
-
-# Beams 0, 2 and 3 send only late packets for the 31 spectra up to the
-# resynchronization slot, which takes longer than beam_timeout. They are
-# declared lost, and beam 1 alone then moves T past them.
-KNOWN_ISSUES += rob_slipped_first_reduced
-
-# The design lets beam 0 rejoin while the start after the first
-# resynchronization and an earlier rejoin slot are both unsent
-KNOWN_ISSUES += rob_marks_busy_reduced
