@@ -408,17 +408,19 @@ consistent outside sequence. The outside packet itself is dropped.
 
 At a resynchronization every beam ends its epoch after the last slot of its
 window (head + 15), every slot of the window leaves as it is, and the beam
-continues at N with epoch_start. T becomes N - 1, every reach N - 1, every
-outside record and every lost or rejoin state is cleared, and every beam's
-timeout restarts. The packets that a beam still sends for the block before
-N are LATE, but they count as accepted for the timeout until the beam's head
-first moves (section 6), because the resynchronization and not the beam put
-them behind the window. A beam on its way to N is therefore not declared
-lost when the rest of that block takes longer than beam_timeout. The first resynchronization after reset creates the time
-base and ends no epoch. A beam that stays silent after a resynchronization is
-declared lost by its timeout, so one dead beam never prevents it. The event
-is counted (STREAM_RESYNC, on the beam of the packet that completed the
-quorum) and logged with N.
+continues at N with epoch_start. A beam finishes its old epoch in the cycle
+after the token of the last slot of that epoch is offered on pmt_slot_if. T
+becomes N - 1, every reach N - 1, every outside record and every lost or
+rejoin state is cleared, and every beam's timeout restarts. The packets that
+a beam still sends for the block before N are LATE, but they count as
+accepted for the timeout until the beam's head first moves (section 6),
+because the resynchronization and not the beam put them behind the window. A
+beam on its way to N is therefore not declared lost when the rest of that
+block takes longer than beam_timeout. The first resynchronization after reset
+creates the time base and ends no epoch. A beam that stays silent after a
+resynchronization is declared lost by its timeout, so one dead beam never
+prevents it. The event is counted (STREAM_RESYNC, on the beam of the packet
+that completed the quorum) and logged with N.
 
 Because every lost state is cleared, L is NUM_BEAMS again after a
 resynchronization. When fewer than Q beams send, T therefore stays at N - 1
