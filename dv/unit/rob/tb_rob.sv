@@ -196,7 +196,7 @@ module tb_rob;
       // Token handshake
       if (slot.valid && slot.ready) begin
         tokens_seen++;
-        check_token(slot.token);
+        if (!probe_mode) check_token(slot.token);
         if (slot.token.has_buffer) begin
           reading_t r;
           r.token     = slot.token;
@@ -450,6 +450,7 @@ module tb_rob;
   // Scenarios
   // ---------------------------------------------------------------------------
   `include "rob_scenarios.svh"
+  `include "rob_probe.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
@@ -461,8 +462,13 @@ module tb_rob;
     reset = 0;
     // Fresh buffers are handed out only as the pool clear after reset passes them
     idle(POOL_BUFFERS * WORDS + 16);
-    run_scenario(test_name);
-    check_all(test_name);
+    probe_mode = (test_name.len() > 6 && test_name.substr(0, 5) == "probe_");
+    if (probe_mode) begin
+      run_probe(test_name);
+    end else begin
+      run_scenario(test_name);
+      check_all(test_name);
+    end
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end
