@@ -583,6 +583,58 @@ task automatic probe_return_ends();
   probe_close(phase, first + 32'h4000_0000);
 endtask
 
+// Beams 3 and 0 come back first, beams 2 and 1 come back 30 behind them. Beam
+// 2 is looked up with one carrying beam and is outside. Beam 1 is looked up
+// with two, which ends the provisional rules, so it is LATE and the records of
+// beams 2 and 1 never agree.
+task automatic probe_carrying_quorum();
+  string phase;
+  seq_t  first;
+  first = 32'd6912;
+  phase = "carrying_quorum";
+  probe_restart(2, 5000);
+  probe_outage(first);
+
+  send(3, 0, first + 43);
+  send(2, 0, first + 13);
+  send(0, 0, first + 44);
+  send(1, 0, first + 14);
+  probe_expect({phase, ", beam 1 back"}, OUTSIDE, '{0, 0, 1, 0});
+  probe_expect({phase, ", beam 1 back"}, LATE, '{0, 1, 0, 0});
+  probe_expect({phase, ", beam 1 back"}, STREAM_RESYNC, '{0, 0, 0, 0});
+
+  for (int i = 45; i <= 100; i++) begin
+    send(3, 0, first + i);
+    send(0, 0, first + i);
+    send(2, 0, first + i - 30);
+    send(1, 0, first + i - 30);
+  end
+  probe_expect(phase, REJOIN_DROP, '{20, 0, 0, 20});
+  probe_expect(phase, WRITTEN, '{37, 0, 0, 37});
+  probe_expect(phase, LATE, '{0, 57, 56, 0});
+  probe_expect(phase, OUTSIDE, '{0, 0, 1, 0});
+  probe_expect(phase, STREAM_RESYNC, '{0, 0, 0, 0});
+  probe_status(phase, 4'b0110, 4'b0000);
+  probe_close(phase, first + 32'h4000_0000);
+
+  // A bad frame looked up with two carrying beams leaves the provisional rules
+  // in force, so once both returns have ended beam 1 behind its head is
+  // outside and resynchronizes alone
+  phase = "carrying_quorum, bad frame";
+  probe_restart(2, 5000);
+  probe_outage(first);
+  send(3, 0, first + 43);
+  send(0, 0, first + 44);
+  send(1, 0, first + 45, 0);
+  idle(5000 + 8 * NUM_BEAMS);
+  send(1, 0, first + 20);
+  probe_expect(phase, ABORTED, '{0, 1, 0, 0});
+  probe_expect(phase, OUTSIDE, '{0, 1, 0, 0});
+  probe_expect(phase, STREAM_RESYNC, '{0, 1, 0, 0});
+  probe_expect_resync(phase, first + 32);
+  probe_close(phase, first + 32'h4000_0000);
+endtask
+
 // max_jump edges: after an outage a first packet max_jump past T moves it and
 // one further resynchronizes alone, and at max_jump 32,767 a packet that far
 // behind or ahead is LATE or AHEAD while one further is outside
@@ -638,22 +690,56 @@ task automatic probe_edges();
 endtask
 
 // -----------------------------------------------------------------------------
-// A faulty beam that becomes live first
+// A slipped beam that is live first
 // -----------------------------------------------------------------------------
-// Beam 2 is slipped and becomes the only live beam before the others come
-// back, or comes back first behind them. The three other beams agree with each
-// other, and in the last 50 spectra they must be written with beam 2 dropped.
+// Beam 2 comes back first 53 ahead at a block boundary and is live at once, or
+// 50 ahead and live at its rejoin slot after four packets. The time base stays
+// provisional, so beams 0 and 1 behind their heads still resynchronize back
+// to first + 64, and beam 2 is AHEAD from then on.
+task automatic probe_slip_live();
+  string names  [2] = '{"at a boundary", "past R"};
+  int    slipped[2] = '{53, 50};
+  int    solo   [2] = '{0, 4};
+  seq_t  first;
+  first = 32'd5120;
+  foreach (names[p]) begin
+    string phase;
+    int    back;
+    phase = $sformatf("slip_live %s", names[p]);
+    back  = 43 + solo[p];
+    probe_restart(2, 5000);
+    probe_outage(first);
+
+    for (int i = 43; i < back; i++) send(2, 0, first + i + slipped[p]);
+    for (int i = back; i < 143; i++) begin
+      send(2, 0, first + i + slipped[p]);
+      for (int b = 0; b < NUM_BEAMS; b++) if (b != 2) send(b, 0, first + i);
+      if (i == back) probe_expect_resync({phase, ", beams 0 and 1 back"}, first + 64);
+    end
+
+    probe_expect(phase, OUTSIDE, '{1, 1, 0, 0});
+    probe_expect(phase, STREAM_RESYNC, '{0, 1, 0, 0});
+    probe_expect(phase, REJOIN_DROP, '{0, 0, solo[p] == 0 ? 0 : 3, 0});
+    probe_expect(phase, LATE, '{63 - back, 63 - back, 0, 64 - back});
+    probe_expect(phase, AHEAD, '{0, 0, 142 - back, 0});
+    probe_expect(phase, WRITTEN, '{79, 79, solo[p] == 0 ? 1 : 2, 79});
+    probe_expect(phase, BEAM_LOST, '{0, 0, 1, 0});
+    probe_status(phase, 4'b0100, 4'b0100);
+    probe_close(phase, first + 32'h4000_0000);
+  end
+endtask
+
+// -----------------------------------------------------------------------------
+// A slipped beam that owns the stream
+// -----------------------------------------------------------------------------
+// Beam 2 comes back first, either 50 behind the others or 75 ahead, past
+// max_jump of the old time base. The three other beams agree with each other,
+// and in the last 50 spectra they must be written with beam 2 dropped.
 task automatic probe_slip_owner();
-  string names[4] = '{
-      "ahead at a boundary",
-      "ahead past R",
-      "behind",
-      "past max_jump of the old base"
-  };
-  int slipped[4] = '{53, 50, 0, 75};
-  int honest[4] = '{0, 0, 50, 0};
-  int solo[4] = '{0, 4, 0, 0};
-  seq_t first;
+  string names  [2] = '{"behind", "past max_jump of the old base"};
+  int    slipped[2] = '{0, 75};
+  int    honest [2] = '{50, 0};
+  seq_t  first;
   first = 32'd5120;
   foreach (names[p]) begin
     string phase;
@@ -662,8 +748,7 @@ task automatic probe_slip_owner();
     probe_restart(2, 5000);
     probe_outage(first);
 
-    for (int i = 43; i < 43 + solo[p]; i++) send(2, 0, first + i + slipped[p]);
-    for (int i = 43 + solo[p]; i < 143; i++) begin
+    for (int i = 43; i < 143; i++) begin
       send(2, 0, first + i + slipped[p]);
       for (int b = 0; b < NUM_BEAMS; b++) if (b != 2) send(b, 0, first + i + honest[p]);
       if (i == 93) probe_snapshot();
@@ -816,9 +901,9 @@ task automatic probe_stalled_marks();
   probe_close(phase, first + 32'h4000_0000);
 endtask
 
-// With tokens stalled, the stream jumps back by 500. The old epoch is still
-// being sent, so beam 3 cannot rejoin and a jump forward does not
-// resynchronize. Once tokens flow, both happen.
+// With data held in every window and tokens stalled, the stream jumps back by
+// 500. The old epoch is still being sent, so beam 3 cannot rejoin and a jump
+// forward does not resynchronize. Once tokens flow, both happen.
 task automatic probe_stalled_resync();
   string phase;
   seq_t  first;
@@ -828,6 +913,8 @@ task automatic probe_stalled_resync();
   phase = "stalled_resync";
   probe_restart(2, 5000);
   for (int i = 0; i < 31; i++) send_all(first + i);
+  send_all(first + 33);
+  send_all(first + 35);
   drain();
   consumer_stall = 1;
 
@@ -873,17 +960,19 @@ endtask
 // -----------------------------------------------------------------------------
 task automatic run_probe(string name);
   case (name)
-    "probe_slip_ahead":     probe_slip_ahead();
-    "probe_slip_records":   probe_slip_records();
-    "probe_slip_silent":    probe_slip_silent();
-    "probe_slip_window":    probe_slip_window();
-    "probe_edges":          probe_edges();
-    "probe_return_ends":    probe_return_ends();
-    "probe_slip_owner":     probe_slip_owner();
-    "probe_staggered":      probe_staggered();
-    "probe_stalled_marks":  probe_stalled_marks();
-    "probe_stalled_resync": probe_stalled_resync();
-    default:                fail({"unknown probe ", name});
+    "probe_slip_ahead":      probe_slip_ahead();
+    "probe_slip_records":    probe_slip_records();
+    "probe_slip_silent":     probe_slip_silent();
+    "probe_slip_window":     probe_slip_window();
+    "probe_edges":           probe_edges();
+    "probe_carrying_quorum": probe_carrying_quorum();
+    "probe_return_ends":     probe_return_ends();
+    "probe_slip_live":       probe_slip_live();
+    "probe_slip_owner":      probe_slip_owner();
+    "probe_staggered":       probe_staggered();
+    "probe_stalled_marks":   probe_stalled_marks();
+    "probe_stalled_resync":  probe_stalled_resync();
+    default:                 fail({"unknown probe ", name});
   endcase
   if (probe_errors != 0) fail($sformatf("%0d probe failures", probe_errors));
 endtask

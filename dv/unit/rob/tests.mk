@@ -27,12 +27,13 @@ $(foreach s,basic dr1 burst overrun model,$(eval $(call rob_test,$(s),throughput
 KNOWN_ISSUES += rob_outage_slip_reduced rob_returning_silent_reduced rob_outage_first_reduced
 
 # Time-base probes, checked without the model
-PROBE_SCENARIOS := slip_ahead slip_records slip_silent slip_window return_ends edges slip_owner staggered stalled_marks stalled_resync
+PROBE_SCENARIOS := slip_ahead slip_records slip_silent slip_window return_ends carrying_quorum edges slip_live slip_owner staggered stalled_marks stalled_resync
 $(foreach s,$(PROBE_SCENARIOS),$(eval $(call rob_test,probe_$(s),reduced)))
 
-# After an outage of every beam a beam that slipped by more than a window but
-# within max_jump, and that becomes live before the others come back (at a
-# block boundary, past its rejoin slot, or first and behind them), is the only
-# live beam and holds T with a quorum of 1. The other beams stay lost as LATE
-# or AHEAD for good. The design follows the rule, and the rule fails here.
+# After an outage of every beam a beam that comes back first and slipped by
+# more than a window but within max_jump of the others owns the stream when
+# the others are ahead of it (they are AHEAD, never outside), or when its
+# first packet lies past max_jump of the old time base (it resynchronizes
+# alone, which ends the provisional rules, and the others are LATE). Either
+# way the other beams stay lost for good. The design follows the rule.
 KNOWN_ISSUES += rob_probe_slip_owner_reduced
