@@ -15,6 +15,19 @@ rob_$(1)_$(2)_SIZE  := $(2)
 rob_$(1)_$(2)_ARGS  := +test=$(1)
 endef
 
+# Time-base probes, checked without the model
+PROBE_SCENARIOS := slip_ahead slip_records slip_silent slip_window return_ends carrying_quorum edges slip_live \
+                   slip_owner staggered stalled_marks stalled_resync
+$(foreach s,$(PROBE_SCENARIOS),$(eval $(call rob_test,probe_$(s),reduced)))
+
+# After an outage of every beam a beam that comes back first and slipped by
+# more than a window but within max_jump of the others owns the stream when
+# the others are ahead of it (they are AHEAD, never outside), or when its
+# first packet lies past max_jump of the old time base (it resynchronizes
+# alone, which ends the provisional rules, and the others are LATE). Either
+# way the other beams stay lost for good. The design follows the rule.
+KNOWN_ISSUES += rob_probe_slip_owner_reduced
+
 ROB_SCENARIOS := basic dr1 burst silent jump wrap overrun hijack outage model commit reset ecc ecc_both \
                  log_stall free_error quorum commit_passed \
                  lost_ahead lost_quorum lost_outside lost_bridge window_step rejoin_counts \
@@ -25,15 +38,3 @@ $(foreach s,basic dr1 burst overrun model,$(eval $(call rob_test,$(s),throughput
 # Slot R of the beam whose packet is the first after an outage of every beam
 # leaves without epoch_start here, so these scenarios fail as known issues
 KNOWN_ISSUES += rob_outage_slip_reduced rob_returning_silent_reduced rob_outage_first_reduced
-
-# Time-base probes, checked without the model
-PROBE_SCENARIOS := slip_ahead slip_records slip_silent slip_window return_ends carrying_quorum edges slip_live slip_owner staggered stalled_marks stalled_resync
-$(foreach s,$(PROBE_SCENARIOS),$(eval $(call rob_test,probe_$(s),reduced)))
-
-# After an outage of every beam a beam that comes back first and slipped by
-# more than a window but within max_jump of the others owns the stream when
-# the others are ahead of it (they are AHEAD, never outside), or when its
-# first packet lies past max_jump of the old time base (it resynchronizes
-# alone, which ends the provisional rules, and the others are LATE). Either
-# way the other beams stay lost for good. The design follows the rule.
-KNOWN_ISSUES += rob_probe_slip_owner_reduced
