@@ -20,12 +20,12 @@ PROBE_SCENARIOS := slip_ahead slip_records slip_silent slip_window return_ends c
                    slip_owner staggered stalled_marks stalled_resync
 $(foreach s,$(PROBE_SCENARIOS),$(eval $(call rob_test,probe_$(s),reduced)))
 
-# After an outage of every beam a beam that comes back first and slipped by
-# more than a window but within max_jump of the others owns the stream when
-# the others are ahead of it (they are AHEAD, never outside), or when its
-# first packet lies past max_jump of the old time base (it resynchronizes
-# alone, which ends the provisional rules, and the others are LATE). Either
-# way the other beams stay lost for good. The design follows the rule.
+# After an outage of every beam, a beam that comes back first and slipped by
+# more than a window takes the stream from the others in two cases. When the
+# others are ahead of it they are AHEAD, never outside, and stay lost for good.
+# When its first packet lies past max_jump of the old time base it
+# resynchronizes alone, which ends the provisional rules, and the others are
+# LATE until they reach its N (85 spectra here). The design follows the rule.
 KNOWN_ISSUES += rob_probe_slip_owner_reduced
 
 ROB_SCENARIOS := basic dr1 burst silent jump wrap overrun hijack outage model commit reset ecc ecc_both \
