@@ -151,7 +151,9 @@ the lost beams that are not returning form a second group that can move the
 stream elsewhere:
 
 - a packet of a beam of that group that lies before the beam's head at the
-  header lookup is an outside packet (case 1 of section 6), not a late one;
+  header lookup is an outside packet (case 1 of section 6), not a late one,
+  and so is one that lies more than ROB_WINDOW after T while at least one
+  beam carries T, not an ahead one;
 - the group counts for a resynchronization (section 9), which needs C + 1 of
   its beams to agree, one more than the beams that carry T;
 - a move of T clears the outside records of the counting beams only, so the
@@ -161,12 +163,14 @@ After an outage of every beam, the first packet therefore counts alone (L is
 0) and sets T. Its beam starts its rejoin (or is live at once at a block
 boundary) and from then on counts together with the beams that start theirs.
 A beam that comes back more than a window ahead of the returning beams does
-not move T and its packets are AHEAD, as while beams are live. When the first
-packet came from a beam that has slipped ahead, the beams that come back
-more than a window behind it record outside packets, and once C + 1 of them
-agree they resynchronize the stream at the first block boundary at or after
-their newest packet, also after the slipped beam is live again. The slipped
-beam's packets are then AHEAD while it stays more than a window ahead. A
+not move T. Its packets are outside packets while the provisional rules
+hold, and AHEAD once Q beams carry T, as while beams are live. When the
+first packet came from a beam that has slipped, ahead or behind, the beams
+that come back more than a window away from it record outside packets, and
+once C + 1 of them agree they resynchronize the stream at the first block
+boundary at or after their newest packet, also after the slipped beam is
+live again. The slipped beam's packets are then AHEAD or LATE while it stays
+more than a window away. A
 returning beam that falls silent before its rejoin slot stops counting after
 beam_timeout cycles, so that it cannot hold T for the beams that come back
 after it.
@@ -232,8 +236,8 @@ head(b) at ``done``.
 Rank  Condition                                                       Counter      Action
 ====  ==============================================================  ===========  ========================================
 1     no time base yet, or q - T beyond +max_jump or -max_jump, or    OUTSIDE      outside record, resync check (section 9)
-      q before head(b) at the lookup, b lost and not returning,
-      under the provisional rules (section 5)
+      q before head(b) or after T + ROB_WINDOW at the lookup, b in
+      the second group of the provisional rules (section 5)
 2     q - T > ROB_WINDOW                                              AHEAD        dropped, beam reported (log once)
 3     q before head(b)                                                LATE         dropped
 4     beam lost, and q not at a block boundary or no mark free for    REJOIN_DROP  rejoin starts if a mark is free
@@ -393,15 +397,16 @@ so the beam stays lost and is not returning.
 9. Resynchronization
 --------------------
 
-A good packet of sequence q is outside when there is no time base, when
-q - T is beyond max_jump in either direction, or when, under the provisional
-rules of section 5, its beam is lost and not returning and q lies before the
-beam's head at the header lookup. Its beam records q as its outside
-sequence. When b is a counting beam (section 5), the counting beams whose
-outside record lies within max_jump of q (b included) are consistent with
-it, and at least Qe of them are needed. Under the provisional rules, when b
-is lost and not returning, the lost beams that are not returning take the
-place of the counting beams, and at least C + 1 of them are needed. When enough beams are
+A good packet of sequence q is outside when there is no time base, when q - T
+is beyond max_jump in either direction, or when, under the provisional rules
+of section 5, its beam is lost and not returning and q lies before the beam's
+head at the header lookup, or more than ROB_WINDOW after T while at least one
+beam carries T. Its beam records q as its outside sequence. When b is a
+counting beam (section 5), the counting beams whose outside record lies
+within max_jump of q (b included) are consistent with it, and at least Qe of
+them are needed. Under the provisional rules, when b is lost and not
+returning, the lost beams that are not returning take the place of the
+counting beams, and at least C + 1 of them are needed. When enough beams are
 consistent and no beam is still finishing an earlier epoch, the stream is
 resynchronized at N, the first block boundary at or after the newest
 consistent outside sequence. The outside packet itself is dropped.

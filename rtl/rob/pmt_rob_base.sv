@@ -328,7 +328,10 @@ module pmt_rob_base
   // ---------------------------------------------------------------------------
   logic go_resync;
 
-  assign is_outside = !synced || jump_exceeded || (packet_behind && packet_outvote && provisional);
+  // Under the provisional rules a beam that neither carries nor counts is an
+  // outside packet wherever it would be dropped, behind or ahead
+  assign is_outside = !synced || jump_exceeded || (packet_outvote && provisional
+      && (packet_behind || (!packet_counts && base_distance > signed'(SEQ_W'(WINDOW)))));
   assign advance = !is_outside && base_moves;
   assign go_resync = is_outside && (packet_counts || packet_outvote) && quorum_agreed && !emit_jumping
       && !walk_busy;
