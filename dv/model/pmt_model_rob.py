@@ -11,8 +11,17 @@ pipeline and on the order in which beams are checked. Other beams are
 declared lost at a packet once their silence is past the limit by the margin.
 A time base step or resynchronization is decided once with the beams inside
 the margin live and once with each set of them lost, and is reported as
-ambiguous when the outcomes differ. The wait for a beam that is still
-finishing an earlier epoch before a resynchronization is left out.
+ambiguous when the outcomes differ. A rejoining beam whose last accepted
+packet lies within the margin of the timeout is treated the same way, once
+returning and once not. The wait for a beam that is still finishing an
+earlier epoch before a resynchronization is left out.
+
+A slot is taken as sent when it leaves the window, which frees its epoch
+mark at once. Both marks of a beam can then be in use only with the first
+start after a resynchronization held at an empty head and a rejoin slot not
+yet reached, so the model never sees the case of a rejoin refused for want
+of a mark that stalled slot tokens give pmt_rob. It refuses the rejoin when
+it does, as pmt_rob would.
 
 A commit takes effect when it is written (commit). While it is pending,
 tokens of its block and later carry the new bank, but a beam that is inside a
@@ -50,6 +59,7 @@ WINDOW = 16
 BLOCK = 32
 MASK = 0xFFFFFFFF
 TIMEOUT_MARGIN = 256
+EPOCH_MARKS = 2
 POOL_PER_BEAM = 17
 NRM_TOKEN_CYCLES = 160
 
@@ -94,11 +104,13 @@ class BeamState:
     head: int = 0
     reach: int = 0
     outside: Optional[int] = None
-    epoch_seq: Optional[int] = None
+    marks: List[int] = dataclasses.field(default_factory=list)
     slots: Dict[int, Dict[int, bytes]] = dataclasses.field(default_factory=dict)
     lost: bool = False
     rejoin: Optional[int] = None
     last_accept: Optional[float] = None
+    # Head still at N of the last resynchronization, so LATE packets keep the beam alive
+    head_at_start: bool = False
 
 
 @dataclasses.dataclass
@@ -107,6 +119,17 @@ class Commit:
     bank: int
     # Beams still inside a block begun under the old bank
     finishing: set = dataclasses.field(default_factory=set)
+
+
+@dataclasses.dataclass
+class Counting:
+    beams: List[int]
+    quorum: int
+    returning: List[int]
+    carrying: int
+    provisional: bool
+    # Lost beams that are not returning, which outvote the carrying beams under the provisional rules
+    group: List[int]
 
 
 def block_ceiling(seq: int) -> int:
@@ -126,6 +149,7 @@ class Reorder:
         self.commit_block = commit_block
         self.synced = False
         self.time_base = 0
+        self.provisional = False
         self.beams = [BeamState() for _ in range(num_beams)]
         self.counts: Dict[tuple, int] = {}
         self.beam_timeout = beam_timeout
@@ -253,9 +277,8 @@ class Reorder:
             self.nrm_idle = start + self.nrm_token_cycles
             if present:
                 self.returns.append(self.nrm_idle)
-        epoch = state.epoch_seq == seq
-        if epoch:
-            state.epoch_seq = None
+        epoch = seq in state.marks
+        state.marks = [mark for mark in state.marks if mark != seq]
         bank = self._bank(beam, seq)
         if self.epoch_due.get(beam) == bank and (epoch or seq & (BLOCK - 1) == 0):
             epoch = True
@@ -264,6 +287,7 @@ class Reorder:
         if present != (1 << self.channel_blocks) - 1:
             self._count(SLOT_FLAGGED, beam)
         state.head = (seq + 1) & MASK
+        state.head_at_start = False
         if state.head % BLOCK == 0:
             self._block_boundary(beam)
         if state.rejoin is not None and serial(state.head, state.rejoin) > 0:
@@ -293,13 +317,17 @@ class Reorder:
     # ------------------------------------------------------------------------------
     # Resynchronization
     # ------------------------------------------------------------------------------
-    def _resync_start(self, beam: int, seq: int, counting: List[int], quorum: int) -> Optional[int]:
-        """N when the outside packet's beam counts and the counting beams consistent with it reach the quorum."""
-        if beam not in counting:
+    def _resync_start(self, beam: int, seq: int, counting: Counting) -> Optional[int]:
+        """N when the beams consistent with the outside packet reach the number needed."""
+        if counting.provisional and beam in counting.group:
+            group, needed = counting.group, counting.carrying + 1
+        elif beam in counting.beams:
+            group, needed = counting.beams, counting.quorum
+        else:
             return None
-        consistent = [self.beams[index].outside for index in counting if self.beams[index].outside is not None
+        consistent = [self.beams[index].outside for index in group if self.beams[index].outside is not None
                       and abs(serial(self.beams[index].outside, seq)) <= self.max_jump]
-        if len(consistent) < quorum:
+        if len(consistent) < needed:
             return None
         newest = consistent[0]
         for outside in consistent[1:]:
@@ -310,7 +338,7 @@ class Reorder:
     def _outside(self, beam: int, seq: int, out: List[SlotToken], now: Optional[float] = None):
         self.beams[beam].outside = seq
         start = self._decide(f"resynchronization at beam {beam} seq {seq}",
-                             lambda counting, quorum: self._resync_start(beam, seq, counting, quorum))
+                             lambda counting: self._resync_start(beam, seq, counting))
         if start is None:
             return
         for index, state in enumerate(self.beams):
@@ -319,13 +347,15 @@ class Reorder:
             state.head = start
             state.reach = (start - 1) & MASK
             state.outside = None
-            state.epoch_seq = start
+            state.marks = [start]
             state.slots = {}
             state.lost = False
             state.rejoin = None
             state.last_accept = now
+            state.head_at_start = True
             self._block_boundary(index)
         self.synced = True
+        self.provisional = False
         self.time_base = (start - 1) & MASK
         self._count(STREAM_RESYNC, beam)
         self._commit_check()
@@ -333,9 +363,11 @@ class Reorder:
     # ------------------------------------------------------------------------------
     # Time base
     # ------------------------------------------------------------------------------
-    def _time_base_step(self, seq: int, counting: List[int], quorum: int) -> Optional[int]:
-        """v, the newest sequence from seq - WINDOW to seq that quorum counting beams reached, if after T."""
-        distances = sorted(min(max(serial(seq, self.beams[index].reach), 0), WINDOW + 1) for index in counting)
+    def _time_base_step(self, seq: int, counting: Counting) -> Optional[int]:
+        """v, the newest sequence from seq - WINDOW to seq that Qe counting beams reached, if after T."""
+        quorum = counting.quorum
+        distances = sorted(min(max(serial(seq, self.beams[index].reach), 0), WINDOW + 1)
+                           for index in counting.beams)
         if len(distances) < quorum or distances[quorum - 1] > WINDOW:
             return None
         step = (seq - distances[quorum - 1]) & MASK
@@ -348,18 +380,34 @@ class Reorder:
         state = self.beams[beam]
         return not state.lost and state.rejoin is None
 
-    def _counting(self, taken_lost=()) -> tuple:
-        """Counting beams and Qe, with the beams of taken_lost declared lost as well."""
-        live = [beam for beam in range(self.num_beams) if self._live(beam) and beam not in taken_lost]
-        quorum = max(1, min(self.quorum, len(live)))
-        return (live or list(range(self.num_beams))), quorum
+    def _returning(self, beam: int) -> bool:
+        """Rejoining with an accepted packet within the timeout; a beam inside the margin counts as returning."""
+        state = self.beams[beam]
+        if state.rejoin is None:
+            return False
+        if not self.beam_timeout or self.now is None or state.last_accept is None:
+            return True
+        return self.now - state.last_accept < self.beam_timeout + TIMEOUT_MARGIN
 
-    def _decide(self, decision: str, rule: Callable[[List[int], int], Optional[int]]) -> Optional[int]:
+    def _counting(self, taken_lost=()) -> Counting:
+        """Counting beams and Qe, with the beams of taken_lost lost or no longer returning."""
+        live = [beam for beam in range(self.num_beams) if self._live(beam) and beam not in taken_lost]
+        returning = [beam for beam in range(self.num_beams) if self._returning(beam) and beam not in taken_lost]
+        if live:
+            beams, level = live, len(live)
+        else:
+            beams, level = returning or list(range(self.num_beams)), len(returning)
+        carrying = len(live) + len(returning)
+        provisional = self.synced and (self.provisional or not live) and carrying < self.quorum
+        group = [beam for beam in range(self.num_beams) if beam not in live and beam not in returning]
+        return Counting(beams, max(1, min(self.quorum, level)), returning, carrying, provisional, group)
+
+    def _decide(self, decision: str, rule: Callable[[Counting], Optional[int]]) -> Optional[int]:
         """The rule's outcome with the beams near their timeout live; ambiguous if any of them lost changes it."""
-        outcome = rule(*self._counting())
+        outcome = rule(self._counting())
         for size in range(1, len(self.uncertain) + 1):
             for taken_lost in itertools.combinations(self.uncertain, size):
-                other = rule(*self._counting(taken_lost))
+                other = rule(self._counting(taken_lost))
                 if other != outcome:
                     self.ambiguous.append(f"{decision}: {outcome} with beams {self.uncertain} live, {other} "
                                           f"with beams {list(taken_lost)} lost, beams near their timeout")
@@ -372,10 +420,16 @@ class Reorder:
         if not self.beam_timeout or now is None:
             return
         for index, state in enumerate(self.beams):
-            if index == beam or state.lost or state.rejoin is not None or state.last_accept is None:
+            if state.lost or state.last_accept is None:
                 continue
             silence = now - state.last_accept
-            if silence >= self.beam_timeout + TIMEOUT_MARGIN:
+            if state.rejoin is not None:
+                # Returning or not, the packet's own beam included
+                if abs(silence - self.beam_timeout) < TIMEOUT_MARGIN:
+                    self.uncertain.append(index)
+            elif index == beam:
+                continue
+            elif silence >= self.beam_timeout + TIMEOUT_MARGIN:
                 state.lost = True
                 self._count(BEAM_LOST, index)
             elif silence > self.beam_timeout - TIMEOUT_MARGIN:
@@ -421,8 +475,22 @@ class Reorder:
         needs_buffer = self.synced and not state.slots.get(seq)
         buffer_free = not needs_buffer or self._buffer_free(beam, seq)
 
-        # Outside packets
-        if not self.synced or abs(serial(seq, self.time_base)) > self.max_jump:
+        # The time base is provisional from an outage of every beam until a lookup finds Q carrying beams
+        if self.synced and not any(self._live(index) for index in range(self.num_beams)):
+            self.provisional = True
+        if self.provisional and self._decide(f"provisional end at beam {beam} seq {seq}",
+                                             lambda counting: counting.carrying >= self.quorum):
+            self.provisional = False
+
+        # Outside packets, also a lost beam's packet behind its head or far ahead under the provisional rules
+        outside = not self.synced or abs(serial(seq, self.time_base)) > self.max_jump
+        behind = serial(seq, state.head) < 0
+        ahead = serial(seq, self.time_base) > WINDOW
+        if not outside and (behind or ahead):
+            outside = self._decide(f"outside at beam {beam} seq {seq}",
+                                   lambda counting: counting.provisional and beam in counting.group
+                                   and (behind or counting.carrying > 0))
+        if outside:
             self._count(OUTSIDE, beam)
             self._outside(beam, seq, out, now)
             self._settle(out)
@@ -432,28 +500,31 @@ class Reorder:
         if serial(seq, state.reach) > 0:
             state.reach = seq
         step = self._decide(f"time base at beam {beam} seq {seq}",
-                            lambda counting, quorum: self._time_base_step(seq, counting, quorum))
+                            lambda counting: self._time_base_step(seq, counting))
         if step is not None:
             self.time_base = step
-            for other in self.beams:
-                other.outside = None
+            counting = self._counting()
+            for index in counting.beams if counting.provisional else range(self.num_beams):
+                self.beams[index].outside = None
 
         # Packet cases
         if serial(seq, self.time_base) > WINDOW:
             self._count(AHEAD, beam)
         elif serial(seq, state.head) < 0:
             self._count(LATE, beam)
+            if state.head_at_start:
+                state.last_accept = now
         else:
             state.last_accept = now
             if serial(seq, state.head) >= WINDOW:
                 self._advance(beam, (seq - WINDOW + 1) & MASK, out)
-            if state.lost:
-                # Rejoin at the first block boundary at or after the packet
+
+            # Rejoin at the first block boundary at or after the packet, while a mark is free
+            if state.lost and len(state.marks) < EPOCH_MARKS:
                 state.lost = False
                 state.rejoin = block_ceiling(seq)
-                if state.epoch_seq is None:
-                    state.epoch_seq = state.rejoin
-            if state.rejoin is not None and serial(seq, state.rejoin) < 0:
+                state.marks.append(state.rejoin)
+            if state.lost or state.rejoin is not None and serial(seq, state.rejoin) < 0:
                 self._count(REJOIN_DROP, beam)
             else:
                 state.rejoin = None

@@ -429,18 +429,103 @@ def test_rob_time_base_stays_within_a_window_of_the_packet():
     assert rob.time_base == 20 and rob.counts[(pmt_model_rob.WRITTEN, 1)] == 20 and not rob.ambiguous
 
 
-def test_rob_every_beam_lost_counts():
-    rob = pmt_model_rob.Reorder(4, 1, 128, 2, beam_timeout=1000)
-    _, now = _timed(rob, [(beam, seq) for seq in range(8) for beam in range(4)], 0.0, 100.0)
+def _outage(rob, order=(0, 1, 2, 3)):
+    """Spectra 0 to 7 on every beam, then silence until every beam is lost."""
+    tokens, now = _timed(rob, [(beam, seq) for seq in range(8) for beam in order], 0.0, 100.0)
+    return tokens, now + 2000.0
 
-    # With every beam lost, one lost beam moves T and starts its rejoin at 32
-    tokens, now = _timed(rob, [(3, 20)], now + 2000.0)
+
+def test_rob_returning_beams_count():
+    rob = pmt_model_rob.Reorder(4, 1, 128, 2, beam_timeout=1000)
+    tokens, now = _outage(rob)
+
+    # Beam 0 back first sets T and rejoins at 32 while its start at 0 is unsent
+    more, now = _timed(rob, [(0, 20)], now)
+    tokens += more
     assert all(rob.counts[(pmt_model_rob.BEAM_LOST, beam)] == 1 for beam in range(4))
-    assert rob.time_base == 20 and rob.counts[(pmt_model_rob.REJOIN_DROP, 3)] == 1
-    assert [token.seq for token in tokens if token.beam == 0] == list(range(8))
-    tokens, now = _timed(rob, [(1, 40)], now)
-    assert rob.time_base == 40 and rob.beams[3].rejoin == 32
-    assert [token.seq for token in tokens if token.beam == 0] == list(range(8, 25))
+    assert rob.time_base == 20 and rob.beams[0].rejoin == 32 and rob.provisional
+
+    # Beam 2 back 40 ahead: OUTSIDE while beam 0 alone carries T, AHEAD once beam 1 returns too
+    more, now = _timed(rob, [(2, 60), (1, 20), (2, 61), (3, 20)], now)
+    tokens += more
+    assert rob.counts[(pmt_model_rob.OUTSIDE, 2)] == 1 and rob.counts[(pmt_model_rob.AHEAD, 2)] == 1
+    assert rob.time_base == 20 and not rob.provisional
+
+    # The returning beams carry T and are written from R, each with an epoch start there
+    more, now = _timed(rob, [(beam, seq) for seq in range(21, 50) for beam in (0, 1, 3)], now)
+    tokens += more
+    assert rob.time_base == 49 and not rob.ambiguous
+    assert not any(rob.counts.get((pmt_model_rob.LATE, beam)) for beam in range(4))
+    for beam in (0, 1, 3):
+        assert [token.seq for token in tokens if token.beam == beam and token.epoch_start] == [0, 32]
+        assert rob.counts[(pmt_model_rob.REJOIN_DROP, beam)] == 12
+    assert [token.seq for token in tokens if token.beam == 2 and token.epoch_start] == [0]
+
+
+def test_rob_returning_beam_falls_silent():
+    rob = pmt_model_rob.Reorder(4, 1, 128, 2, beam_timeout=1000)
+    _, now = _outage(rob)
+
+    # Beam 0 returns and falls silent, so beam 1 20 ahead is OUTSIDE
+    _, now = _timed(rob, [(0, 20), (1, 40)], now)
+    assert rob.time_base == 20 and rob.counts[(pmt_model_rob.OUTSIDE, 1)] == 2
+
+    # Past the timeout beam 0 no longer returns, every beam counts and beam 1 moves T
+    _, now = _timed(rob, [(1, 41)], now + 1500.0)
+    assert rob.time_base == 41 and rob.beams[1].rejoin == 64 and rob.provisional and not rob.ambiguous
+
+
+def test_rob_slipped_beam_first():
+    rob = pmt_model_rob.Reorder(4, 1, 128, 3, beam_timeout=1000)
+    tokens, now = _outage(rob, (1, 2, 3, 0))
+
+    # Beam 1 30 ahead sets T. Its step to 51 clears only its own outside record,
+    # so beams 2 and 3, OUTSIDE behind their heads, resynchronize at 32.
+    more, now = _timed(rob, [(1, 50), (2, 20), (1, 51), (3, 20)], now)
+    tokens += more
+    assert rob.counts[(pmt_model_rob.STREAM_RESYNC, 3)] == 2 and rob.time_base == 31
+    assert all(state.head == 32 for state in rob.beams)
+
+    # LATE packets before 32 keep beams 0, 2 and 3 alive past the timeout, and beam 1 is AHEAD
+    more, now = _timed(rob, [(beam, seq) for seq in range(21, 64) for beam in (2, 3, 0)] + [(1, 90)], now)
+    tokens += more
+    assert rob.time_base == 63 and rob.counts[(pmt_model_rob.AHEAD, 1)] == 1 and not rob.ambiguous
+    assert [rob.counts[(pmt_model_rob.BEAM_LOST, beam)] for beam in range(4)] == [1, 2, 1, 1]
+    for beam in (0, 2, 3):
+        assert rob.counts[(pmt_model_rob.LATE, beam)] == 11
+        assert [token.seq for token in tokens if token.beam == beam and token.has_buffer][-32:] == list(range(32, 64))
+        assert [token.seq for token in tokens if token.beam == beam and token.epoch_start] == [0, 32]
+
+
+def test_rob_provisional_until_quorum_carries():
+    rob = pmt_model_rob.Reorder(4, 1, 128, 3, beam_timeout=1000)
+    tokens, now = _outage(rob, (1, 2, 3, 0))
+
+    # Beam 1 back at a block boundary is live at once, and T stays provisional
+    more, now = _timed(rob, [(1, 64)], now)
+    tokens += more
+    assert rob._live(1) and rob.provisional and rob.time_base == 64
+
+    # Beams 2 and 3 behind their heads still resynchronize, and slot 64 of beam 1 ends the old epoch
+    more, now = _timed(rob, [(1, 65), (2, 40), (3, 40)], now)
+    tokens += more
+    assert rob.counts[(pmt_model_rob.STREAM_RESYNC, 3)] == 2 and not rob.provisional
+    assert all(state.head == 64 for state in rob.beams) and rob.beams[1].marks == [64]
+    assert [(token.seq, token.epoch_start, token.has_buffer) for token in tokens if token.beam == 1][-2:] == \
+        [(64, True, True), (65, False, True)]
+
+
+def test_rob_rejoin_needs_a_free_mark():
+    rob = pmt_model_rob.Reorder(4, 1, 128, 2, beam_timeout=1000)
+    _, now = _outage(rob)
+    _, now = _timed(rob, [(0, 20)], now)
+
+    # Both marks of beam 1 in use, set by hand because only stalled slot tokens
+    # hold them so long: its packets are REJOIN_DROP and it stays lost
+    rob.beams[1].marks = [96, 128]
+    _, now = _timed(rob, [(1, 21), (1, 32)], now)
+    assert rob.beams[1].lost and rob.beams[1].rejoin is None
+    assert rob.counts[(pmt_model_rob.REJOIN_DROP, 1)] == 2
 
 
 def test_rob_lost_beams_do_not_resynchronize():
