@@ -359,6 +359,9 @@ class Model:
         self.buffer_errors: set = set()
         self.buffer_touched: set = set()
 
+        # Slots that left pmt_rob with a buffer, (beam, seq)
+        self.buffered_slots: set = set()
+
     def count(self, unit: int, counter: int, beam: int, amount: int = 1):
         if amount:
             key = (unit, counter, beam)
@@ -560,6 +563,8 @@ class Model:
                         self.reorder.aborted(beam)
                 continue
             for token in self.reorder.receive(admitted, None if times is None else times[index]):
+                if token.has_buffer:
+                    self.buffered_slots.add((token.beam, token.seq))
                 self._slot(token)
         if times is not None:
             self.reorder.finish()
@@ -1125,6 +1130,9 @@ def build_case(case: dict, folder: Optional[str], quiet: bool = False) -> dict:
     # Packets and channel effects
     net = pmt_frames.Network(num_beams=config.beams, beam_vid=case.get("vid"))
     packets = pmt_frames.spectra_packets(spectra, first_seq)
+    if "beam_order" in case:
+        rank = {beam: position for position, beam in enumerate(case["beam_order"])}
+        packets.sort(key=lambda packet: ((packet.seq - first_seq) & 0xFFFFFFFF, rank[packet.beam]))
     loss = case.get("loss", {})
     if loss.get("probability"):
         packets = pmt_frames.drop_random(packets, loss["probability"], channel_rng)

@@ -19,12 +19,15 @@ message, for a stream that must pass without any.
 A case may hold an "expect" entry that states what the test is about:
 triggers (number of trigger messages), vetoed_beams (beams with a vetoed
 record), unvetoed_beams (beams whose records are all not vetoed), dropped
-(trigger messages dropped on the full queue), and reorder (pmt_rob counters
-by name and beam, such as "LATE[0]": 0). Where the model's answer misses a
-statement, expectations.txt names it and the testbench fails the test after
-comparing the design with the model, so that the point of the test is never
-lost silently. The counters that reorder names are compared with the design
-even where the model counts nothing.
+(trigger messages dropped on the full queue), reorder (pmt_rob counters by
+name and beam, such as "LATE[0]": 0), normalize (pmt_nrm counters, such as
+"EPOCH_CLEAR[0]": 2) and written (ranges {beams, from, to} of spectra,
+counted from first_seq and both ends included, whose slots must leave pmt_rob
+with a buffer). Where the model's answer misses a statement, expectations.txt
+names it and the testbench fails the test after comparing the design with
+the model, so that the point of the test is never lost silently. The
+counters that reorder and normalize name are compared with the design even
+where the model counts nothing.
 
 A "ring_watch" entry {pulse} names a pulse whose stage-2 sums are followed
 through the subband ring. The slots and addresses of its samples are printed,
@@ -92,6 +95,18 @@ def check_expectations(case: dict, model, folder: str) -> None:
     for name, value in expect.get("reorder", {}).items():
         if reorder.get(name, 0) != value:
             problems.append(f"pmt_rob counter {name} is {reorder.get(name, 0)}, the case expects {value}")
+    normalize = {f"{name}[{beam}]": value for (name, beam), value in model.normalize.counters.items()}
+    for name, value in expect.get("normalize", {}).items():
+        if normalize.get(name, 0) != value:
+            problems.append(f"pmt_nrm counter {name} is {normalize.get(name, 0)}, the case expects {value}")
+    first_seq = case.get("first_seq", 0)
+    for span in expect.get("written", []):
+        for beam in span["beams"]:
+            missing = [spectrum for spectrum in range(span["from"], span["to"] + 1)
+                       if (beam, (first_seq + spectrum) & 0xFFFFFFFF) not in model.buffered_slots]
+            if missing:
+                problems.append(f"beam {beam} leaves {len(missing)} of spectra {span['from']} to {span['to']} "
+                                f"without a buffer, the first {missing[0]}")
     with open(os.path.join(folder, "expectations.txt"), "w") as handle:
         for problem in problems:
             print(f"case expectation missed: {problem}")
@@ -149,17 +164,20 @@ def ring_watch(case: dict, built: dict, folder: str) -> None:
 
 
 def add_named_counters(case: dict, folder: str) -> None:
-    """counters.txt with the pmt_rob counters of the case's expect entry added, at 0 where the model has none."""
-    names = case.get("expect", {}).get("reorder", {})
+    """counters.txt with the counters of the case's expect entry added, at 0 where the model has none."""
+    expect = case.get("expect", {})
+    names = [(pmt_model.UNIT_ROB, name) for name in expect.get("reorder", {})]
+    names += [(pmt_model.UNIT_NRM, name) for name in expect.get("normalize", {})]
     if not names:
         return
-    ids = {name: counter for counter, name in pmt_model_rob.COUNTER_NAMES.items()}
+    ids = {pmt_model.UNIT_ROB: {name: counter for counter, name in pmt_model_rob.COUNTER_NAMES.items()},
+           pmt_model.UNIT_NRM: pmt_model.NORMALIZE_IDS}
     path = os.path.join(folder, "counters.txt")
     with open(path) as handle:
         values = {tuple(map(int, line.split()[:3])): int(line.split()[3]) for line in handle if line.strip()}
-    for name in names:
+    for unit, name in names:
         counter, beam = name.rstrip("]").split("[")
-        values.setdefault((pmt_model.UNIT_ROB, ids[counter], int(beam)), 0)
+        values.setdefault((unit, ids[unit][counter], int(beam)), 0)
     with open(path, "w") as handle:
         for (unit, counter, beam), value in sorted(values.items()):
             handle.write(f"{unit} {counter} {beam} {value}\n")
