@@ -811,6 +811,73 @@ top_rob_quorum_fall_ARGS  := +test=sequence +case=$(call TB_DIR,top_rob_quorum_f
                              +lpddr5_seed=80 +lpddr5_stall=20
 
 # -----------------------------------------------------------------------------
+# Outage of every beam with a slipped beam
+# -----------------------------------------------------------------------------
+TOP_TESTS += top_rob_outage_slip top_rob_slipped_first top_rob_resync_overlap
+
+# Every beam sends spectra 0 to 15, and the stream is held past the timeout of
+# 10,000 cycles. Beam 0 comes back first at 43 and starts its rejoin, and the
+# others follow within the same spectrum: at quorum 2 beam 2 50 spectra ahead,
+# at quorum 3 beam 1 35 ahead. The slipped beam's packets are AHEAD, except at
+# quorum 3 its first, which is OUTSIDE because only beam 0 carries the time
+# base yet. Every other beam is written from R = 64 with an epoch start there,
+# including beam 0, whose epoch start at 0 is still unsent when its rejoin
+# begins.
+top_rob_outage_slip_TOP   := $(TB_TOP)
+top_rob_outage_slip_FILES := $(TB_FILES)
+top_rob_outage_slip_RTL   := $(TB_RTL)
+top_rob_outage_slip_SIZE  := reduced
+top_rob_outage_slip_PRE   := $(TB_CASES) dv/tests/cases/top_rob_outage_slip/case_2.json \
+                             $(call TB_DIR,top_rob_outage_slip)/q2 --mac-at-core-rate \
+                             && $(TB_CASES) dv/tests/cases/top_rob_outage_slip/case_3.json \
+                             $(call TB_DIR,top_rob_outage_slip)/q3
+top_rob_outage_slip_ARGS  := +test=sequence +case=$(call TB_DIR,top_rob_outage_slip)/q2 \
+                             +case_b=$(call TB_DIR,top_rob_outage_slip)/q3 +truncated_count=0 +seed=85 \
+                             +lpddr5_seed=85 +lpddr5_stall=20
+
+# Quorum 4 and then 3 on a fresh core, a timeout of 4,000 cycles and one
+# packet every 615 cycles. Every beam sends 0 to 15, and the stream is held
+# until every beam is lost. The beams then send in the order 1, 2, 3, 0 within
+# each spectrum, beams 0, 2 and 3 from 33 on and beam 1 31 and 35 spectra ahead
+# of them. Beam 1's first packet sets a provisional time base, and beams 2 and
+# 3 are OUTSIDE behind their heads and resynchronize the stream at 64. Beams 0,
+# 2 and 3 stay alive through their LATE packets before 64 and are written from
+# 64 on, while beam 1 is AHEAD once more than a window past them. At quorum 4
+# beam 1 comes back at the block boundary 64 and is live at once, so its slot
+# 64 starts an epoch in both the old epoch and the new one.
+top_rob_slipped_first_TOP   := $(TB_TOP)
+top_rob_slipped_first_FILES := $(TB_FILES)
+top_rob_slipped_first_RTL   := $(TB_RTL)
+top_rob_slipped_first_SIZE  := reduced
+top_rob_slipped_first_PRE   := $(TB_CASES) dv/tests/cases/top_rob_slipped_first/case_4.json \
+                               $(call TB_DIR,top_rob_slipped_first)/q4 --mac-at-core-rate \
+                               && $(TB_CASES) dv/tests/cases/top_rob_slipped_first/case_3.json \
+                               $(call TB_DIR,top_rob_slipped_first)/q3
+top_rob_slipped_first_ARGS  := +test=sequence +case=$(call TB_DIR,top_rob_slipped_first)/q4 \
+                               +case_b=$(call TB_DIR,top_rob_slipped_first)/q3 +truncated_count=0 +seed=87 \
+                               +lpddr5_seed=87 +lpddr5_stall=20
+
+# The quorum 3 case of top_rob_slipped_first at a faster pace, with beam 1
+# silent after its packet of spectrum 79. Beams 0, 2 and 3 reach 64 while
+# slots 64 to 68 of the epoch that the resynchronization ended are still in
+# their windows. Those slots must leave flagged and the packets must go into
+# the new epoch's slots.
+top_rob_resync_overlap_TOP   := $(TB_TOP)
+top_rob_resync_overlap_FILES := $(TB_FILES)
+top_rob_resync_overlap_RTL   := $(TB_RTL)
+top_rob_resync_overlap_SIZE  := reduced
+top_rob_resync_overlap_PRE   := $(TB_CASES) dv/tests/cases/top_rob_resync_overlap/case.json \
+                                $(call TB_DIR,top_rob_resync_overlap)
+top_rob_resync_overlap_ARGS  := +test=stream +case=$(call TB_DIR,top_rob_resync_overlap) +truncated_count=0 \
+                                +seed=91 +lpddr5_seed=91 +lpddr5_stall=20
+
+# The packets of 64 (beam 0) and of 64 and 65 (beams 2 and 3) land in the
+# slots of the ended epoch, which leave with their buffers, and the new
+# epoch's slots leave flagged. The counters agree with the model and the
+# records do not.
+KNOWN_ISSUES += top_rob_resync_overlap
+
+# -----------------------------------------------------------------------------
 # Resets close together, bank release with the stream stopped, register faults
 # -----------------------------------------------------------------------------
 TOP_TESTS += top_reset_mac_twice top_bank_busy_stop top_bank_busy_resync top_config_faults top_ring_geometry
