@@ -72,6 +72,11 @@ export CORE_UTILIZATION  = 40
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY     = 0.60
 
+# The macro placer packs the register-file macros of pmt_rob into bands with
+# no free row between their halos, and the tie cells of their unused inputs
+# land inside. Legalization may move a cell this far (sites, rows) to get out.
+export DETAIL_PLACEMENT_ARGS = -max_displacement {3000 500}
+
 # Hold is repaired at CTS and global routing with estimated wires; the margin
 # covers what the routed wires take back at BC (22 ps on pmt_rob without it)
 export HOLD_SLACK_MARGIN = 50
