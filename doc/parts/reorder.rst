@@ -802,22 +802,33 @@ window_step       beam 3 lost, reaches T + 3, T + 9 and T + 14, a packet 17 past
 rejoin_counts     beam 3 lost, its packets in cases 4 and 5 and at R leave T, and the next packet
                   counts it
 outage_slip       outage of every beam, beams 0, 1 and 3 back at 43, beam 2 back 50 ahead at quorum 2
-                  and 28 and 56 ahead at quorum 3, beam 2 AHEAD and the others written from R
-returning_silent  outage of every beam, beam 0 back and silent before R, beams 1 to 3 back 40 ahead
-                  and AHEAD until beam 0 stops returning, then T moved by beam 1 and beams 1 to 3
+                  and 28 and 56 ahead at quorum 3, beam 2 outside once at quorum 3 and AHEAD after,
+                  the others written from R
+returning_silent  outage of every beam, beam 0 back and silent before R, beam 1 back 40 ahead and
+                  outside until beam 0 stops returning, then T moved by beam 1 and beams 1 to 3
                   written
 outage_first      outage of every beam, beam 2 back first 50 ahead sets T, beams 0 and 1 outside behind
                   its head resynchronize the stream, the same with beam 2 back 36 ahead at a block
                   boundary and live at once, then one beam back alone moves the stream on
 slipped_first     quorum 2, 3 and 4 with max_jump 128 and a timeout of 4,000 cycles, outage of every
                   beam, beam 1 back first 35 ahead, the other beams resynchronize the stream and must
-                  have the last 32 of their 64 spectra written
+                  have the last 32 of their 64 spectra written, then at quorum 2 and 3 beam 1 back
+                  first 40 behind, the others outside, resynchronize and write the last 32 of 96,
+                  beam 1 LATE
 rejoin_mark       first resynchronization at N from outside packets, slot N empty, N + 1 to N + 15
                   sent, outage of every beam, every beam back at N + 20 with epoch_start at N + 32
 marks_busy        slot tokens stalled, beam 0 lost again after two rejoins or after one rejoin with
                   the start at N waiting behind a token of beam 1, no rejoin until tokens flow, then
                   the same with the start at N offered, and beam 0 rejoins at once
+probe_*           13 time-base probes after an outage of every beam (PROBE_SCENARIOS), each checking
+                  its own counts, beam status, token order, epoch starts and pool without the model
 ================  ===================================================================================
+
+The probe slip_past_jump fails and is listed as a known issue, because the
+design follows a rule that loses data there. Its slipped beam comes back
+first 75 ahead, past max_jump of the old time base, and resynchronizes the
+stream alone, so the three beams that come back on the old timeline are LATE
+for the 85 spectra up to its block boundary.
 
 The ecc scenario flips two bits of a queue RAM word while the consumer is
 stalled, by hierarchical writes into the RAM wrappers. It checks that the
@@ -836,9 +847,11 @@ not follow the clear.
 
 At the ``done`` of every packet the testbench passes the token then on
 offer to the model, also while ready is low, and the model frees the epoch
-marks of that slot and of every slot already taken. marks_busy keeps the
-slot tokens stalled at its rejoin decisions, so the token on offer is fixed
-and checked by the scenario.
+marks of that slot and of every slot already taken. The testbench also
+passes the first cycle of every offer, from which the model ends an old
+epoch one cycle later. marks_busy keeps the slot tokens stalled at its
+rejoin decisions, so the token on offer is fixed and checked by the
+scenario.
 
 M2 needs 2^31 spectra and is covered by the protocol model only. The bound
 checker asserts exactly-once order per beam on every token, the token

@@ -38,7 +38,7 @@ package rob_model_pkg;
     logic [CHANNEL_BLOCKS-1:0] present;
     int                        marks;
     int                        era;
-    bit                        offered;
+    longint                    offered_at;
   } expect_t;
 
   function automatic int sdiff(seq_t a, seq_t b);
@@ -139,7 +139,7 @@ package rob_model_pkg;
       e.present = slots[b].exists(head[b]) ? slots[b][head[b]] : '0;
       e.era = era;
       e.marks = 0;
-      e.offered = 0;
+      e.offered_at = -1;
       for (int i = marks[b].size() - 1; i >= 0; i--) begin
         if (marks[b][i] == head[b]) begin
           e.marks++;
@@ -159,28 +159,32 @@ package rob_model_pkg;
       if (mode[b] == REJOIN && sdiff(head[b], rejoin_at[b]) > 0) mode[b] = LIVE;
     endfunction
 
-    // A beam finishes an old epoch until its last slot before a
-    // resynchronization has been taken by the consumer
-    function bit finishing(int b);
-      return expected[b].size() > 0 && expected[b][0].era != era;
+    // A beam finishes an old epoch until the cycle after the token of the
+    // last slot before a resynchronization is first offered
+    function bit finishing(int b, longint now);
+      int last = -1;
+      foreach (expected[b][i]) if (expected[b][i].era != era) last = i;
+      if (last < 0) return 0;
+      return expected[b][last].offered_at < 0 || expected[b][last].offered_at >= now;
     endfunction
 
-    function bit any_finishing();
-      for (int b = 0; b < NUM_BEAMS; b++) if (finishing(b)) return 1;
+    function bit any_finishing(longint now);
+      for (int b = 0; b < NUM_BEAMS; b++) if (finishing(b, now)) return 1;
       return 0;
     endfunction
 
     // The token on offer, held until it is taken and popped from the queue
-    function void offer(int b, seq_t s);
-      if (expected[b].size() > 0 && expected[b][0].seq == s) expected[b][0].offered = 1;
+    function void offer(int b, seq_t s, longint now);
+      if (expected[b].size() > 0 && expected[b][0].seq == s && expected[b][0].offered_at < 0)
+        expected[b][0].offered_at = now;
     endfunction
 
     // A mark is busy until the token of its slot is offered
-    function bit mark_free(int b);
+    function bit mark_free(int b, longint now);
       int busy;
       busy = marks[b].size();
-      foreach (expected[b][i]) if (!expected[b][i].offered) busy += expected[b][i].marks;
-      return !finishing(b) && busy < 2;
+      foreach (expected[b][i]) if (expected[b][i].offered_at < 0) busy += expected[b][i].marks;
+      return !finishing(b, now) && busy < 2;
     endfunction
 
     function void advance_to(int b, seq_t target);
@@ -301,17 +305,20 @@ package rob_model_pkg;
     // End of frame of a packet
     function void packet(int b, int block, seq_t q, bit good, longint now);
       int d;
+      bit far_stray;
       check_timeouts(now);
       if (!good) begin
         counts[ABORTED][b]++;
         return;
       end
       if (carrying >= quorum) provisional = 0;
+
+      // Under the provisional rules a stray packet behind its head, or more
+      // than a window ahead of a time base that some beam carries, is outside
       d = synced ? sdiff(q, time_base) : 0;
-      if (!synced || d > int'(max_jump) || d < -int'(max_jump)
-          || (provisional_rules && stray[b] && sdiff(
-              q, lookup_head
-          ) < 0)) begin
+      far_stray = provisional_rules && stray[b] &&
+          (sdiff(q, lookup_head) < 0 || (carrying > 0 && d > WINDOW));
+      if (!synced || d > int'(max_jump) || d < -int'(max_jump) || far_stray) begin
         bit own_group;
         int needed;
         int agreeing = 0;
@@ -334,7 +341,7 @@ package rob_model_pkg;
           end
         end
         counts[OUTSIDE][b]++;
-        if ((own_group || counting[b]) && agreeing >= needed && !any_finishing()) begin
+        if ((own_group || counting[b]) && agreeing >= needed && !any_finishing(now)) begin
           counts[STREAM_RESYNC][b]++;
           resync(block_ceiling(q + newest));
           for (int c = 0; c < NUM_BEAMS; c++) last_accept[c] = now;
@@ -377,7 +384,7 @@ package rob_model_pkg;
       last_accept[b] = now;
       if (sdiff(q, head[b]) >= WINDOW) advance_to(b, q - (WINDOW - 1));
       if (mode[b] == LOST) begin
-        if (!mark_free(b)) begin
+        if (!mark_free(b, now)) begin
           counts[REJOIN_DROP][b]++;
           apply_time_base();
           return;

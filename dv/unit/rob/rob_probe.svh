@@ -732,50 +732,54 @@ endtask
 // -----------------------------------------------------------------------------
 // A slipped beam that owns the stream
 // -----------------------------------------------------------------------------
-// Beam 2 comes back first, either 50 behind the others or 75 ahead, past
-// max_jump of the old time base. The three other beams agree with each other,
-// and in the last 50 spectra they must be written with beam 2 dropped.
-task automatic probe_slip_owner();
-  string names  [2] = '{"behind", "past max_jump of the old base"};
-  int    slipped[2] = '{0, 75};
-  int    honest [2] = '{50, 0};
-  seq_t  first;
+// Beam 2 comes back first and slipped, and the three other beams agree with
+// each other. In the last 50 spectra they must be written with beam 2 dropped.
+task automatic probe_slip_owner_phase(string phase, int slipped, int honest);
+  int   recovered;
+  seq_t first;
   first = 32'd5120;
-  foreach (names[p]) begin
-    string phase;
-    int    recovered;
-    phase = $sformatf("slip_owner %s", names[p]);
-    probe_restart(2, 5000);
-    probe_outage(first);
+  probe_restart(2, 5000);
+  probe_outage(first);
 
-    for (int i = 43; i < 143; i++) begin
-      send(2, 0, first + i + slipped[p]);
-      for (int b = 0; b < NUM_BEAMS; b++) if (b != 2) send(b, 0, first + i + honest[p]);
-      if (i == 93) probe_snapshot();
-    end
-
-    recovered = 0;
-    for (int b = 0; b < NUM_BEAMS; b++) if (b != 2 && probe_delta(WRITTEN, b) >= 40) recovered++;
-    if (recovered != NUM_BEAMS - 1)
-      probe_fail($sformatf(
-                 "%s: in the last 50 spectra beams 0, 1, 3 wrote %0d, %0d, %0d and beam 2 %0d",
-                 phase,
-                 probe_delta(
-                     WRITTEN, 0
-                 ),
-                 probe_delta(
-                     WRITTEN, 1
-                 ),
-                 probe_delta(
-                     WRITTEN, 3
-                 ),
-                 probe_delta(
-                     WRITTEN, 2
-                 )
-                 ));
-    probe_print(phase);
-    probe_close(phase, first + 32'h4000_0000);
+  for (int i = 43; i < 143; i++) begin
+    send(2, 0, first + i + slipped);
+    for (int b = 0; b < NUM_BEAMS; b++) if (b != 2) send(b, 0, first + i + honest);
+    if (i == 93) probe_snapshot();
   end
+
+  recovered = 0;
+  for (int b = 0; b < NUM_BEAMS; b++) if (b != 2 && probe_delta(WRITTEN, b) >= 40) recovered++;
+  if (recovered != NUM_BEAMS - 1)
+    probe_fail($sformatf(
+               "%s: in the last 50 spectra beams 0, 1, 3 wrote %0d, %0d, %0d and beam 2 %0d",
+               phase,
+               probe_delta(
+                   WRITTEN, 0
+               ),
+               probe_delta(
+                   WRITTEN, 1
+               ),
+               probe_delta(
+                   WRITTEN, 3
+               ),
+               probe_delta(
+                   WRITTEN, 2
+               )
+               ));
+  probe_print(phase);
+  probe_close(phase, first + 32'h4000_0000);
+endtask
+
+// Beam 2 holds T 50 behind the others, which are outside and resynchronize
+task automatic probe_slip_owner();
+  probe_slip_owner_phase("slip_owner behind", 0, 50);
+endtask
+
+// Beam 2 comes back 75 ahead, past max_jump of the old time base, and its
+// first packet resynchronizes the stream alone at first + 128. The others are
+// LATE up to that block boundary, which takes most of the last 50 spectra.
+task automatic probe_slip_past_jump();
+  probe_slip_owner_phase("slip_past_jump", 75, 0);
 endtask
 
 // -----------------------------------------------------------------------------
@@ -969,6 +973,7 @@ task automatic run_probe(string name);
     "probe_return_ends":     probe_return_ends();
     "probe_slip_live":       probe_slip_live();
     "probe_slip_owner":      probe_slip_owner();
+    "probe_slip_past_jump":  probe_slip_past_jump();
     "probe_staggered":       probe_staggered();
     "probe_stalled_marks":   probe_stalled_marks();
     "probe_stalled_resync":  probe_stalled_resync();

@@ -578,7 +578,8 @@ endtask
 
 // After an outage of every beam, beams 0, 1 and 3 come back at first + 43
 // (R = first + 64) and beam 2 comes back slipped ahead of them. Beam 2 does
-// not return, so it must not move T and its packets stay AHEAD.
+// not return, so it never moves T. Its first packet is outside at quorum 3,
+// where only two beams carry T at its lookup, and every other one is AHEAD.
 task automatic scenario_outage_slip(seq_t first);
   int quorums[3] = '{2, 3, 3};
   int slips  [3] = '{50, 28, 56};
@@ -596,7 +597,8 @@ task automatic scenario_outage_slip(seq_t first);
 
     check_all(phase);
     expect_counts(phase, LATE, '{0, 0, 0, 0});
-    expect_counts(phase, AHEAD, '{0, 0, 41, 0});
+    expect_counts(phase, OUTSIDE, '{1, 1, (quorums[p] == 2) ? 0 : 2, 0});
+    expect_counts(phase, AHEAD, '{0, 0, (quorums[p] == 2) ? 41 : 40, 0});
     expect_counts(phase, REJOIN_DROP, '{21, 21, 0, 21});
     expect_counts(phase, WRITTEN, '{35, 35, (quorums[p] == 2) ? 16 : 15, 36});
     expect_status(phase, 4'b0100, 4'b0100);
@@ -604,8 +606,9 @@ task automatic scenario_outage_slip(seq_t first);
 endtask
 
 // After an outage of every beam, beam 0 starts its rejoin (R = first + 64)
-// and falls silent. Beams 1 to 3 come back 40 ahead and are AHEAD while beam
-// 0 is returning. Once it is not, every beam counts and beam 1 moves T.
+// and falls silent. Beam 1 comes back 40 ahead and is outside while beam 0
+// is returning, because one stray beam cannot outvote one returning beam.
+// Once beam 0 is not returning, every beam counts and beam 1 moves T.
 task automatic scenario_returning_silent(seq_t first);
   string phase;
   phase = "returning_silent";
@@ -615,10 +618,11 @@ task automatic scenario_returning_silent(seq_t first);
   for (int i = 36; i < 40; i++) send_spectrum(0, first + i);
   expect_count({phase, ", beam 0 back"}, REJOIN_DROP, 0, 4);
 
-  // Beams 1 to 3 held off by beam 0
-  for (int i = 76; i < 80; i++) for (int b = 1; b < NUM_BEAMS; b++) paced_send(b, first + i);
-  expect_counts({phase, ", beam 0 returning"}, AHEAD, '{0, 4, 4, 4});
-  expect_status({phase, ", beam 0 returning"}, 4'b1111, 4'b1110);
+  // Beam 1 held off by beam 0
+  for (int i = 76; i < 80; i++) paced_send(1, first + i);
+  expect_counts({phase, ", beam 0 returning"}, OUTSIDE, '{1, 5, 0, 0});
+  expect_counts({phase, ", beam 0 returning"}, STREAM_RESYNC, '{0, 1, 0, 0});
+  expect_status({phase, ", beam 0 returning"}, 4'b1111, 4'b0000);
 
   // T passes R of beam 0, which is live with an old last packet and is lost
   // again at its next turn
@@ -634,8 +638,9 @@ task automatic scenario_returning_silent(seq_t first);
   stream(first + 81, 39, 0);
 
   check_all(phase);
+  expect_counts(phase, OUTSIDE, '{1, 5, 0, 0});
   expect_counts(phase, LATE, '{0, 0, 0, 0});
-  expect_counts(phase, AHEAD, '{0, 4, 4, 4});
+  expect_counts(phase, AHEAD, '{0, 0, 0, 0});
   expect_counts(phase, REJOIN_DROP, '{4, 16, 16, 16});
   expect_counts(phase, WRITTEN, '{15, 39, 40, 40});
   expect_counts(phase, BEAM_LOST, '{2, 1, 1, 1});
@@ -699,39 +704,56 @@ task automatic scenario_outage_first(seq_t first);
   expect_status(phase, 4'b1101, 4'b0000);
 endtask
 
-// After an outage of every beam, beam 1 comes back first and 35 ahead of the
-// others, which resynchronize the stream from their outside packets. Beams
-// 0, 2 and 3 must then keep at least their last 32 spectra.
+// After an outage of every beam, beam 1 comes back first and sets T, slipped
+// ahead of the others or behind them. The others resynchronize the stream
+// from their outside packets and must keep at least their last 32 spectra.
+// Every token and count follows the model in each phase, and the shortfalls
+// are reported once all phases have run.
+task automatic slipped_phase(string phase, int quorum, int slipped, int others, int spectra,
+                             seq_t first, inout string shortfall);
+  int written[NUM_BEAMS];
+  outage_of_every_beam(quorum, first, 4000);
+
+  for (int i = 0; i < spectra; i++) begin
+    if (i == spectra - 32) foreach (written[b]) written[b] = actual_counts[WRITTEN][b];
+    guarded_send(1, first + slipped + i);
+    guarded_send(2, first + others + i);
+    guarded_send(3, first + others + i);
+    guarded_send(0, first + others + i);
+  end
+
+  check_all(phase);
+  for (int b = 0; b < NUM_BEAMS; b++) begin
+    if (b != 1 && actual_counts[WRITTEN][b] - written[b] != 32)
+      shortfall = {
+        shortfall,
+        $sformatf(" (%s beam %0d: %0d written)", phase, b, actual_counts[WRITTEN][b] - written[b])
+      };
+  end
+endtask
+
+// Beam 1 first 35 ahead, then first 40 behind the others. Behind them it is
+// LATE once they have resynchronized the stream at first + 96, and lost once
+// its head has moved.
 task automatic scenario_slipped_first(seq_t first);
-  int    written  [NUM_BEAMS];
   string shortfall;
   shortfall    = "";
   cfg.max_jump = 16'd128;
-  for (int quorum = 2; quorum <= NUM_BEAMS; quorum++) begin
+  for (int quorum = 2; quorum <= NUM_BEAMS; quorum++)
+    slipped_phase($sformatf("slipped_first Q %0d", quorum), quorum, 68, 33, 64, first, shortfall);
+
+  for (int quorum = 2; quorum <= 3; quorum++) begin
     string phase;
-    phase = $sformatf("slipped_first Q %0d", quorum);
-    outage_of_every_beam(quorum, first, 4000);
-
-    for (int i = 0; i < 64; i++) begin
-      if (i == 32) foreach (written[b]) written[b] = actual_counts[WRITTEN][b];
-      guarded_send(1, first + 68 + i);
-      guarded_send(2, first + 33 + i);
-      guarded_send(3, first + 33 + i);
-      guarded_send(0, first + 33 + i);
-    end
-
-    // Every token and count follows the model in each phase, and the beams
-    // that did not slip are checked once all phases have run
-    check_all(phase);
-    for (int b = 0; b < NUM_BEAMS; b++) begin
-      if (b != 1 && actual_counts[WRITTEN][b] - written[b] != 32)
-        shortfall = {
-          shortfall,
-          $sformatf(
-              " (Q %0d beam %0d: %0d written)", quorum, b, actual_counts[WRITTEN][b] - written[b]
-          )
-        };
-    end
+    phase = $sformatf("slipped_first behind Q %0d", quorum);
+    slipped_phase(phase, quorum, 28, 68, 96, first, shortfall);
+    expect_counts(phase, OUTSIDE, '{1, 1, (quorum == 2) ? 1 : 2, 1});
+    expect_counts(phase, STREAM_RESYNC, '{0, (quorum == 2) ? 1 : 0, (quorum == 2) ? 0 : 1, 1});
+    expect_counts(phase, AHEAD, '{0, 0, 0, 0});
+    expect_counts(phase, LATE, '{28, 95, 27, 27});
+    expect_counts(phase, REJOIN_DROP, '{0, 1, 0, 0});
+    expect_counts(phase, WRITTEN, '{83, 15, (quorum == 2) ? 84 : 83, 84});
+    expect_counts(phase, BEAM_LOST, '{1, 2, 1, 1});
+    expect_status(phase, 4'b0010, 4'b0000);
   end
   if (shortfall != "") fail({"slipped_first: last 32 spectra not all written", shortfall});
 endtask

@@ -111,7 +111,7 @@ module tb_rob;
     pkt.word_valid = 0;
     pkt.done       = 1;
     pkt.good       = good;
-    if (slot.valid) model.offer(int'(slot.token.beam), slot.token.seq);
+    if (slot.valid) model.offer(int'(slot.token.beam), slot.token.seq, cycle);
     model.packet(beam, block, seq, good && words == PACKET_WORDS, cycle);
     @(negedge clk);
     pkt.done = 0;
@@ -238,6 +238,11 @@ module tb_rob;
         end
       end
     end
+  end
+
+  // The model needs the first cycle of every offer, ready or not
+  always @(negedge clk) begin
+    if (!reset && slot.valid) model.offer(int'(slot.token.beam), slot.token.seq, cycle);
   end
 
   // Drive reads and returns on the falling edge

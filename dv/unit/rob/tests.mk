@@ -17,16 +17,14 @@ endef
 
 # Time-base probes, checked without the model
 PROBE_SCENARIOS := slip_ahead slip_records slip_silent slip_window return_ends carrying_quorum edges slip_live \
-                   slip_owner staggered stalled_marks stalled_resync
+                   slip_owner slip_past_jump staggered stalled_marks stalled_resync
 $(foreach s,$(PROBE_SCENARIOS),$(eval $(call rob_test,probe_$(s),reduced)))
 
-# After an outage of every beam, a beam that comes back first and slipped by
-# more than a window takes the stream from the others in two cases. When the
-# others are ahead of it they are AHEAD, never outside, and stay lost for good.
-# When its first packet lies past max_jump of the old time base it
-# resynchronizes alone, which ends the provisional rules, and the others are
-# LATE until they reach its N (85 spectra here). The design follows the rule.
-KNOWN_ISSUES += rob_probe_slip_owner_reduced
+# After an outage of every beam, a beam that comes back first more than
+# max_jump past the old time base resynchronizes the stream alone, and the
+# beams that come back on the old timeline are LATE and lose every spectrum
+# up to its block boundary (85 here). The design follows the rule.
+KNOWN_ISSUES += rob_probe_slip_past_jump_reduced
 
 ROB_SCENARIOS := basic dr1 burst silent jump wrap overrun hijack outage model commit reset ecc ecc_both \
                  log_stall free_error quorum commit_passed \
