@@ -25,7 +25,7 @@ Every unit below is built and runs at the top level.
 | Unit | What it does |
 |---|---|
 | pmt_ing | Asynchronous FIFO from the MAC clock with a reset handshake of two Gray phase counters, one bit changing per step in every crossing, that no reset of either side withdraws, a parser at one 64-bit word per cycle (Ethernet, 802.1Q with port VLAN ID, VID 0 priority-tagged, VID 4095 reserved, IPv4 with header checksum, UDP, beamformer header, FCS error from TUSER), fail-closed admission against a 16-entry binding table, source-move logging, a counter per drop reason |
-| pmt_rob | Reorder window of 16 spectra per beam over a shared pool of 17 buffers per beam with a held bit per buffer and a two-stage find-first allocation, duplicate, late, ahead and out-of-window drops, slides with flagged gaps, lost-beam timeout on the core clock with one declaration per loss, resync at a block boundary, a time base that moves to the newest sequence within a window of each packet that the quorum of live beams has reached (a bit-serial selection, with the resynchronization counts in a pipelined tree), so that lost beams move neither the time base nor a resynchronization while a beam is live, configuration banks that change only at a beam's block boundary with the epoch start of a NEW_EPOCH commit on every beam's first block of the new bank, re-establishment after an outage or restart, overrun drops with the slot still leaving, lost and ahead status per beam, a queue entry in two SECDED copies on register-file macros (the copy holds beam and buffer) so that a damaged entry releases its buffer and its slot leaves flagged, repair of an entry lost in both copies once the queue has drained past it, every unwritten log entry counted in LOG_DROPPED |
+| pmt_rob | Reorder window of 16 spectra per beam over a shared pool of 17 buffers per beam with a held bit per buffer and a two-stage find-first allocation, duplicate, late, ahead and out-of-window drops, slides with flagged gaps, lost-beam timeout on the core clock with one declaration per loss, resync at a block boundary, a time base that moves to the newest sequence within a window of each packet that the quorum of live beams has reached (a bit-serial selection, with the resynchronization counts in a pipelined tree), so that lost beams move neither the time base nor a resynchronization while a beam is live, except under the provisional time base after an outage of every beam, where lost beams that are not returning can outvote fewer than Q carrying beams and resynchronize the stream, an epoch start at every rejoin slot with two marks per beam, configuration banks that change only at a beam's block boundary with the epoch start of a NEW_EPOCH commit on every beam's first block of the new bank, re-establishment after an outage or restart, overrun drops with the slot still leaving, lost and ahead status per beam, a queue entry in two SECDED copies on register-file macros (the copy holds beam and buffer) so that a damaged entry releases its buffer and its slot leaves flagged, repair of an entry lost in both copies once the queue has drained past it, every unwritten log entry counted in LOG_DROPPED |
 | pmt_nrm | Per-beam, per-channel running mean and variance in ECC RAM, normalization to signed 8 bits (noise at 16 codes, -128 flagged), channel mask, clipping, zero-DM subtraction with a reciprocal table (build option), two channels per cycle |
 | pmt_mem | Input and subband rings in DRAM, 256-bit AXI4 manager with one ID per client and 32 reads outstanding (16 for stage 2), bursts split at the ring wrap and 4 KB, ring guards at the maximum delay, first valid block per epoch, bad-slot map, SLVERR/DECERR and timeout handling with ID quarantine and a fatal second timeout, read-port queues and series write data in SECDED register-file RAM behind FIFOs that keep the cycle behaviour of flops |
 | pmt_sb1 | Table-driven FDMT per subband on 16 lanes, double-buffered tiles of four subbands in two copies per bank, each beat encoded once and each lane decoding only its 32-bit granule, one scrub walker for the 32 tile copies, the sixteen first work copies in one wide RAM, the beat queue in SECDED register-file RAM, plan table in two banks with a cost check on load, each table word in two SECDED copies repaired from the good one, overrun detection |
@@ -200,7 +200,7 @@ with the LPDDR5 model, random host backpressure, random trigger backpressure and
 compare every record in the host ring, every trigger message and every counter with the model: dispersed
 pulses with widths 1 to 64, packet loss, bursts, a loss burst across a block boundary and across the sequence
 wrap, a maximum-delay pulse whose sweep crosses the subband ring wrap, reordering and duplicates, a jump of the
-stream, a beam running ahead, an outage with a dead beam, a lost beam, a lost beam coming back ahead of the only live beam, the quorum in force falling to the live beams, frame faults, a spectrum with every
+stream, a beam running ahead, an outage with a dead beam, a lost beam, a lost beam coming back ahead of the only live beam, the quorum in force falling to the live beams, an outage of every beam with a slipped beam back after the others and back first, frame faults, a spectrum with every
 channel masked, zero-DM and both build options, the coincidence veto, chains of continuations, trigger holdoff,
 trigger queue overflow and the decision deadline, DRAM SLVERR and DECERR on reads and writes, read timeouts on
 the window ID and write timeouts on the input and series IDs with quarantine and recovery, the fatal second
@@ -350,10 +350,21 @@ Each line gives the issue and its reason.
 - Beams that run more than ROB_WINDOW ahead of the live beams, within max_jump, send only AHEAD packets, which
   do not count as accepted for the timeout, so they are declared lost, and then they move no time base and
   cannot rejoin until a resynchronization, even when they outnumber the live beams. In a run of the reference
-  model with Q = 4, beams 0 to 2 running 20 spectra ahead of beam 3 lost 292 of 300 spectra each as AHEAD. After an outage of every beam, the first packet to come back counts alone and sets the time base, so
-  when it comes from a beam far ahead, within max_jump, it pushes the windows of the beams that come back after
-  it, and their packets are LATE. A beam that comes back far ahead after another beam has begun its rejoin is
-  AHEAD instead (Reorder, section 5).
+  model with Q = 4, beams 0 to 2 running 20 spectra ahead of beam 3 lost 292 of 300 spectra each as AHEAD.
+- After an outage of every beam, the provisional rules (Reorder, section 5) let C + 1 lost beams that agree
+  outvote the C beams that carry the time base, so a tie is not undone. With four beams, two beams that slip
+  together and come back first hold the time base against the other two at quorum 3 or 4, whose packets then
+  stay outside packets. More generally, two beams that slip together move the stream at the default quorum of
+  2, whatever the number of beams (found by reasoning, not run).
+- A slipped beam whose first packet after an outage of every beam lies beyond max_jump of the old time base
+  resynchronizes the stream alone, as the first packet after an outage may. The other beams are then LATE up
+  to its block boundary: in rob_probe_slip_past_jump_reduced, a listed known issue, they lose 85 spectra where
+  a rejoin would have lost 21. Requiring more than one beam for that resynchronization would stop a beam that
+  alone survives an outage from moving the stream on.
+- After an outage of every beam with fewer than Q beams ever coming back, the time base stays provisional, and
+  packets of a lost beam behind its window or far ahead of it count as OUTSIDE rather than LATE or AHEAD.
+- A lost beam starts no rejoin while its emitter still owes two epoch starts or still sends an old epoch
+  (Reorder, section 7.4). This needs slot tokens stalled for beam_timeout cycles; the beam stays lost meanwhile.
 - pmt_coi sends a record without a credit after it has waited 1,024 cycles, so behind a host that takes no
   writes a trigger message can wait up to that long for each record queued ahead of it (about 5 ms at the
   full size with the record queue just short of forcing, computed, not run). A record dropped as FIFO_FULL in
