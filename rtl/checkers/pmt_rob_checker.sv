@@ -37,6 +37,14 @@ module pmt_rob_checker
     input seq_t                           time_base,
     input logic                           advance,
     input seq_t                           base_target,
+    input logic        [            15:0] max_jump,
+    input seq_t                           head                 [NUM_BEAMS],
+    input logic        [COUNTER_ID_W-1:0] decide_counter,
+    input logic                           decide_log_valid,
+    input logic        [             7:0] decide_log_code,
+    input logic        [            31:0] decide_log_info,
+    input logic                           lost_declared,
+    input beam_t                          lost_beam,
     input logic                           commit_pending,
     input logic                           commit_new_epoch,
     input logic                           current_bank,
@@ -197,34 +205,84 @@ module pmt_rob_checker
   assert property (@(posedge clk) disable iff (reset) (noted & ~queued) == '0);
 
   // ---------------------------------------------------------------------------
+  // Packet decisions
+  // ---------------------------------------------------------------------------
+  localparam logic [COUNTER_ID_W-1:0] COUNT_WRITTEN = 8'd0;
+  localparam logic [COUNTER_ID_W-1:0] COUNT_DUPLICATE = 8'd1;
+  localparam logic [COUNTER_ID_W-1:0] COUNT_OUTSIDE = 8'd4;
+  localparam logic [COUNTER_ID_W-1:0] COUNT_OVERRUN = 8'd5;
+  localparam logic [COUNTER_ID_W-1:0] COUNT_REJOIN_DROP = 8'd6;
+  localparam logic [7:0] LOG_STREAM_RESYNC = 8'd3;
+  localparam logic [7:0] LOG_BEAM_REJOIN = 8'd5;
+
+  logic decided;
+  logic decided_outside;
+  logic accepted;
+  logic resync_logged;
+  logic rejoin_logged;
+
+  assign decided = finish && good_packet;
+  assign decided_outside = decide_counter == COUNT_OUTSIDE;
+  assign accepted = decide_counter == COUNT_WRITTEN || decide_counter == COUNT_DUPLICATE
+      || decide_counter == COUNT_OVERRUN || decide_counter == COUNT_REJOIN_DROP;
+  assign resync_logged = decide_log_valid && decide_log_code == LOG_STREAM_RESYNC;
+  assign rejoin_logged = decide_log_valid && decide_log_code == LOG_BEAM_REJOIN;
+
+  // ---------------------------------------------------------------------------
   // Time base
   // ---------------------------------------------------------------------------
   quorum_settled_before_decision :
   assert property (@(posedge clk) disable iff (reset) finish && good_packet |-> base_settled);
 
-  // Newest sequence within a window of the packet that the quorum in force of
-  // counting beams has reached, from the state at the header lookup
-  logic expect_advance;
-  seq_t expect_target;
+  // Outside records, cleared by a move of T or a resynchronization
+  logic                 have_base;
+  logic                 record_valid   [NUM_BEAMS];
+  seq_t                 record_seq     [NUM_BEAMS];
+  logic [NUM_BEAMS-1:0] record_clears;
+  logic [NUM_BEAMS-1:0] closing;
+
+  // Expected outcome of the packet, from the state at the header lookup
+  logic                 expect_advance;
+  seq_t                 expect_target;
+  logic                 expect_outside;
+  logic                 expect_quorum;
+  seq_t                 expect_start;
 
   always_ff @(posedge clk) begin
     if (reset) begin
       expect_advance <= 1'b0;
       expect_target  <= '0;
+      expect_outside <= 1'b0;
+      expect_quorum  <= 1'b0;
+      expect_start   <= '0;
+      record_clears  <= '0;
     end else if (lookup) begin
-      logic [NUM_BEAMS-1:0] counts;
-      int                   live;
-      int                   configured;
-      int                   in_force;
+      logic        [NUM_BEAMS-1:0] counts;
+      logic        [NUM_BEAMS-1:0] voters;
+      logic                        all_lost;
+      logic                        behind_group;
+      int                          live;
+      int                          configured;
+      int                          in_force;
+      int                          needed;
+      int                          agreeing;
+      logic signed [    SEQ_W-1:0] limit;
+      logic signed [    SEQ_W-1:0] offset;
+      logic signed [    SEQ_W-1:0] newest;
+
       // Live beams, or the returning ones while every beam is lost
-      counts = (beam_lost == '1) ? beam_returning : ~beam_lost;
-      live   = $countones(counts);
+      all_lost = beam_lost == '1;
+      counts   = all_lost ? beam_returning : ~beam_lost;
+      live     = $countones(counts);
       if (live == 0) begin
         counts = '1;
       end
       configured = (resync_beams == 4'd0) ? 1
           : (int'(resync_beams) > NUM_BEAMS) ? NUM_BEAMS : int'(resync_beams);
       in_force = (live >= configured) ? configured : (live == 0) ? 1 : live;
+      limit = signed'({16'd0, max_jump});
+
+      // Newest sequence within a window that the quorum in force has reached
       expect_advance <= 1'b0;
       for (int step = ROB_WINDOW; step >= 0; step--) begin
         seq_t candidate;
@@ -240,6 +298,63 @@ module pmt_rob_checker
           expect_target  <= candidate;
         end
       end
+
+      // Beams that are not returning, while fewer than Q beams return
+      behind_group = all_lost && live < configured && !beam_returning[packet_beam];
+
+      offset = signed'(packet_seq - time_base);
+      expect_outside <= !have_base || offset > limit || offset < -limit
+          || (behind_group && signed'(packet_seq - head[packet_beam]) < 0);
+
+      // Consistent outside records
+      if (behind_group) begin
+        voters = ~beam_returning;
+        needed = live + 1;
+      end else begin
+        voters = counts[packet_beam] ? counts : '0;
+        needed = in_force;
+      end
+      agreeing = 0;
+      newest   = '0;
+      for (int b = 0; b < NUM_BEAMS; b++) begin
+        offset = signed'(record_seq[b] - packet_seq);
+        if (voters[b] && beam_t'(b) == packet_beam) begin
+          agreeing++;
+        end else if (voters[b] && record_valid[b] && offset <= limit && offset >= -limit) begin
+          agreeing++;
+          newest = (offset > newest) ? offset : newest;
+        end
+      end
+      expect_quorum <= agreeing >= needed;
+      expect_start  <= (packet_seq + seq_t'(newest) + seq_t'(BLOCK_SPECTRA - 1))
+          & ~seq_t'(BLOCK_SPECTRA - 1);
+      record_clears <= all_lost ? counts : '1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      have_base <= 1'b0;
+      for (int b = 0; b < NUM_BEAMS; b++) begin
+        record_valid[b] <= 1'b0;
+        record_seq[b]   <= '0;
+      end
+    end else if (decided) begin
+      if (resync_logged) begin
+        have_base <= 1'b1;
+        for (int b = 0; b < NUM_BEAMS; b++) begin
+          record_valid[b] <= 1'b0;
+        end
+      end else if (decided_outside) begin
+        record_valid[packet_beam] <= 1'b1;
+        record_seq[packet_beam]   <= packet_seq;
+      end else if (advance) begin
+        for (int b = 0; b < NUM_BEAMS; b++) begin
+          if (record_clears[b]) begin
+            record_valid[b] <= 1'b0;
+          end
+        end
+      end
     end
   end
 
@@ -247,6 +362,150 @@ module pmt_rob_checker
   assert property (@(posedge clk) disable iff (reset)
       finish && good_packet && !is_outside |-> advance == expect_advance
       && (!advance || base_target == expect_target));
+
+  outside_by_first_case :
+  assert property (@(posedge clk) disable iff (reset) decided |-> decided_outside == expect_outside);
+
+  resync_by_consistent_beams :
+  assert property (@(posedge clk) disable iff (reset)
+      decided |-> resync_logged == (expect_outside && expect_quorum && closing == '0)
+      && (!resync_logged || decide_log_info == expect_start));
+
+  // ---------------------------------------------------------------------------
+  // Epoch marks and rejoin
+  // ---------------------------------------------------------------------------
+  // Starts still to be sent per beam: the first resynchronization and rejoin
+  // slots. A mark counts as sent once its token is offered, because the
+  // emitter frees it when the token register is loaded.
+  logic                  mark_valid [NUM_BEAMS] [2];
+  seq_t                  mark_seq   [NUM_BEAMS] [2];
+  seq_t                  closing_end[NUM_BEAMS];
+  logic  [NUM_BEAMS-1:0] reopening;
+  seq_t                  restart_seq[NUM_BEAMS];
+  seq_t                  resync_seq;
+  logic  [NUM_BEAMS-1:0] lost_state;
+  logic                  held_back;
+  logic                  fresh;
+  beam_t                 token_beam;
+
+  assign fresh      = slot_valid && !held_back;
+  assign token_beam = slot_token.beam;
+
+  // Evaluated only where the properties need them, to keep the checker cheap
+  function automatic logic [1:0] token_hits();
+    for (int i = 0; i < 2; i++) begin
+      token_hits[i] = mark_valid[token_beam][i] && mark_seq[token_beam][i] == slot_token.seq;
+    end
+  endfunction
+
+  function automatic logic token_passes_mark();
+    token_passes_mark = 1'b0;
+    for (int i = 0; i < 2; i++) begin
+      token_passes_mark |= mark_valid[token_beam][i]
+          && signed'(slot_token.seq - mark_seq[token_beam][i]) > 0;
+    end
+  endfunction
+
+  // A mark whose token is offered in this cycle is already free
+  function automatic logic marks_full();
+    logic [1:0] leaving;
+    int         used;
+    leaving = (fresh && token_beam == packet_beam) ? token_hits() : '0;
+    used    = 0;
+    for (int i = 0; i < 2; i++) begin
+      used += int'(mark_valid[packet_beam][i] && !leaving[i]);
+    end
+    return closing[packet_beam] || used == 2;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      held_back  <= 1'b0;
+      closing    <= '0;
+      reopening  <= '0;
+      lost_state <= '0;
+      resync_seq <= '0;
+      for (int b = 0; b < NUM_BEAMS; b++) begin
+        closing_end[b] <= '0;
+        restart_seq[b] <= '0;
+        for (int i = 0; i < 2; i++) begin
+          mark_valid[b][i] <= 1'b0;
+          mark_seq[b][i]   <= '0;
+        end
+      end
+    end else begin
+      held_back <= slot_valid && !slot_ready;
+
+      // Token offered
+      if (fresh) begin
+        logic [1:0] hit;
+        hit = token_hits();
+        reopening[token_beam] <= 1'b0;
+        for (int i = 0; i < 2; i++) begin
+          if (hit[i]) begin
+            mark_valid[token_beam][i] <= 1'b0;
+          end
+        end
+        // Marks past the end of the old epoch are never sent
+        if (closing[token_beam] && slot_token.seq == closing_end[token_beam]) begin
+          closing[token_beam]     <= 1'b0;
+          reopening[token_beam]   <= 1'b1;
+          restart_seq[token_beam] <= resync_seq;
+          for (int i = 0; i < 2; i++) begin
+            mark_valid[token_beam][i] <= 1'b0;
+          end
+        end
+      end
+
+      // Loss declared
+      if (lost_declared) begin
+        lost_state[lost_beam] <= 1'b1;
+      end
+
+      // Rejoin mark in a free mark
+      if (decided && rejoin_logged) begin
+        logic first_free;
+        first_free = !mark_valid[packet_beam][0]
+            || (fresh && token_beam == packet_beam && mark_seq[packet_beam][0] == slot_token.seq);
+        lost_state[packet_beam] <= 1'b0;
+        if (first_free) begin
+          mark_valid[packet_beam][0] <= 1'b1;
+          mark_seq[packet_beam][0]   <= decide_log_info;
+        end else begin
+          mark_valid[packet_beam][1] <= 1'b1;
+          mark_seq[packet_beam][1]   <= decide_log_info;
+        end
+      end
+
+      // Resynchronization
+      if (decided && resync_logged) begin
+        lost_state <= '0;
+        resync_seq <= decide_log_info;
+        for (int b = 0; b < NUM_BEAMS; b++) begin
+          if (!have_base) begin
+            mark_valid[b][0] <= 1'b1;
+            mark_seq[b][0]   <= decide_log_info;
+            mark_valid[b][1] <= 1'b0;
+          end else begin
+            closing[b]     <= 1'b1;
+            closing_end[b] <= head[b] + seq_t'(ROB_WINDOW - 1);
+          end
+        end
+      end
+    end
+  end
+
+  epoch_start_at_each_mark :
+  assert property (@(posedge clk) disable iff (reset)
+      fresh |-> !token_passes_mark() && (token_hits() == '0 || slot_token.epoch_start)
+      && (!reopening[token_beam] || slot_token.seq == restart_seq[token_beam]
+      && slot_token.epoch_start));
+
+  rejoin_exactly_while_mark_free :
+  assert property (@(posedge clk) disable iff (reset)
+      decided && (rejoin_logged || lost_state[packet_beam] && accepted)
+      |-> lost_state[packet_beam] && accepted && rejoin_logged == !marks_full()
+      && (rejoin_logged || decide_counter == COUNT_REJOIN_DROP));
 
   // ---------------------------------------------------------------------------
   // Epoch start at a commit
@@ -281,6 +540,12 @@ module pmt_rob_checker
   commit_epoch_on_first_new_block :
   assert property (@(posedge clk) disable iff (reset)
       slot_valid && slot_ready && owed_here |-> slot_token.epoch_start);
+
+  // Every epoch start is a mark, the start of a new epoch or a commit's
+  epoch_start_only_where_due :
+  assert property (@(posedge clk) disable iff (reset)
+      fresh && slot_token.epoch_start |-> token_hits() != '0 || reopening[token_beam]
+      || owed_here);
 
   // ---------------------------------------------------------------------------
   // Bank changes at block boundaries only
