@@ -140,30 +140,40 @@ returning beams. Q, L and the counting beams are taken in the cycle of the
 header lookup of each packet, so a loss, a rejoin or the end of a return
 during a packet counts from the next packet on.
 
-While every beam is lost and L is less than Q, the time base is provisional:
-it rests on fewer beams than the quorum. The beams that are not returning
-then form a second group, which can move the stream elsewhere:
+After an outage of every beam, the time base is provisional until enough
+beams carry it again. The carrying beams are the live beams and the returning
+beams, and C is their number at the header lookup. The time base becomes
+provisional in the cycle in which every beam is lost. A good packet whose
+header lookup finds at least Q carrying beams ends that state, and so does a
+resynchronization. A packet whose lookup finds the time base provisional and
+fewer than Q carrying beams is decided under the provisional rules, in which
+the lost beams that are not returning form a second group that can move the
+stream elsewhere:
 
 - a packet of a beam of that group that lies before the beam's head at the
-  header lookup is an outside packet (case 1 of section 6), not a late one;
-- the group counts for a resynchronization (section 9), which needs L + 1 of
+  header lookup is an outside packet (case 1 of section 6), not a late one,
+  and so is one that lies more than ROB_WINDOW after T while at least one
+  beam carries T, not an ahead one;
+- the group counts for a resynchronization (section 9), which needs C + 1 of
   its beams to agree, one more than the beams that carry T;
-- a move of T while every beam is lost clears the outside records of the
-  counting beams only, so the group's records outlast the steps of the
-  returning beams.
+- a move of T clears the outside records of the counting beams only, so the
+  group's records outlast the steps of the beams that carry T.
 
 After an outage of every beam, the first packet therefore counts alone (L is
 0) and sets T. Its beam starts its rejoin (or is live at once at a block
 boundary) and from then on counts together with the beams that start theirs.
 A beam that comes back more than a window ahead of the returning beams does
-not move T and its packets are AHEAD, as while beams are live. When the first
-packet came from a beam that has slipped ahead, the beams that come back
-more than a window behind it record outside packets, and once L + 1 of them
-agree they resynchronize the stream at the first block boundary at or after
-their newest packet. The slipped beam's packets are then AHEAD while it
-stays more than a window ahead. A returning beam that falls silent before
-its rejoin slot stops counting after beam_timeout cycles, so that it cannot
-hold T for the beams that come back after it.
+not move T. Its packets are outside packets while the provisional rules
+hold, and AHEAD once Q beams carry T, as while beams are live. When the
+first packet came from a beam that has slipped, ahead or behind, the beams
+that come back more than a window away from it record outside packets, and
+once C + 1 of them agree they resynchronize the stream at the first block
+boundary at or after their newest packet, also after the slipped beam is
+live again. The slipped beam's packets are then AHEAD or LATE while it stays
+more than a window away. A
+returning beam that falls silent before its rejoin slot stops counting after
+beam_timeout cycles, so that it cannot hold T for the beams that come back
+after it.
 
 Each beam b keeps reach(b), the newest sequence of a good packet of b that
 was not an outside packet. When a good packet of sequence q on beam b is not
@@ -193,9 +203,8 @@ A beam whose head has been pushed by the time base has reach raised to
 head - 1, so that a silent beam's reach never ages past half the sequence
 space. The raise never changes T, because head - 1 is then at most T - 16.
 
-Whenever T moves while at least one beam is live, the outside records of all
-beams (section 9) are cleared, and while every beam is lost those of the
-counting beams.
+Whenever T moves, the outside records of all beams (section 9) are cleared,
+or under the provisional rules those of the counting beams only.
 
 beam_ahead(b) is set while the time base exists and reach(b) - T is greater
 than ROB_WINDOW, so it rises with the first AHEAD packet of the beam (case 2
@@ -211,8 +220,8 @@ at or after q. A beam that does not count holds ROB_WINDOW + 1. The Qe-th
 smallest distance d is selected one bit per cycle, and v is q - d when d is
 at most ROB_WINDOW. A tree with one level per clock cycle sums and selects
 the resynchronization counts over the beams in log2(NUM_BEAMS) further
-cycles, and one more cycle compares the counts with Qe, and L with Q for the
-provisional time base. A good packet has
+cycles, and one more cycle compares the counts with Qe, and C with Q for the
+provisional rules. A good packet has
 PACKET_WORDS payload words, so the results are ready well before its
 ``done``. The bound checker asserts this.
 
@@ -227,8 +236,8 @@ head(b) at ``done``.
 Rank  Condition                                                       Counter      Action
 ====  ==============================================================  ===========  ========================================
 1     no time base yet, or q - T beyond +max_jump or -max_jump, or    OUTSIDE      outside record, resync check (section 9)
-      q before head(b) at the lookup while T is provisional and b is
-      not returning (section 5)
+      q before head(b) or after T + ROB_WINDOW at the lookup, b in
+      the second group of the provisional rules (section 5)
 2     q - T > ROB_WINDOW                                              AHEAD        dropped, beam reported (log once)
 3     q before head(b)                                                LATE         dropped
 4     beam lost, and q not at a block boundary or no mark free for    REJOIN_DROP  rejoin starts if a mark is free
@@ -243,7 +252,8 @@ In cases 4 to 8, when q lies past the window (q - head(b) >= ROB_WINDOW), the
 window slides first, so that it ends at q: head(b) becomes q - 15. A lost beam
 whose packet lies exactly at a block boundary rejoins, when a mark is free,
 and is decided from case 6 on. A packet of a beam in cases 2 to 8 is an
-accepted packet for the beam timeout only in cases 4 to 8.
+accepted packet for the beam timeout in cases 4 to 8, and in case 3 while
+the beam's head has not moved since the last resynchronization (section 9).
 
 The buffer is taken at the header lookup. If the slot already has a buffer, the
 packet writes into it at its channel block. Otherwise a buffer is taken from
@@ -328,7 +338,8 @@ still finishes an old epoch after a resynchronization (section 9), whose
 end is tracked apart from the marks. Either needs a slot of the beam that
 left the window beam_timeout or more cycles earlier to be still unsent,
 that is, slot tokens stalled for that long. Meanwhile the beam starts no
-rejoin (section 8). A mark is freed when its slot is sent, and a
+rejoin (section 8). A mark is freed in the cycle in which the token of its
+slot is offered on pmt_slot_if (token_valid rises with it), and a
 resynchronization frees the marks that lie after the end of the old epoch.
 
 7.5 Commit
@@ -386,28 +397,35 @@ so the beam stays lost and is not returning.
 9. Resynchronization
 --------------------
 
-A good packet of sequence q is outside when there is no time base, when
-q - T is beyond max_jump in either direction, or when the time base is
-provisional, its beam is not returning and q lies before the beam's head at
-the header lookup (section 5). Its beam records q as its outside sequence.
-When b is a counting beam (section 5), the counting beams whose outside
-record lies within max_jump of q (b included) are consistent with it, and at
-least Qe of them are needed. While the time base is provisional and b is not
-returning, the beams that are not returning take the place of the counting
-beams, and at least L + 1 of them are needed. When enough beams are
+A good packet of sequence q is outside when there is no time base, when q - T
+is beyond max_jump in either direction, or when, under the provisional rules
+of section 5, its beam is lost and not returning and q lies before the beam's
+head at the header lookup, or more than ROB_WINDOW after T while at least one
+beam carries T. Its beam records q as its outside sequence. When b is a
+counting beam (section 5), the counting beams whose outside record lies
+within max_jump of q (b included) are consistent with it, and at least Qe of
+them are needed. Under the provisional rules, when b is lost and not
+returning, the lost beams that are not returning take the place of the
+counting beams, and at least C + 1 of them are needed. When enough beams are
 consistent and no beam is still finishing an earlier epoch, the stream is
 resynchronized at N, the first block boundary at or after the newest
 consistent outside sequence. The outside packet itself is dropped.
 
 At a resynchronization every beam ends its epoch after the last slot of its
 window (head + 15), every slot of the window leaves as it is, and the beam
-continues at N with epoch_start. T becomes N - 1, every reach N - 1, every
-outside record and every lost or rejoin state is cleared, and every beam's
-timeout restarts. The first resynchronization after reset creates the time
-base and ends no epoch. A beam that stays silent after a resynchronization is
-declared lost by its timeout, so one dead beam never prevents it. The event
-is counted (STREAM_RESYNC, on the beam of the packet that completed the
-quorum) and logged with N.
+continues at N with epoch_start. A beam finishes its old epoch in the cycle
+after the token of the last slot of that epoch is offered on pmt_slot_if. T
+becomes N - 1, every reach N - 1, every outside record and every lost or
+rejoin state is cleared, and every beam's timeout restarts. The packets that
+a beam still sends for the block before N are LATE, but they count as
+accepted for the timeout until the beam's head first moves (section 6),
+because the resynchronization and not the beam put them behind the window. A
+beam on its way to N is therefore not declared lost when the rest of that
+block takes longer than beam_timeout. The first resynchronization after reset
+creates the time base and ends no epoch. A beam that stays silent after a
+resynchronization is declared lost by its timeout, so one dead beam never
+prevents it. The event is counted (STREAM_RESYNC, on the beam of the packet
+that completed the quorum) and logged with N.
 
 Because every lost state is cleared, L is NUM_BEAMS again after a
 resynchronization. When fewer than Q beams send, T therefore stays at N - 1
@@ -788,8 +806,17 @@ outage_slip       outage of every beam, beams 0, 1 and 3 back at 43, beam 2 back
 returning_silent  outage of every beam, beam 0 back and silent before R, beams 1 to 3 back 40 ahead
                   and AHEAD until beam 0 stops returning, then T moved by beam 1 and beams 1 to 3
                   written
-outage_first      outage of every beam, beam 2 back first 50 ahead sets T and the others are LATE
-                  until they move up, then one beam back alone moves the stream on
+outage_first      outage of every beam, beam 2 back first 50 ahead sets T, beams 0 and 1 outside behind
+                  its head resynchronize the stream, the same with beam 2 back 36 ahead at a block
+                  boundary and live at once, then one beam back alone moves the stream on
+slipped_first     quorum 2, 3 and 4 with max_jump 128 and a timeout of 4,000 cycles, outage of every
+                  beam, beam 1 back first 35 ahead, the other beams resynchronize the stream and must
+                  have the last 32 of their 64 spectra written
+rejoin_mark       first resynchronization at N from outside packets, slot N empty, N + 1 to N + 15
+                  sent, outage of every beam, every beam back at N + 20 with epoch_start at N + 32
+marks_busy        slot tokens stalled, beam 0 lost again after two rejoins or after one rejoin with
+                  the start at N waiting behind a token of beam 1, no rejoin until tokens flow, then
+                  the same with the start at N offered, and beam 0 rejoins at once
 ================  ===================================================================================
 
 The ecc scenario flips two bits of a queue RAM word while the consumer is
@@ -806,6 +833,12 @@ LOG_DROPPED counts add up to the BEAM_LOST and STREAM_RESYNC events of the
 model, with at least one drop. The testbench waits for the pool clear
 after reset before its first packet in every scenario, because the model does
 not follow the clear.
+
+At the ``done`` of every packet the testbench passes the token then on
+offer to the model, also while ready is low, and the model frees the epoch
+marks of that slot and of every slot already taken. marks_busy keeps the
+slot tokens stalled at its rejoin decisions, so the token on offer is fixed
+and checked by the scenario.
 
 M2 needs 2^31 spectra and is covered by the protocol model only. The bound
 checker asserts exactly-once order per beam on every token, the token
