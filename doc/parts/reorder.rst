@@ -850,3 +850,17 @@ section 10.1. It also asserts that T moves exactly when the quorum in force
 has reached the packet, and that a commit with commit_new_epoch sets
 epoch_start on the first slot of each beam at a block boundary with the new
 bank.
+
+For the time base and the epoch marks, the bound checker keeps its own
+provisional state, outside records and two marks per beam, built from the
+packet decisions and the tokens offered. It asserts that a good packet is an
+outside packet exactly in the cases of section 9, and that a
+resynchronization happens exactly when enough beams agree and no beam still
+finishes an old epoch, with the N of section 9. A record cleared against the
+rule of section 5 therefore shows as a missing or an extra
+resynchronization. Every marked slot must carry epoch_start, no token may
+pass a mark, every epoch_start needs a mark, a resynchronization or a commit
+as its cause, and a lost beam must rejoin exactly when a mark is free. No
+beam may be declared lost less than beam_timeout cycles after its last
+accepted packet, LATE packets included while its head has not moved since
+the last resynchronization. A late declaration is not checked.

@@ -37,6 +37,7 @@ bind pmt_rob pmt_rob_checker u_rob_checker (
     .advance(u_window.advance),
     .base_target(u_window.base_target),
     .max_jump(settings.max_jump),
+    .beam_timeout(settings.beam_timeout),
     .head(head_seq),
     .decide_counter(decide_counter),
     .decide_log_valid(decide_log_valid),

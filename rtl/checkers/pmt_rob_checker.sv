@@ -38,6 +38,7 @@ module pmt_rob_checker
     input logic                           advance,
     input seq_t                           base_target,
     input logic        [            15:0] max_jump,
+    input logic        [            31:0] beam_timeout,
     input seq_t                           head                 [NUM_BEAMS],
     input logic        [COUNTER_ID_W-1:0] decide_counter,
     input logic                           decide_log_valid,
@@ -209,6 +210,7 @@ module pmt_rob_checker
   // ---------------------------------------------------------------------------
   localparam logic [COUNTER_ID_W-1:0] COUNT_WRITTEN = 8'd0;
   localparam logic [COUNTER_ID_W-1:0] COUNT_DUPLICATE = 8'd1;
+  localparam logic [COUNTER_ID_W-1:0] COUNT_LATE = 8'd2;
   localparam logic [COUNTER_ID_W-1:0] COUNT_OUTSIDE = 8'd4;
   localparam logic [COUNTER_ID_W-1:0] COUNT_OVERRUN = 8'd5;
   localparam logic [COUNTER_ID_W-1:0] COUNT_REJOIN_DROP = 8'd6;
@@ -241,6 +243,10 @@ module pmt_rob_checker
   logic [NUM_BEAMS-1:0] record_clears;
   logic [NUM_BEAMS-1:0] closing;
 
+  // Provisional time base after an outage of every beam
+  logic                 outage;
+  logic                 expect_carried;
+
   // Expected outcome of the packet, from the state at the header lookup
   logic                 expect_advance;
   seq_t                 expect_target;
@@ -255,13 +261,17 @@ module pmt_rob_checker
       expect_outside <= 1'b0;
       expect_quorum  <= 1'b0;
       expect_start   <= '0;
+      expect_carried <= 1'b0;
       record_clears  <= '0;
     end else if (lookup) begin
       logic        [NUM_BEAMS-1:0] counts;
+      logic        [NUM_BEAMS-1:0] carrying;
       logic        [NUM_BEAMS-1:0] voters;
       logic                        all_lost;
-      logic                        behind_group;
+      logic                        provisional;
+      logic                        second_group;
       int                          live;
+      int                          carried;
       int                          configured;
       int                          in_force;
       int                          needed;
@@ -299,17 +309,22 @@ module pmt_rob_checker
         end
       end
 
-      // Beams that are not returning, while fewer than Q beams return
-      behind_group = all_lost && live < configured && !beam_returning[packet_beam];
+      // Provisional rules while fewer than Q beams carry T
+      carrying     = ~beam_lost | beam_returning;
+      carried      = $countones(carrying);
+      provisional  = (outage || all_lost) && carried < configured;
+      second_group = provisional && !carrying[packet_beam];
+      expect_carried <= carried >= configured;
 
       offset = signed'(packet_seq - time_base);
       expect_outside <= !have_base || offset > limit || offset < -limit
-          || (behind_group && signed'(packet_seq - head[packet_beam]) < 0);
+          || (second_group && signed'(packet_seq - head[packet_beam]) < 0)
+          || (second_group && carried != 0 && offset > ROB_WINDOW);
 
       // Consistent outside records
-      if (behind_group) begin
-        voters = ~beam_returning;
-        needed = live + 1;
+      if (second_group) begin
+        voters = ~carrying;
+        needed = carried + 1;
       end else begin
         voters = counts[packet_beam] ? counts : '0;
         needed = in_force;
@@ -328,7 +343,20 @@ module pmt_rob_checker
       expect_quorum <= agreeing >= needed;
       expect_start  <= (packet_seq + seq_t'(newest) + seq_t'(BLOCK_SPECTRA - 1))
           & ~seq_t'(BLOCK_SPECTRA - 1);
-      record_clears <= all_lost ? counts : '1;
+      record_clears <= provisional ? counts : '1;
+    end
+  end
+
+  // Set in every cycle in which every beam is lost. beam_lost falls a cycle
+  // after a resynchronization, so one made during an outage of every beam
+  // leaves the time base provisional until the next good packet.
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      outage <= 1'b0;
+    end else if (beam_lost == '1) begin
+      outage <= 1'b1;
+    end else if (decided && (resync_logged || expect_carried)) begin
+      outage <= 1'b0;
     end
   end
 
@@ -375,8 +403,8 @@ module pmt_rob_checker
   // Epoch marks and rejoin
   // ---------------------------------------------------------------------------
   // Starts still to be sent per beam: the first resynchronization and rejoin
-  // slots. A mark counts as sent once its token is offered, because the
-  // emitter frees it when the token register is loaded.
+  // slots. A mark is free again in the cycle in which its token is offered,
+  // ready or not.
   logic                  mark_valid [NUM_BEAMS] [2];
   seq_t                  mark_seq   [NUM_BEAMS] [2];
   seq_t                  closing_end[NUM_BEAMS];
@@ -506,6 +534,41 @@ module pmt_rob_checker
       decided && (rejoin_logged || lost_state[packet_beam] && accepted)
       |-> lost_state[packet_beam] && accepted && rejoin_logged == !marks_full()
       && (rejoin_logged || decide_counter == COUNT_REJOIN_DROP));
+
+  // ---------------------------------------------------------------------------
+  // Beam timeout
+  // ---------------------------------------------------------------------------
+  // A LATE packet counts while its beam's head still lies at N of the last
+  // resynchronization, because heads only move forward
+  logic [31:0] clock_count;
+  logic [31:0] accepted_at [NUM_BEAMS];
+  logic        late_kept;
+
+  assign late_kept = decide_counter == COUNT_LATE && head[packet_beam] == resync_seq;
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      clock_count <= '0;
+      for (int b = 0; b < NUM_BEAMS; b++) begin
+        accepted_at[b] <= '0;
+      end
+    end else begin
+      clock_count <= clock_count + 1'b1;
+      if (decided && (accepted || late_kept)) begin
+        accepted_at[packet_beam] <= clock_count;
+      end
+      if (decided && resync_logged) begin
+        for (int b = 0; b < NUM_BEAMS; b++) begin
+          accepted_at[b] <= clock_count;
+        end
+      end
+    end
+  end
+
+  lost_only_after_timeout :
+  assert property (@(posedge clk) disable iff (reset)
+      lost_declared |-> have_base && beam_timeout != '0
+      && clock_count - accepted_at[lost_beam] >= beam_timeout);
 
   // ---------------------------------------------------------------------------
   // Epoch start at a commit

@@ -956,6 +956,106 @@ task automatic probe_stalled_resync();
 endtask
 
 // -----------------------------------------------------------------------------
+// Outside records under the provisional rules
+// -----------------------------------------------------------------------------
+// After an outage of every beam, beam 2 comes back first 53 ahead at a block
+// boundary and is live at once. Beam 0's outside record behind its head
+// outlasts the next step of T by beam 2, so beam 1 behind its head makes the
+// second vote and resynchronizes back to first + 64. With a timeout of 1,000
+// cycles the LATE packets of the rest of that block keep beams 0, 1 and 3
+// alive, and only the silent beam 2 is lost.
+task automatic probe_clear_group();
+  string phase;
+  seq_t  first;
+  first = 32'd7424;
+  phase = "clear_records, group kept";
+  probe_restart(2, 1000);
+  probe_outage(first);
+
+  send(2, 0, first + 96);
+  send(0, 0, first + 43);
+  send(2, 0, first + 97);
+  probe_expect({phase, ", first vote"}, OUTSIDE, '{1, 0, 0, 0});
+  probe_expect({phase, ", first vote"}, WRITTEN, '{0, 0, 2, 0});
+  probe_expect({phase, ", first vote"}, STREAM_RESYNC, '{0, 0, 0, 0});
+  probe_status({phase, ", first vote"}, 4'b1011, 4'b0000);
+
+  send(1, 0, first + 44);
+  probe_expect({phase, ", second vote"}, OUTSIDE, '{1, 1, 0, 0});
+  probe_expect({phase, ", second vote"}, STREAM_RESYNC, '{0, 1, 0, 0});
+  probe_expect_resync({phase, ", second vote"}, first + 64);
+  probe_status({phase, ", second vote"}, 4'b0000, 4'b0000);
+
+  for (int i = 45; i < 76; i++)
+    for (int b = 0; b < NUM_BEAMS; b++) if (b != 2) send(b, 0, first + i);
+  probe_expect(phase, LATE, '{19, 19, 0, 19});
+  probe_expect(phase, WRITTEN, '{12, 12, 2, 12});
+  probe_expect(phase, BEAM_LOST, '{0, 0, 1, 0});
+  probe_status(phase, 4'b0100, 4'b0000);
+  probe_close(phase, first + 32'h4000_0000);
+endtask
+
+// At quorum 3, beams 2 and 3 come back first at a block boundary and are live
+// at once, so two beams carry T and the rules stay provisional. Beam 2's
+// record past max_jump is cleared when beam 3 moves T, so beam 3's own record
+// beside it finds no partner. A second record of beam 2 with no step between
+// them then resynchronizes the stream.
+task automatic probe_clear_counting();
+  string phase;
+  seq_t  first;
+  first = 32'd7424;
+  phase = "clear_records, counting cleared";
+  probe_restart(3, 5000);
+  probe_outage(first);
+
+  send(2, 0, first + 96);
+  send(3, 0, first + 96);
+  send(2, 0, first + 600);
+  send(2, 0, first + 97);
+  send(3, 0, first + 97);
+  send(3, 0, first + 601);
+  probe_expect({phase, ", after the step"}, OUTSIDE, '{0, 0, 1, 1});
+  probe_expect({phase, ", after the step"}, WRITTEN, '{0, 0, 2, 2});
+  probe_expect({phase, ", after the step"}, STREAM_RESYNC, '{0, 0, 0, 0});
+  probe_status({phase, ", after the step"}, 4'b0011, 4'b0000);
+
+  send(2, 0, first + 602);
+  probe_expect(phase, OUTSIDE, '{0, 0, 2, 1});
+  probe_expect(phase, STREAM_RESYNC, '{0, 0, 1, 0});
+  probe_expect_resync(phase, first + 608);
+  probe_status(phase, 4'b0000, 4'b0000);
+  probe_close(phase, first + 32'h4000_0000);
+endtask
+
+// Beam 2 comes back first at a block boundary and is live at once, and beam 3
+// comes back inside the block and is returning. Two beams carry T at quorum 2,
+// so beam 0 behind its head is LATE and leaves no record.
+task automatic probe_clear_carried();
+  string phase;
+  seq_t  first;
+  first = 32'd7424;
+  phase = "clear_records, returning beam carries";
+  probe_restart(2, 5000);
+  probe_outage(first);
+
+  send(2, 0, first + 96);
+  send(3, 0, first + 90);
+  send(0, 0, first + 43);
+  probe_expect(phase, LATE, '{1, 0, 0, 0});
+  probe_expect(phase, OUTSIDE, '{0, 0, 0, 0});
+  probe_expect(phase, REJOIN_DROP, '{0, 0, 0, 1});
+  probe_expect(phase, WRITTEN, '{0, 0, 1, 0});
+  probe_status(phase, 4'b1011, 4'b0000);
+  probe_close(phase, first + 32'h4000_0000);
+endtask
+
+task automatic probe_clear_records();
+  probe_clear_group();
+  probe_clear_counting();
+  probe_clear_carried();
+endtask
+
+// -----------------------------------------------------------------------------
 // Dispatch
 // -----------------------------------------------------------------------------
 task automatic run_probe(string name);
@@ -972,6 +1072,7 @@ task automatic run_probe(string name);
     "probe_staggered":       probe_staggered();
     "probe_stalled_marks":   probe_stalled_marks();
     "probe_stalled_resync":  probe_stalled_resync();
+    "probe_clear_records":   probe_clear_records();
     default:                 fail({"unknown probe ", name});
   endcase
   if (probe_errors != 0) fail($sformatf("%0d probe failures", probe_errors));

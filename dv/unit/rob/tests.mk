@@ -17,7 +17,7 @@ endef
 
 # Time-base probes, checked without the model
 PROBE_SCENARIOS := slip_ahead slip_records slip_silent slip_window return_ends carrying_quorum edges slip_live \
-                   slip_owner staggered stalled_marks stalled_resync
+                   slip_owner staggered stalled_marks stalled_resync clear_records
 $(foreach s,$(PROBE_SCENARIOS),$(eval $(call rob_test,probe_$(s),reduced)))
 
 # After an outage of every beam, a beam that comes back first and slipped by
