@@ -287,7 +287,10 @@ the head are late.
 Tokens of one beam leave in sequence order, one per sequence number, from the
 epoch start on, without gaps or repeats. The interleaving of beams is free.
 The emitter sends a data token when the oldest queue entry is the next slot
-of its beam. Otherwise it sends a flagged token for a beam whose next slot has
+of its beam in the same epoch. A resynchronization to an earlier sequence can
+give the new epoch sequence numbers that the old window still holds, so each
+queue entry carries the parity of its epoch, and an entry of the new epoch
+waits until its beam has sent the last slot of the old one. Otherwise it sends a flagged token for a beam whose next slot has
 left the window and has no buffer, choosing among such beams round robin. A
 beam with buffers waiting in the queue behind another beam's entry sends no
 flagged tokens until its entry reaches the front.

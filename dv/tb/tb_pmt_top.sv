@@ -487,11 +487,11 @@ module tb_pmt_top #(
   // Errors in the reorder pool and queue of one slot
   // ---------------------------------------------------------------------------
   // Paths into pmt_rob, besides the RAM storage above: read_pointer,
-  // write_pointer, ram_write, push_data (word {beam, seq, buffer, present}),
+  // write_pointer, ram_write, push_data (word {beam, seq, buffer, present, epoch parity}),
   // staged and staged_address of the queue and its copy, and the slot
   // interface instance of pmt_top (dut.slot). The copy is written at the same
   // address as the queue.
-  localparam int QUEUE_W = BEAM_W + SEQ_W + BUFFER_W + CHANNEL_BLOCKS;
+  localparam int QUEUE_W = BEAM_W + SEQ_W + BUFFER_W + CHANNEL_BLOCKS + 1;
   localparam int POOL_WORDS = NUM_CHANNELS / 8;
   localparam int QUEUE_STAGE_LIMIT = 4;
 

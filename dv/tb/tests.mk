@@ -871,12 +871,6 @@ top_rob_resync_overlap_PRE   := $(TB_CASES) dv/tests/cases/top_rob_resync_overla
 top_rob_resync_overlap_ARGS  := +test=stream +case=$(call TB_DIR,top_rob_resync_overlap) +truncated_count=0 \
                                 +seed=91 +lpddr5_seed=91 +lpddr5_stall=20
 
-# The packets of 64 (beam 0) and of 64 and 65 (beams 2 and 3) land in the
-# slots of the ended epoch, which leave with their buffers, and the new
-# epoch's slots leave flagged. The counters agree with the model and the
-# records do not.
-KNOWN_ISSUES += top_rob_resync_overlap
-
 # -----------------------------------------------------------------------------
 # Resets close together, bank release with the stream stopped, register faults
 # -----------------------------------------------------------------------------

@@ -23,7 +23,7 @@ module pmt_rob
 );
 
   localparam int POOL_ADDR_W = $clog2(POOL_BUFFERS * (NUM_CHANNELS / 8));
-  localparam int QUEUE_W = BEAM_W + SEQ_W + BUFFER_W + CHANNEL_BLOCKS;
+  localparam int QUEUE_W = BEAM_W + SEQ_W + BUFFER_W + CHANNEL_BLOCKS + 1;
   localparam int COUNT_W = $clog2(POOL_BUFFERS + 1);
 
 
@@ -52,6 +52,7 @@ module pmt_rob
   seq_t                         queue_push_seq;
   buffer_t                      queue_push_buffer;
   logic    [CHANNEL_BLOCKS-1:0] queue_push_present;
+  logic                         queue_push_epoch;
   logic                         synced;
   seq_t                         walk_seq           [NUM_BEAMS];
   logic                         walk_jump          [NUM_BEAMS];
@@ -101,6 +102,7 @@ module pmt_rob
       .queue_seq         (queue_push_seq),
       .queue_buffer      (queue_push_buffer),
       .queue_present     (queue_push_present),
+      .queue_epoch       (queue_push_epoch),
       .synced            (synced),
       .walk_seq          (walk_seq),
       .walk_jump         (walk_jump),
@@ -150,6 +152,7 @@ module pmt_rob
   seq_t                         queue_seq;
   buffer_t                      queue_buffer;
   logic    [CHANNEL_BLOCKS-1:0] queue_present;
+  logic                         queue_epoch;
   logic                         flagged_valid;
   beam_t                        flagged_beam;
   logic                         flagged_taken;
@@ -160,7 +163,7 @@ module pmt_rob
   logic    [               2:0] scrub_corrected;
   logic    [               2:0] scrub_uncorrectable;
 
-  assign {queue_beam, queue_seq, queue_buffer, queue_present} = queue_head;
+  assign {queue_beam, queue_seq, queue_buffer, queue_present, queue_epoch} = queue_head;
 
   // Both queue RAMs sit on register-file macros at every size, because in
   // flops the two arrays would take over a third of the unit's cells
@@ -172,7 +175,9 @@ module pmt_rob
       .clk(clk),
       .reset(reset),
       .push(queue_push),
-      .push_data({queue_push_beam, queue_push_seq, queue_push_buffer, queue_push_present}),
+      .push_data({
+        queue_push_beam, queue_push_seq, queue_push_buffer, queue_push_present, queue_push_epoch
+      }),
       .pop(queue_pop),
       .head_valid(queue_valid),
       .head_data(queue_head),
@@ -233,6 +238,7 @@ module pmt_rob
       .queue_seq       (queue_seq),
       .queue_buffer    (queue_buffer),
       .queue_present   (queue_present),
+      .queue_epoch     (queue_epoch),
       .queue_error     (queue_head_error),
       .queue_tag_beam  (tag_beam),
       .queue_tag_error (tag_head_error),

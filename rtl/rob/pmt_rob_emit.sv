@@ -29,6 +29,7 @@ module pmt_rob_emit
     input  seq_t                             queue_seq,
     input  buffer_t                          queue_buffer,
     input  logic        [CHANNEL_BLOCKS-1:0] queue_present,
+    input  logic                             queue_epoch,
     input  logic                             queue_error,
     input  beam_t                            queue_tag_beam,
     input  logic                             queue_tag_error,
@@ -64,6 +65,7 @@ module pmt_rob_emit
   logic                  jump          [NUM_BEAMS];
   seq_t                  jump_end      [NUM_BEAMS];
   logic                  jump_epoch    [NUM_BEAMS];
+  logic                  emit_parity   [NUM_BEAMS];
   logic                  marker_valid  [NUM_BEAMS];
   seq_t                  marker_seq    [NUM_BEAMS];
   logic                  spare_valid   [NUM_BEAMS];
@@ -98,13 +100,14 @@ module pmt_rob_emit
       logic clear_of_queue;
       at_end = jump[c] && emit[c] == jump_end[c];
       left_window = (jump[c] && !walk_jump[c]) || emit[c] != walk_seq[c];
-      clear_of_queue = (queued[c] == '0)
-          || (queue_valid && !queue_error && queue_beam == beam_t'(c) && queue_seq != emit[c]);
+      clear_of_queue = (queued[c] == '0) || (queue_valid && !queue_error && queue_beam == beam_t'(c)
+          && (queue_seq != emit[c] || queue_epoch != emit_parity[c]));
       eligible[c] = synced && !at_end && left_window && clear_of_queue;
     end
   end
 
   assign data_ready = queue_valid && !queue_error && emit[queue_beam] == queue_seq
+      && queue_epoch == emit_parity[queue_beam]
       && !(jump[queue_beam] && emit[queue_beam] == jump_end[queue_beam]);
   assign data_go = load && data_ready && (data_complete || !flagged_valid);
   assign flag_go = load && !data_ready && |eligible && !flagged_valid;
@@ -220,6 +223,7 @@ module pmt_rob_emit
         jump[c]         <= 1'b0;
         jump_end[c]     <= '0;
         jump_epoch[c]   <= 1'b0;
+        emit_parity[c]  <= 1'b0;
         marker_valid[c] <= 1'b0;
         marker_seq[c]   <= '0;
         spare_valid[c]  <= 1'b0;
@@ -297,9 +301,10 @@ module pmt_rob_emit
       // End of an old epoch
       for (int c = 0; c < NUM_BEAMS; c++) begin
         if (jump[c] && emit[c] == jump_end[c]) begin
-          jump[c]       <= 1'b0;
-          emit[c]       <= next_start;
-          jump_epoch[c] <= 1'b1;
+          jump[c]        <= 1'b0;
+          emit[c]        <= next_start;
+          jump_epoch[c]  <= 1'b1;
+          emit_parity[c] <= !emit_parity[c];
         end
       end
 

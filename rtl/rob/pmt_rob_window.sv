@@ -37,6 +37,7 @@ module pmt_rob_window
     output seq_t                                queue_seq,
     output buffer_t                             queue_buffer,
     output logic           [CHANNEL_BLOCKS-1:0] queue_present,
+    output logic                                queue_epoch,
     // Emitter
     output logic                                synced,
     output seq_t                                walk_seq          [NUM_BEAMS],
@@ -92,6 +93,7 @@ module pmt_rob_window
   logic           [    SEQ_W-1:0] last_accept       [NUM_BEAMS];
   logic                           recent            [NUM_BEAMS];
   logic                           fresh             [NUM_BEAMS];
+  logic                           epoch_parity      [NUM_BEAMS];
   logic                           ahead_logged      [NUM_BEAMS];
   logic                           has_buffer        [NUM_BEAMS] [WINDOW];
   buffer_t                        buffer            [NUM_BEAMS] [WINDOW];
@@ -264,6 +266,11 @@ module pmt_rob_window
   assign queue_buffer  = walk_entry_buffer[walk_beam];
   assign queue_present = walk_entry_present[walk_beam];
 
+  // A backward resynchronization can reuse sequence numbers of the old
+  // window, so every entry carries the parity of its epoch. While the walk
+  // still empties the old window, its entries are of the old epoch.
+  assign queue_epoch   = epoch_parity[walk_beam] ^ jump[walk_beam];
+
   // ---------------------------------------------------------------------------
   // Pending placement
   // ---------------------------------------------------------------------------
@@ -400,6 +407,7 @@ module pmt_rob_window
         last_accept[c]  <= '0;
         recent[c]       <= 1'b1;
         fresh[c]        <= 1'b0;
+        epoch_parity[c] <= 1'b0;
         ahead_logged[c] <= 1'b0;
         for (int s = 0; s < WINDOW; s++) begin
           has_buffer[c][s] <= 1'b0;
@@ -556,6 +564,7 @@ module pmt_rob_window
             last_accept[c]  <= now;
             recent[c]       <= 1'b1;
             fresh[c]        <= 1'b1;
+            epoch_parity[c] <= epoch_parity[c] ^ synced;
             ahead_logged[c] <= 1'b0;
           end
         end

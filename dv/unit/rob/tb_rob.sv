@@ -405,7 +405,7 @@ module tb_rob;
   // ---------------------------------------------------------------------------
   // Double-bit errors in the queue
   // ---------------------------------------------------------------------------
-  localparam int QUEUE_W = BEAM_W + SEQ_W + BUFFER_W + CHANNEL_BLOCKS;
+  localparam int QUEUE_W = BEAM_W + SEQ_W + BUFFER_W + CHANNEL_BLOCKS + 1;
 
   logic [QUEUE_W-1:0] queue_written       [int];
   int                 corrupted_beam = -1;
@@ -425,11 +425,12 @@ module tb_rob;
     seq_t s;
     buffer_t f;
     logic [CHANNEL_BLOCKS-1:0] p;
+    logic e;
     @(negedge clk);
     if (int'(dut.u_queue.stored) <= ahead)
       fail($sformatf("queue too short for the injection: %0d stored", dut.u_queue.stored));
     address = (int'(dut.u_queue.read_pointer) + ahead) % POOL_BUFFERS;
-    {b, s, f, p} = queue_written[address];
+    {b, s, f, p, e} = queue_written[address];
     dut.u_queue.u_ram.u_ram.storage[address][1] ^= 1'b1;
     dut.u_queue.u_ram.u_ram.storage[address][QUEUE_W-3] ^= 1'b1;
     if (both) begin
