@@ -54,6 +54,12 @@ export ADDITIONAL_LIBS  = $(foreach macro,$(PMT_MACROS),$(PLATFORM_DIR)/lib/NLDM
 export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# The macro placer packs the register-file macros of pmt_rob edge to edge at
+# the halo distance. A placement blockage of half the halo leaves rows between
+# them for the tie cells of unused macro inputs and for clock buffers, which
+# legalization cannot otherwise place within its reach.
+export MACRO_BLOCKAGE_HALO = 1
+
 # -----------------------------------------------------------------------------
 # Corners
 # -----------------------------------------------------------------------------
@@ -71,11 +77,6 @@ export POST_FINAL_REPORT_TCL = $(PMT_ROOT)/syn/corner_report.tcl
 export CORE_UTILIZATION  = 40
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY     = 0.60
-
-# The macro placer packs the register-file macros of pmt_rob into bands with
-# no free row between their halos, and the tie cells of their unused inputs
-# land inside. Legalization may move a cell this far (sites, rows) to get out.
-export DETAIL_PLACEMENT_ARGS = -max_displacement {3000 500}
 
 # Hold is repaired at CTS and global routing with estimated wires; the margin
 # covers what the routed wires take back at BC (22 ps on pmt_rob without it)
