@@ -25,7 +25,7 @@ and the trigger rule was rebuilt, rows DR-40 to DR-54 while layout, timing, cove
 proofs were worked through, rows DR-55 to DR-63 in a second review of the landed RTL against the
 specification, row DR-64 while the bank lock was checked against resynchronizations, row DR-65 while the
 known issues of the stage count ports were decided, row DR-66 while the time base was checked with beams lost, row DR-67 when the unit
-boundaries were listed again by make synth, row DR-68 while outages of every beam were checked, and rows DR-69 and DR-70 while a slipped beam was the first back after such an outage. Each of these was shown with a failing case. The findings
+boundaries were listed again by make synth, row DR-68 while outages of every beam were checked, and rows DR-69 to DR-71 while a slipped beam was the first back after such an outage. Each of these was shown with a failing case. The findings
 are listed in the following table. The test column names the make target or test that covers the finding, as
 run on the design in this repository. A finding whose covering test does not exist yet says so.
 
@@ -382,9 +382,14 @@ run on the design in this repository. A finding whose covering test does not exi
      - After an outage of every beam, with quorum 3 and the source of beam 1 35 spectra ahead, beam 1's packet came back first and set the time base alone. The windows of beams 0, 2 and 3 were pushed 15 behind it, and a LATE packet starts neither a rejoin nor a resynchronization, so all 192 packets that they sent after the outage were dropped (also at quorum 2 and 4 with slips of 34 to 51). A slipped beam back first behind the others held them AHEAD in the same way.
      - serious
      - After an outage of every beam the time base is provisional until a packet's lookup finds Q carrying beams (live or returning). Under the provisional rules a lost beam that is not returning turns a packet behind its head, or more than a window ahead of a base that a beam carries, into an outside packet, and C + 1 such beams that agree resynchronize the stream at their block boundary, C being the number of carrying beams. A move of T then clears only the counting beams' outside records. LATE packets before N count as accepted for the timeout until the beam's head first moves, so the beams are not declared lost on their way to N (Reorder, sections 5, 6 and 9).
-     - top_rob_slipped_first, rob_slipped_first_reduced (quorum 2, 3 and 4, and a slipped beam behind), rob_outage_first_reduced, rob_probe_* (PROBE_SCENARIOS), model_selftest, make model
+     - top_rob_slipped_first, rob_slipped_first_reduced (quorum 2, 3 and 4, and a slipped beam behind), rob_outage_first_reduced, rob_probe_* (PROBE_SCENARIOS, of which rob_probe_slip_past_jump_reduced is a listed known issue), model_selftest, make model
    * - DR-70
      - After the first resynchronization, whose start slot N stayed in the window because its packet was an outside packet, every beam sent N + 1 to N + 15 and then fell silent. The rejoin of the first beam back found the start of N unsent and set no mark, so its slot R left without epoch_start although slots with data lay between N and R, and pmt_nrm kept the statistics of the old stream.
      - moderate
      - The emitter keeps two marks per beam, so R is marked also when an earlier start is unsent. No mark is free only while both are in use or the beam still ends an old epoch, which needs slot tokens stalled for beam_timeout cycles, and the lost beam then starts no rejoin (Reorder, sections 7.4 and 8).
      - rob_rejoin_mark_reduced, rob_marks_busy_reduced, rob_outage_slip_reduced, rob_returning_silent_reduced, top_rob_outage_slip
+   * - DR-71
+     - With quorum 3, beams 2 and 3 resynchronized the stream at N = 64 while the windows of the ended epoch still held 53 to 68. The emitter was still sending the old epoch when the new packets of 64 and 65 reached the data queue, and because a queue entry names only beam and sequence, they left in the old epoch's slots 64 and 65 with their buffers, and the new epoch's slots left flagged.
+     - serious
+     - Every queue entry carries the parity of its epoch, set by the walk (the old epoch's while the walk still empties its window), and the emitter sends an entry only in its own epoch (Reorder, section 7.2).
+     - top_rob_resync_overlap

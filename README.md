@@ -361,6 +361,10 @@ Each line gives the issue and its reason.
   to its block boundary: in rob_probe_slip_past_jump_reduced, a listed known issue, they lose 85 spectra where
   a rejoin would have lost 21. Requiring more than one beam for that resynchronization would stop a beam that
   alone survives an outage from moving the stream on.
+- While every beam is lost and none is returning, a single packet that lies more than a window behind the
+  time base, within max_jump, resynchronizes the stream at its block boundary, as the first packet after an
+  outage may. A stale duplicate arriving then therefore starts a new epoch of every beam (found by reasoning,
+  not run). It keeps beams that come back behind a silent slipped beam from being LATE for good.
 - After an outage of every beam with fewer than Q beams ever coming back, the time base stays provisional, and
   packets of a lost beam behind its window or far ahead of it count as OUTSIDE rather than LATE or AHEAD.
 - A lost beam starts no rejoin while its emitter still owes two epoch starts or still sends an old epoch
