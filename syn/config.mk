@@ -52,13 +52,13 @@ PMT_MACROS := fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 \
 export ADDITIONAL_LEFS  = $(foreach macro,$(PMT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(PMT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY  = fake.*
-export MACRO_PLACE_HALO = 2 2
 
-# The macro placer packs the register-file macros of pmt_rob edge to edge at
-# the halo distance. A placement blockage of half the halo leaves rows between
-# them for the tie cells of unused macro inputs and for clock buffers, which
-# legalization cannot otherwise place within its reach.
-export MACRO_BLOCKAGE_HALO = 1
+# The macro placer packs macros edge to edge at the halo distance. A halo of
+# 4 um with a placement blockage of 2 um leaves rows, with their power rails,
+# between packed macros for the tie cells of unused macro inputs, which
+# legalization could not place when pmt_rob's macros were packed at 2 um.
+export MACRO_PLACE_HALO    = 4 4
+export MACRO_BLOCKAGE_HALO = 2
 
 # -----------------------------------------------------------------------------
 # Corners
