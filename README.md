@@ -168,7 +168,7 @@ since (pmt_ing, pmt_cnd, pmt_coi and pmt_dma).
 | Unit | Cells | Flops | Worst slack | Budget | Commit |
 |---|---|---|---|---|---|
 | pmt_ing | 18,687 | 3,298 | 763 ps | within | 4d05634 |
-| pmt_rob | 46,799 | 3,650 | 548 ps | within | 19d864e |
+| pmt_rob | 48,191 | 3,826 | 495 ps | within | d1ad162 |
 | pmt_nrm | 48,860 | 4,835 | 499 ps | within | 06ac612 |
 | pmt_mem | 66,675 | 12,044 | 516 ps | over | 06ac612 |
 | pmt_sb1 | 84,823 | 5,832 | 511 ps | over | 06ac612 |
