@@ -5,14 +5,18 @@
 MODEL_BUILD ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))../../build/murphi)
 MODEL_DIR   := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 MODEL_CC    := cc -O2 -mcx16
-MODEL_TIME  := 300
+MODEL_TIME  := 600
 
 # Model and rumur options
 MODEL_RUNS  := protocol pipeline
 
-# The protocol model is searched to a depth of 12 rules to stay under five minutes
+# The protocol model is searched to a depth of 12 rules, because a rejoin
+# started with no free epoch mark first shows as an unmarked rejoin slot after
+# 12 rules. The search runs on one thread: with several threads a state first
+# reached by a longer path is not expanded again, so states inside the bound
+# are missed and the count varies from run to run.
 protocol_SOURCE       := pmt_rob_protocol.m
-protocol_OPTS         := --bound 12
+protocol_OPTS         := --bound 12 --threads 1
 
 pipeline_SOURCE       := pmt_rob_pipeline.m
 pipeline_OPTS         :=

@@ -1,11 +1,6 @@
 -- =============================================================================
 -- pmt_rob_protocol.m : reorder window protocol across beams
 -- =============================================================================
--- Three beams, a window of two slots, blocks of two spectra, a sequence
--- modulus of 16 and a pool of two buffers. Every packet commits in one step.
--- At most one queue entry per run is read with a double-bit error, in its main
--- copy or in both copies.
--- The header-to-end-of-frame pipeline is in pmt_rob_pipeline.m.
 
 const
   NUM_BEAMS : 3;
@@ -16,6 +11,7 @@ const
   QUORUM    : 2;
   BUFFERS   : 2;
   MAX_LAG   : 1;
+  MARKS     : 2;
   OFFSET_MIN : -1;
   OFFSET_MAX : 3;
 
@@ -27,6 +23,8 @@ type
   buffer_t : 0..BUFFERS-1;
   queue_t  : 0..BUFFERS-1;
   count_t  : 0..BUFFERS;
+  mark_t   : 0..MARKS-1;
+  marks_t  : 0..MARKS;
   mode_t   : enum {LIVE, LOST, REJOIN};
 
   entry_t : record
@@ -46,11 +44,12 @@ type
     reach         : seq_t;
     outside_valid : boolean;
     outside_seq   : seq_t;
+    outside_kept  : boolean;
     mode          : mode_t;
     rejoin_seq    : seq_t;
     recent        : boolean;
-    epoch_pending : boolean;
-    epoch_seq     : seq_t;
+    marks         : marks_t;
+    mark_seq      : array [mark_t] of seq_t;
     jump_pending  : boolean;
     jump_from     : seq_t;
     jump_to       : seq_t;
@@ -64,6 +63,7 @@ type
     started : boolean;
     jumped  : boolean;
     next    : seq_t;
+    owed    : array [seq_t] of boolean;
   end;
 
 var
@@ -161,25 +161,56 @@ begin
   return beams[b].table[beams[b].head % WINDOW].has_buffer;
 end;
 
+-- -----------------------------------------------------------------------------
+-- Epoch marks
+-- -----------------------------------------------------------------------------
 function take_epoch(b : beam_t; s : seq_t) : boolean;
 begin
-  return beams[b].jump_epoch | (beams[b].epoch_pending & beams[b].epoch_seq = s);
+  return beams[b].jump_epoch
+         | exists i : mark_t do i < beams[b].marks & beams[b].mark_seq[i] = s end;
 end;
 
-procedure clear_epoch(b : beam_t);
+function mark_free(b : beam_t) : boolean;
 begin
-  beams[b].epoch_pending := false;
-  undefine beams[b].epoch_seq;
+  return beams[b].marks < MARKS & !beams[b].jump_pending;
+end;
+
+procedure add_mark(b : beam_t; s : seq_t);
+begin
+  beams[b].mark_seq[beams[b].marks] := s;
+  beams[b].marks := beams[b].marks + 1;
+end;
+
+-- Marks stay packed in the order they were taken
+procedure free_marks(b : beam_t; s : seq_t; from_on : boolean);
+var remaining : marks_t; drop : boolean;
+begin
+  remaining := 0;
+  for i : mark_t do
+    if i < beams[b].marks then
+      if from_on then
+        drop := sdiff(beams[b].mark_seq[i], s) >= 0;
+      else
+        drop := beams[b].mark_seq[i] = s;
+      end;
+      if !drop then
+        beams[b].mark_seq[remaining] := beams[b].mark_seq[i];
+        remaining := remaining + 1;
+      end;
+    end;
+  end;
+  for i : mark_t do
+    if i >= remaining then
+      undefine beams[b].mark_seq[i];
+    end;
+  end;
+  beams[b].marks := remaining;
 end;
 
 procedure use_epoch(b : beam_t; s : seq_t);
 begin
   beams[b].jump_epoch := false;
-  if beams[b].epoch_pending then
-    if beams[b].epoch_seq = s then
-      clear_epoch(b);
-    end;
-  end;
+  free_marks(b, s, false);
 end;
 
 -- -----------------------------------------------------------------------------
@@ -193,19 +224,20 @@ begin
       beams[c].jump_from    := wrap(beams[c].head + WINDOW);
       beams[c].jump_to      := start;
       advance_head(c, wrap(beams[c].head + WINDOW));
-      if beams[c].epoch_pending then
-        if sdiff(beams[c].epoch_seq, beams[c].jump_from) >= 0 then
-          clear_epoch(c);
+      free_marks(c, beams[c].jump_from, true);
+      for s : seq_t do
+        if consumer[c].owed[s] & sdiff(s, beams[c].jump_from) >= 0 then
+          consumer[c].owed[s] := false;
         end;
       end;
     else
       beams[c].emit := start;
-      beams[c].epoch_pending := true;
-      beams[c].epoch_seq     := start;
+      add_mark(c, start);
     end;
     beams[c].head          := start;
     beams[c].reach         := wrap(start - 1);
     beams[c].outside_valid := false;
+    beams[c].outside_kept  := false;
     undefine beams[c].outside_seq;
     beams[c].mode          := LIVE;
     beams[c].recent        := false;
@@ -254,11 +286,12 @@ begin
 end;
 
 function members() : int_t;
-var n : int_t;
+var n : int_t; every_lost : boolean;
 begin
   n := 0;
+  every_lost := all_lost();
   for c : beam_t do
-    if member(c) then
+    if (every_lost & returning(c)) | (!every_lost & beams[c].mode = LIVE) then
       n := n + 1;
     end;
   end;
@@ -284,25 +317,66 @@ begin
   return member(c) | members() = 0;
 end;
 
-procedure record_outside(b : beam_t; q : seq_t);
-var consistent : 0..NUM_BEAMS; newest : int_t; offset : int_t;
+-- Every beam lost and fewer than the quorum returning
+function provisional() : boolean;
 begin
-  beams[b].outside_valid := true;
-  beams[b].outside_seq   := q;
+  return synced & all_lost() & members() < QUORUM;
+end;
+
+-- Resynchronization group of the packet's beam: the counting beams, or the
+-- beams that are not returning while the time base is provisional
+function in_group(b : beam_t; c : beam_t) : boolean;
+begin
+  if provisional() & !returning(b) then
+    return !returning(c);
+  end;
+  return counting(c);
+end;
+
+function group_quorum(b : beam_t) : int_t;
+begin
+  if provisional() & !returning(b) then
+    return members() + 1;
+  end;
+  return quorum_in_force();
+end;
+
+procedure record_outside(b : beam_t; q : seq_t);
+var consistent : 0..NUM_BEAMS; newest : int_t; offset : int_t; needed : int_t;
+    by_group : boolean; kept : boolean;
+begin
+  needed   := group_quorum(b);
+  by_group := false;
+  if provisional() & !returning(b) & members() > 0 then
+    by_group := sdiff(q, time_base) <= MAX_JUMP & sdiff(q, time_base) >= -MAX_JUMP;
+  end;
   consistent := 0;
   newest     := 0;
-  for c : beam_t do
-    if beams[c].outside_valid & counting(c) then
-      offset := sdiff(beams[c].outside_seq, q);
-      if offset <= MAX_JUMP & offset >= -MAX_JUMP then
-        consistent := consistent + 1;
-        if offset > newest then
-          newest := offset;
+  kept       := false;
+  if in_group(b, b) then
+    for c : beam_t do
+      if c = b | (beams[c].outside_valid & in_group(b, c)) then
+        if c = b then
+          offset := 0;
+        else
+          offset := sdiff(beams[c].outside_seq, q);
+        end;
+        if offset <= MAX_JUMP & offset >= -MAX_JUMP then
+          consistent := consistent + 1;
+          kept       := kept | (c != b & beams[c].outside_kept);
+          if offset > newest then
+            newest := offset;
+          end;
         end;
       end;
     end;
   end;
-  if consistent >= quorum_in_force() & !jump_in_progress() then
+  beams[b].outside_valid := true;
+  beams[b].outside_kept  := false;
+  beams[b].outside_seq   := q;
+  if consistent >= needed & !jump_in_progress() then
+    cover "beams behind a provisional time base resynchronize the stream" by_group;
+    cover "a record kept over a step of T completes a resynchronization" by_group & kept;
     resync(block_ceiling(wrap(q + newest)));
   end;
 end;
@@ -332,7 +406,8 @@ end;
 
 procedure accept_packet(b : beam_t; q : seq_t);
 var d : int_t; count : 0..NUM_BEAMS; slot : slot_t; found : boolean; in_force : int_t;
-    ahead : boolean; previous_base : seq_t;
+    ahead : boolean; previous_base : seq_t; every_lost : boolean; provisional_base : boolean;
+    own_group : boolean; counts : array [beam_t] of boolean;
 begin
   in_force := quorum_in_force();
   if !synced then
@@ -344,8 +419,18 @@ begin
     record_outside(b, q);
     return;
   end;
+  every_lost       := all_lost();
+  provisional_base := provisional();
+  own_group        := provisional_base & !returning(b);
+  if own_group & sdiff(q, beams[b].head) < 0 then
+    record_outside(b, q);
+    return;
+  end;
 
   -- Time base by quorum
+  for c : beam_t do
+    counts[c] := counting(c);
+  end;
   ahead         := ahead_of_returning(b, q);
   previous_base := time_base;
   if sdiff(q, beams[b].reach) > 0 then
@@ -356,7 +441,7 @@ begin
     if !found & back < d then
       count := 0;
       for c : beam_t do
-        if counting(c) & sdiff(beams[c].reach, wrap(q - back)) >= 0 then
+        if counts[c] & sdiff(beams[c].reach, wrap(q - back)) >= 0 then
           count := count + 1;
         end;
       end;
@@ -364,8 +449,13 @@ begin
         found := true;
         time_base := wrap(q - back);
         for c : beam_t do
-          beams[c].outside_valid := false;
-          undefine beams[c].outside_seq;
+          if !every_lost | counts[c] then
+            beams[c].outside_valid := false;
+            beams[c].outside_kept  := false;
+            undefine beams[c].outside_seq;
+          elsif beams[c].outside_valid then
+            beams[c].outside_kept := true;
+          end;
         end;
       end;
     end;
@@ -378,17 +468,26 @@ begin
     return;
   end;
   if sdiff(q, beams[b].head) < 0 then
+    if own_group then
+      error "packet of a beam that is not returning dropped as late";
+    end;
     return;
   end;
 
-  -- Lost beam rejoins at a block boundary
+  -- Slide, then rejoin, duplicate, write or overrun
+  if sdiff(q, beams[b].head) >= WINDOW then
+    advance_head(b, wrap(q - WINDOW + 1));
+  end;
+
+  -- A lost beam with no free mark stays lost
   if beams[b].mode = LOST then
-    beams[b].mode          := REJOIN;
-    beams[b].rejoin_seq    := block_ceiling(q);
-    if !beams[b].epoch_pending & !beams[b].jump_pending & !beams[b].jump_epoch then
-      beams[b].epoch_pending := true;
-      beams[b].epoch_seq     := block_ceiling(q);
+    if !mark_free(b) then
+      return;
     end;
+    beams[b].mode       := REJOIN;
+    beams[b].rejoin_seq := block_ceiling(q);
+    add_mark(b, block_ceiling(q));
+    consumer[b].owed[block_ceiling(q)] := true;
   end;
   if beams[b].mode = REJOIN then
     beams[b].recent := true;
@@ -400,10 +499,6 @@ begin
     undefine beams[b].rejoin_seq;
   end;
 
-  -- Slide, then duplicate, write or overrun
-  if sdiff(q, beams[b].head) >= WINDOW then
-    advance_head(b, wrap(q - WINDOW + 1));
-  end;
   slot := q % WINDOW;
   if beams[b].table[slot].has_buffer then
     return;
@@ -495,7 +590,13 @@ begin
     end;
   elsif consumer[b].next != s then
     error "slot out of order, repeated or skipped";
+  elsif epoch & !consumer[b].owed[s] then
+    error "epoch start on a slot that starts no epoch";
   end;
+  if consumer[b].owed[s] & !epoch then
+    error "rejoin slot left without epoch start";
+  end;
+  consumer[b].owed[s] := false;
   consumer[b].started := true;
   consumer[b].jumped  := false;
   consumer[b].next    := wrap(s + 1);
@@ -513,10 +614,14 @@ begin
 end;
 
 procedure normalize();
-var amount : seq_t;
+var amount : seq_t; owed : array [seq_t] of boolean;
 begin
   if synced then
     amount := time_base - time_base % BLOCK;
+  else
+    amount := 0;
+  end;
+  if amount != 0 then
     shift_seq(time_base, amount);
     for c : beam_t do
       shift_seq(beams[c].head, amount);
@@ -524,10 +629,16 @@ begin
       shift_seq(beams[c].reach, amount);
       shift_seq(beams[c].outside_seq, amount);
       shift_seq(beams[c].rejoin_seq, amount);
-      shift_seq(beams[c].epoch_seq, amount);
+      for i : mark_t do
+        shift_seq(beams[c].mark_seq[i], amount);
+      end;
       shift_seq(beams[c].jump_from, amount);
       shift_seq(beams[c].jump_to, amount);
       shift_seq(consumer[c].next, amount);
+      owed := consumer[c].owed;
+      for s : seq_t do
+        consumer[c].owed[s] := owed[wrap(s + amount)];
+      end;
     end;
     for i : queue_t do
       shift_seq(queue[i].seq, amount);
@@ -732,12 +843,13 @@ begin
     beams[c].emit          := 0;
     beams[c].reach         := 0;
     beams[c].outside_valid := false;
+    beams[c].outside_kept  := false;
     undefine beams[c].outside_seq;
     beams[c].mode          := LIVE;
     undefine beams[c].rejoin_seq;
     beams[c].recent        := false;
-    beams[c].epoch_pending := false;
-    undefine beams[c].epoch_seq;
+    beams[c].marks         := 0;
+    undefine beams[c].mark_seq;
     beams[c].jump_pending  := false;
     undefine beams[c].jump_from;
     undefine beams[c].jump_to;
@@ -751,6 +863,9 @@ begin
     consumer[c].started := false;
     consumer[c].jumped  := false;
     undefine consumer[c].next;
+    for s : seq_t do
+      consumer[c].owed[s] := false;
+    end;
   end;
   for f : buffer_t do
     held[f]   := false;
@@ -765,39 +880,42 @@ end;
 
 -- Places of a held buffer: a window slot, a queue entry, pmt_nrm, or a queue
 -- entry lost in both copies (queued with no entry naming it)
-function places(f : buffer_t) : int_t;
-var n : int_t;
+function buffers_placed() : boolean;
+var places : array [buffer_t] of int_t; listed : array [buffer_t] of boolean;
 begin
-  n := 0;
+  for f : buffer_t do
+    places[f] := 0;
+    listed[f] := false;
+  end;
   for c : beam_t do
     for s : slot_t do
       if beams[c].table[s].has_buffer then
-        if beams[c].table[s].buffer = f then
-          n := n + 1;
-        end;
+        places[beams[c].table[s].buffer] := places[beams[c].table[s].buffer] + 1;
       end;
     end;
   end;
   for i : queue_t do
     if i < queue_len then
-      if queue[i].buffer = f then
-        n := n + 1;
-      end;
+      places[queue[i].buffer] := places[queue[i].buffer] + 1;
+      listed[queue[i].buffer] := true;
     end;
   end;
-  if at_nrm[f] then
-    n := n + 1;
+  for f : buffer_t do
+    if at_nrm[f] then
+      places[f] := places[f] + 1;
+    end;
+    if queued[f] & !listed[f] then
+      places[f] := places[f] + 1;
+    end;
+    if places[f] != (held[f] ? 1 : 0) then
+      return false;
+    end;
   end;
-  if queued[f] & !exists i : queue_t do i < queue_len & queue[i].buffer = f end then
-    n := n + 1;
-  end;
-  return n;
+  return true;
 end;
 
 invariant "held buffer in exactly one place, free buffer in none"
-  forall f : buffer_t do
-    places(f) = (held[f] ? 1 : 0)
-  end;
+  buffers_placed();
 
 invariant "queue bitmap covers the queue"
   forall i : queue_t do
