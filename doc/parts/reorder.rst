@@ -658,32 +658,80 @@ first cycle after reset is handled normally.
 
 Two Murphi models are run by ``make model`` with rumur.
 
+14.1 Protocol model
+~~~~~~~~~~~~~~~~~~~
+
 The protocol model (pmt_rob_protocol.m) has three beams, a window of two
 slots, blocks of two spectra, max_jump of 3, quorum 2 in the form of
-section 5, a sequence modulus of
-16 and a pool of two buffers. Packets are committed in one step. It checks
-exactly-once order per beam with epoch starts, buffer ownership and data
-(the consumer checks that a buffer holds the slot it is sent for), and that a
-window with no step left to take has released everything behind it.
-Ownership is the held bit of section 10.1, and the model checks that a buffer
-is taken only while free, that a held buffer is in exactly one place, and that
-every release clears a set bit. At most one queue entry per run is read with
-a double-bit error, in the main copy or in both copies (section 10.4). The
-model checks that the slot of the dropped entry still leaves once, in order,
-and that the buffer of an entry lost in both copies is released by the
-repair once the entries behind it have left. A beam times out only while it
-is live (section 8). A rejoining beam is returning from each accepted packet
-on, and because the model has no clock it stops returning by a free rule, as
-a live beam times out. The model checks that, while every beam is lost, a
-packet more than a window ahead of the reach of every other returning beam
-leaves T where it was. Beams are a symmetric set, and every state is shifted so
-that the time base lies in block zero. The search is bounded at a depth of 12
-rules, because the full space of three beams runs far past five minutes. The
-model leaves out channel blocks, bad frames, counters, the log, the commit
+section 5, a sequence modulus of 16, a pool of two buffers and two epoch
+marks per beam. Packets are committed in one step. It checks exactly-once
+order per beam, buffer ownership and data (the consumer checks that a buffer
+holds the slot it is sent for), and that a window with no step left to take
+has released everything behind it. Ownership is the held bit of section 10.1,
+and the model checks that a buffer is taken only while free, that a held
+buffer is in exactly one place, and that every release clears a set bit. At
+most one queue entry per run is read with a double-bit error, in the main
+copy or in both copies (section 10.4). The model checks that the slot of the
+dropped entry still leaves once, in order, and that the buffer of an entry
+lost in both copies is released by the repair once the entries behind it have
+left.
+
+The consumer of the model checks epoch_start on every slot. The first slot of
+each epoch and every rejoin slot R (section 8) must carry it, and no other
+slot may. A rejoin slot that a resynchronization places after the end of the
+old epoch is never sent and is no longer owed. A lost beam starts a rejoin
+only when a mark is free (section 7.4), and in cases 4 to 8 the window slides
+before the rejoin starts (section 6).
+
+A beam times out only while it is live (section 8). A rejoining beam is
+returning from each accepted packet on, and because the model has no clock it
+stops returning by a free rule, as a live beam times out. The resynchronization
+check runs only when the packet's own beam belongs to the group that is
+counted (section 9). For the time base after an outage of every beam the
+model checks the following:
+
+- a packet more than a window ahead of the reach of every other returning
+  beam leaves T where it was;
+- while the time base is provisional, no packet of a beam that is not
+  returning is dropped as LATE;
+- the beams that are not returning resynchronize the stream from packets
+  within max_jump of a provisional T, and they do so also with an outside
+  record that was kept over a step of T by the returning beams.
+
+The last item is written as two cover statements. A cover statement that is
+never true within the bound fails the run.
+
+Beams are a symmetric set, and every state is shifted so that the time base
+lies in block zero. The search is bounded at a depth of 12 rules, because the
+full space of three beams runs far past five minutes, and a rejoin started
+with no free mark shows as an unmarked rejoin slot only after 12 rules
+(section 14.3). The search runs on one thread. A search on several threads
+does not expand a state again when it first reached it by a longer path, so
+it misses states inside the bound, and its state count changes from run to
+run.
+
+The model leaves out channel blocks, bad frames, counters, the log, the commit
 bank, the RAM clear, the search latency of section 10.1, and packets more
 than three spectra from the time base except one far packet (half the
 sequence space away), and it assumes that the consumer never lags the window
-by more than one slot.
+by more than one slot. It also simplifies the following rules:
+
+- The model has no clock. Timeouts and the end of a return are free rules,
+  so both marks of a beam can be in use after a few rules, where section 7.4
+  needs slot tokens stalled for beam_timeout cycles.
+- Q is 2 with three beams, so the time base is provisional only with no
+  returning beam or with one, and the beams that are not returning need one
+  or two of them to agree.
+- A rejoin whose slot R already holds a mark takes the second mark as well.
+  Section 7.4 does not say whether a mark on the same slot is shared.
+- A mark is free while the first slot of a new epoch waits to be sent. Only a
+  beam that still finishes its old epoch holds its marks back.
+- The check that no packet of a beam that is not returning is LATE restates
+  rank 1 of section 6, so in the model it can fail only when that rule is
+  changed. The cover statements show that the rule has its effect.
+
+14.2 Pipeline model
+~~~~~~~~~~~~~~~~~~~
 
 The pipeline model (pmt_rob_pipeline.m) has one beam, a window of two slots,
 two channel blocks, two payload words per packet and a pool of two buffers.
@@ -696,25 +744,63 @@ into a buffer pmt_rob does not hold, that the walk never passes the head and
 the emitter never passes the walk, that a pending placement resolves before
 the next ``done``, and slot order. It leaves out other beams, resynchronization,
 rejoin, ECC errors, the pipelined time base (section 5) and the second cycle
-of the complete-head scan (section 7.1).
+of the complete-head scan (section 7.1). Its search is not bounded and runs on
+every hardware thread.
 
-Measured by ``make model`` at commit 4b9e680 on three cores, the protocol
-model explores between 1,270,000 and 1,370,000 states at its bound in four
-runs (the count depends on the interleaving of the search threads), in 30 to
-42 seconds. The pipeline model explores 581,621 states in 14 seconds. No
-counterexample was found in the ownership of section 10.1. The returning-beam
-rule of section 5 was checked by restoring the former rule (every beam counts
-while all are lost) in a copy of the protocol model. The copy fails the check
-of T, with a shortest counterexample of eight rules (one search thread) in
-which a lost beam more than a window ahead of the only returning beam moves
-T. The repair of section 10.4 was checked by breaking it in a copy of the
-model, which then fails its invariant that a quiescent window has released
-everything.
+14.3 Results
+~~~~~~~~~~~~
+
+The runs of ``make model`` at commit c4c79fe are given in the next table.
+They were measured on a machine shared with other jobs, at a load average of
+about seven on eight cores.
+
+==========  =========  ===========  ======  ===================================
+Model       States     Rules fired  Time    Result
+==========  =========  ===========  ======  ===================================
+protocol    3,364,820  15,444,529   240 s   no error, the two cover statements
+                                            true 2,007 and 61 times
+pipeline    581,621    3,635,830    14 s    no error
+==========  =========  ===========  ======  ===================================
+
+The first cover statement is first true at a depth of 9 rules and the second
+at a depth of 11. Each rule that the checks guard was verified by restoring
+its former form, or breaking it, in a copy of the protocol model. The copies
+run with the same bound on one thread and fail as given in the next table.
+A copy that fails a cover statement completes its search, so it has no
+counterexample.
+
+=======================================  ==================================  ==============
+Rule restored or broken                  Failing check                       Counterexample
+=======================================  ==================================  ==============
+a packet of a beam that is not           LATE packet of a beam that is not   6 rules
+returning and lies before its head is    returning
+LATE (section 5)
+only the counting beams resynchronize    both cover statements               none
+(section 9)
+every outside record is cleared when T   cover statement with a kept         none
+moves (section 5)                        outside record
+one epoch mark, R marked only while no   rejoin slot without epoch_start     11 rules
+earlier start is unsent (section 7.4)
+a rejoin starts also with no free mark   rejoin slot without epoch_start     12 rules
+(section 8)
+every beam counts while all are lost     T moved by a beam ahead of the      9 rules
+(section 5)                              returning beams
+the repair releases no buffer            buffer lost in both copies held     6 rules
+(section 10.4)                           outside a repair
+=======================================  ==================================  ==============
+
+In the shortest counterexample of the first copy every beam is lost, none is
+returning, and a packet behind its beam's head is dropped as LATE. In the
+copy with one mark, a lost beam rejoins at a block boundary while the start
+of the first resynchronization is still unsent, and its slot R leaves
+without epoch_start.
+
+14.4 Counterexamples
+~~~~~~~~~~~~~~~~~~~~
 
 The counterexamples found while the models were first written are listed
-below.
-Each changed this specification and has a directed scenario in the unit
-testbench (section 15).
+below. Each changed this specification and has a directed scenario in the
+unit testbench (section 15).
 
 ====  ==================================================================  ================================
 No.   Counterexample                                                      Rule now
