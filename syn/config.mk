@@ -54,6 +54,12 @@ export ADDITIONAL_LIBS  = $(foreach macro,$(PMT_MACROS),$(PLATFORM_DIR)/lib/NLDM
 export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# The macro placer packs the register-file macros of pmt_rob edge to edge at
+# the halo distance. A placement blockage of half the halo leaves rows between
+# them for the tie cells of unused macro inputs and for clock buffers, which
+# legalization cannot otherwise place within its reach.
+export MACRO_BLOCKAGE_HALO = 1
+
 # -----------------------------------------------------------------------------
 # Corners
 # -----------------------------------------------------------------------------

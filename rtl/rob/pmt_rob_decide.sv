@@ -14,6 +14,7 @@ module pmt_rob_decide
     input  seq_t                       base_after,
     input  seq_t                       head,
     input  logic                       lost,
+    input  logic                       rejoin_blocked,
     input  logic                       rejoining,
     input  seq_t                       rejoin_at,
     input  logic                       duplicate,
@@ -25,6 +26,7 @@ module pmt_rob_decide
     // Outcome
     output decide_t                    decided,
     output logic                       decided_ahead,
+    output logic                       decided_late,
     output logic                       decided_accept,
     output logic                       decided_slide,
     output logic                       decided_rejoin_start,
@@ -58,6 +60,7 @@ module pmt_rob_decide
   // ---------------------------------------------------------------------------
   always_comb begin
     decided_ahead        = 1'b0;
+    decided_late         = 1'b0;
     decided_rejoin_start = 1'b0;
     decided_rejoin_drop  = 1'b0;
     decided_slide        = 1'b0;
@@ -72,12 +75,13 @@ module pmt_rob_decide
       decided_ahead  = 1'b1;
       decide_counter = COUNT_AHEAD;
     end else if (sdiff(packet_seq, head) < 0) begin
+      decided_late   = 1'b1;
       decide_counter = COUNT_LATE;
     end else begin
       decided_accept = 1'b1;
       decided_slide = sdiff(packet_seq, head) >= WINDOW;
-      decided_rejoin_start = lost;
-      if (lost && packet_seq != rejoin_target) begin
+      decided_rejoin_start = lost && !rejoin_blocked;
+      if (lost && (rejoin_blocked || packet_seq != rejoin_target)) begin
         decided_rejoin_drop = 1'b1;
       end else if (rejoining && sdiff(packet_seq, rejoin_at) < 0) begin
         decided_rejoin_drop = 1'b1;

@@ -20,6 +20,7 @@ module pmt_rob_emit
     input  beam_t                            rejoin_beam,
     input  seq_t                             rejoin_seq,
     output logic                             emit_jumping,
+    output logic        [     NUM_BEAMS-1:0] rejoin_blocked,
     // Data queue
     input  logic                             queue_push,
     input  beam_t                            queue_push_beam,
@@ -28,6 +29,7 @@ module pmt_rob_emit
     input  seq_t                             queue_seq,
     input  buffer_t                          queue_buffer,
     input  logic        [CHANNEL_BLOCKS-1:0] queue_present,
+    input  logic                             queue_epoch,
     input  logic                             queue_error,
     input  beam_t                            queue_tag_beam,
     input  logic                             queue_tag_error,
@@ -63,8 +65,11 @@ module pmt_rob_emit
   logic                  jump          [NUM_BEAMS];
   seq_t                  jump_end      [NUM_BEAMS];
   logic                  jump_epoch    [NUM_BEAMS];
+  logic                  emit_parity   [NUM_BEAMS];
   logic                  marker_valid  [NUM_BEAMS];
   seq_t                  marker_seq    [NUM_BEAMS];
+  logic                  spare_valid   [NUM_BEAMS];
+  seq_t                  spare_seq     [NUM_BEAMS];
   logic  [   BUFFER_W:0] queued        [NUM_BEAMS];
   logic  [   BUFFER_W:0] noted         [NUM_BEAMS];
   seq_t                  next_start;
@@ -95,13 +100,14 @@ module pmt_rob_emit
       logic clear_of_queue;
       at_end = jump[c] && emit[c] == jump_end[c];
       left_window = (jump[c] && !walk_jump[c]) || emit[c] != walk_seq[c];
-      clear_of_queue = (queued[c] == '0)
-          || (queue_valid && !queue_error && queue_beam == beam_t'(c) && queue_seq != emit[c]);
+      clear_of_queue = (queued[c] == '0) || (queue_valid && !queue_error && queue_beam == beam_t'(c)
+          && (queue_seq != emit[c] || queue_epoch != emit_parity[c]));
       eligible[c] = synced && !at_end && left_window && clear_of_queue;
     end
   end
 
   assign data_ready = queue_valid && !queue_error && emit[queue_beam] == queue_seq
+      && queue_epoch == emit_parity[queue_beam]
       && !(jump[queue_beam] && emit[queue_beam] == jump_end[queue_beam]);
   assign data_go = load && data_ready && (data_complete || !flagged_valid);
   assign flag_go = load && !data_ready && |eligible && !flagged_valid;
@@ -143,6 +149,7 @@ module pmt_rob_emit
   logic [NUM_BEAMS-1:0] at_commit_block;
   logic [NUM_BEAMS-1:0] keep_old;
   logic [NUM_BEAMS-1:0] marker_hit;
+  logic [NUM_BEAMS-1:0] spare_hit;
   logic [NUM_BEAMS-1:0] bank_epoch;
   logic [NUM_BEAMS-1:0] epoch_hit;
   logic [NUM_BEAMS-1:0] slot_bank;
@@ -167,7 +174,8 @@ module pmt_rob_emit
       owed = epoch_owed[slot_bank[c]][c] || (commit_rise && commit_new_epoch && new_bank);
       bank_epoch[c] = owed && emit[c][SAMPLE_INDEX_W-1:0] == '0;
       marker_hit[c] = marker_valid[c] && marker_seq[c] == emit[c];
-      epoch_hit[c] = jump_epoch[c] || marker_hit[c] || bank_epoch[c];
+      spare_hit[c] = spare_valid[c] && spare_seq[c] == emit[c];
+      epoch_hit[c] = jump_epoch[c] || marker_hit[c] || spare_hit[c] || bank_epoch[c];
     end
   end
 
@@ -215,8 +223,11 @@ module pmt_rob_emit
         jump[c]         <= 1'b0;
         jump_end[c]     <= '0;
         jump_epoch[c]   <= 1'b0;
+        emit_parity[c]  <= 1'b0;
         marker_valid[c] <= 1'b0;
         marker_seq[c]   <= '0;
+        spare_valid[c]  <= 1'b0;
+        spare_seq[c]    <= '0;
         queued[c]       <= '0;
         noted[c]        <= '0;
       end
@@ -258,6 +269,9 @@ module pmt_rob_emit
         if (marker_hit[pick_beam]) begin
           marker_valid[pick_beam] <= 1'b0;
         end
+        if (spare_hit[pick_beam]) begin
+          spare_valid[pick_beam] <= 1'b0;
+        end
         if (flag_go || !data_complete) begin
           flagged_valid <= 1'b1;
           flagged_beam  <= pick_beam;
@@ -287,16 +301,22 @@ module pmt_rob_emit
       // End of an old epoch
       for (int c = 0; c < NUM_BEAMS; c++) begin
         if (jump[c] && emit[c] == jump_end[c]) begin
-          jump[c]       <= 1'b0;
-          emit[c]       <= next_start;
-          jump_epoch[c] <= 1'b1;
+          jump[c]        <= 1'b0;
+          emit[c]        <= next_start;
+          jump_epoch[c]  <= 1'b1;
+          emit_parity[c] <= !emit_parity[c];
         end
       end
 
-      // Rejoin mark, kept back by an earlier epoch start
-      if (rejoin_fire && !marker_valid[rejoin_beam] && !jump[rejoin_beam] && !jump_epoch[rejoin_beam]) begin
-        marker_valid[rejoin_beam] <= 1'b1;
-        marker_seq[rejoin_beam]   <= rejoin_seq;
+      // Rejoin mark; a rejoin starts only while a mark is free
+      if (rejoin_fire) begin
+        if (!marker_valid[rejoin_beam]) begin
+          marker_valid[rejoin_beam] <= 1'b1;
+          marker_seq[rejoin_beam]   <= rejoin_seq;
+        end else begin
+          spare_valid[rejoin_beam] <= 1'b1;
+          spare_seq[rejoin_beam]   <= rejoin_seq;
+        end
       end
 
       // Resynchronization
@@ -307,11 +327,15 @@ module pmt_rob_emit
             emit[c]         <= resync_start;
             marker_valid[c] <= 1'b1;
             marker_seq[c]   <= resync_start;
+            spare_valid[c]  <= 1'b0;
           end else begin
             jump[c]     <= 1'b1;
             jump_end[c] <= head_seq[c] + seq_t'(WINDOW);
             if (marker_valid[c] && sdiff(marker_seq[c], head_seq[c] + seq_t'(WINDOW)) >= 0) begin
               marker_valid[c] <= 1'b0;
+            end
+            if (spare_valid[c] && sdiff(spare_seq[c], head_seq[c] + seq_t'(WINDOW)) >= 0) begin
+              spare_valid[c] <= 1'b0;
             end
           end
         end
@@ -319,10 +343,13 @@ module pmt_rob_emit
     end
   end
 
+  // A rejoin mark made while the old epoch still leaves could match one of
+  // its slots, so a beam in a jump starts no rejoin
   always_comb begin
     emit_jumping = 1'b0;
     for (int c = 0; c < NUM_BEAMS; c++) begin
       emit_jumping |= jump[c];
+      rejoin_blocked[c] = jump[c] || (marker_valid[c] && spare_valid[c]);
     end
   end
 

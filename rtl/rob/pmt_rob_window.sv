@@ -37,12 +37,14 @@ module pmt_rob_window
     output seq_t                                queue_seq,
     output buffer_t                             queue_buffer,
     output logic           [CHANNEL_BLOCKS-1:0] queue_present,
+    output logic                                queue_epoch,
     // Emitter
     output logic                                synced,
     output seq_t                                walk_seq          [NUM_BEAMS],
     output logic                                walk_jump         [NUM_BEAMS],
     output seq_t                                head_seq          [NUM_BEAMS],
     input  logic                                emit_jumping,
+    input  logic           [     NUM_BEAMS-1:0] rejoin_blocked,
     output logic                                resync_fire,
     output logic                                resync_first,
     output seq_t                                resync_start,
@@ -90,6 +92,8 @@ module pmt_rob_window
   seq_t                           rejoin_at         [NUM_BEAMS];
   logic           [    SEQ_W-1:0] last_accept       [NUM_BEAMS];
   logic                           recent            [NUM_BEAMS];
+  logic                           fresh             [NUM_BEAMS];
+  logic                           epoch_parity      [NUM_BEAMS];
   logic                           ahead_logged      [NUM_BEAMS];
   logic                           has_buffer        [NUM_BEAMS] [WINDOW];
   buffer_t                        buffer            [NUM_BEAMS] [WINDOW];
@@ -142,6 +146,7 @@ module pmt_rob_window
 
   // Rejoining beams with an accepted packet within the timeout
   logic           [NUM_BEAMS-1:0] beam_returning;
+  logic                           late_now;
 
   pmt_rob_base u_base (
       .clk             (clk),
@@ -151,6 +156,7 @@ module pmt_rob_window
       .lookup          (lookup),
       .packet_beam     (packet_beam),
       .packet_seq      (packet_seq),
+      .packet_late     (late_now),
       .finish          (finish),
       .good_packet     (good_packet),
       .head            (head),
@@ -206,7 +212,6 @@ module pmt_rob_window
   // ---------------------------------------------------------------------------
   // Header lookup and buffer choice
   // ---------------------------------------------------------------------------
-  logic late_now;
   logic take_buffer;
   logic buffer_available;
 
@@ -261,6 +266,11 @@ module pmt_rob_window
   assign queue_buffer  = walk_entry_buffer[walk_beam];
   assign queue_present = walk_entry_present[walk_beam];
 
+  // A backward resynchronization can reuse sequence numbers of the old
+  // window, so every entry carries the parity of its epoch. While the walk
+  // still empties the old window, its entries are of the old epoch.
+  assign queue_epoch   = epoch_parity[walk_beam] ^ jump[walk_beam];
+
   // ---------------------------------------------------------------------------
   // Pending placement
   // ---------------------------------------------------------------------------
@@ -276,6 +286,7 @@ module pmt_rob_window
   // Decision at end of frame
   // ---------------------------------------------------------------------------
   logic    decided_ahead;
+  logic    decided_late;
   logic    decided_rejoin_start;
   logic    decided_rejoin_drop;
   logic    decided_slide;
@@ -296,6 +307,7 @@ module pmt_rob_window
       .base_after          (advance ? base_target : time_base),
       .head                (head[packet_beam]),
       .lost                (mode[packet_beam] == MODE_LOST),
+      .rejoin_blocked      (rejoin_blocked[packet_beam]),
       .rejoining           (mode[packet_beam] == MODE_REJOIN),
       .rejoin_at           (rejoin_at[packet_beam]),
       .duplicate           (view_has && view_present[packet_block]),
@@ -306,6 +318,7 @@ module pmt_rob_window
       .resync_target       (resync_target),
       .decided             (decided),
       .decided_ahead       (decided_ahead),
+      .decided_late        (decided_late),
       .decided_accept      (decided_accept),
       .decided_slide       (decided_slide),
       .decided_rejoin_start(decided_rejoin_start),
@@ -393,6 +406,8 @@ module pmt_rob_window
         rejoin_at[c]    <= '0;
         last_accept[c]  <= '0;
         recent[c]       <= 1'b1;
+        fresh[c]        <= 1'b0;
+        epoch_parity[c] <= 1'b0;
         ahead_logged[c] <= 1'b0;
         for (int s = 0; s < WINDOW; s++) begin
           has_buffer[c][s] <= 1'b0;
@@ -443,7 +458,8 @@ module pmt_rob_window
       // Time base follows every beam head
       for (int c = 0; c < NUM_BEAMS; c++) begin
         if (synced && sdiff(time_base, head[c]) >= WINDOW) begin
-          head[c] <= time_base - seq_t'(WINDOW - 1);
+          head[c]  <= time_base - seq_t'(WINDOW - 1);
+          fresh[c] <= 1'b0;
         end
         if (mode[c] == MODE_REJOIN && sdiff(head[c], rejoin_at[c]) > 0) begin
           mode[c] <= MODE_LIVE;
@@ -452,7 +468,8 @@ module pmt_rob_window
 
       // Complete slots at the head leave the window
       if (scan_advance) begin
-        head[scan_advance_beam] <= scan_advance_head;
+        head[scan_advance_beam]  <= scan_advance_head;
+        fresh[scan_advance_beam] <= 1'b0;
       end
 
       // Walk
@@ -495,11 +512,17 @@ module pmt_rob_window
           ahead_logged[packet_beam] <= 1'b1;
         end
 
-        if (decided_accept) begin
+        // The resynchronization put the rest of its block behind the window,
+        // so those late packets still show the beam alive
+        if (decided_accept || (decided_late && fresh[packet_beam])) begin
           last_accept[packet_beam] <= now;
           recent[packet_beam]      <= 1'b1;
+        end
+
+        if (decided_accept) begin
           if (decided_slide) begin
-            head[packet_beam] <= packet_seq - seq_t'(WINDOW - 1);
+            head[packet_beam]  <= packet_seq - seq_t'(WINDOW - 1);
+            fresh[packet_beam] <= 1'b0;
           end
           if (decided_rejoin_start) begin
             mode[packet_beam]      <= decided_rejoin_drop ? MODE_REJOIN : MODE_LIVE;
@@ -540,6 +563,8 @@ module pmt_rob_window
             mode[c]         <= MODE_LIVE;
             last_accept[c]  <= now;
             recent[c]       <= 1'b1;
+            fresh[c]        <= 1'b1;
+            epoch_parity[c] <= epoch_parity[c] ^ synced;
             ahead_logged[c] <= 1'b0;
           end
         end

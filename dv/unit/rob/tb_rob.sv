@@ -111,6 +111,7 @@ module tb_rob;
     pkt.word_valid = 0;
     pkt.done       = 1;
     pkt.good       = good;
+    if (slot.valid) model.offer(int'(slot.token.beam), slot.token.seq, cycle);
     model.packet(beam, block, seq, good && words == PACKET_WORDS, cycle);
     @(negedge clk);
     pkt.done = 0;
@@ -196,7 +197,7 @@ module tb_rob;
       // Token handshake
       if (slot.valid && slot.ready) begin
         tokens_seen++;
-        check_token(slot.token);
+        if (!probe_mode) check_token(slot.token);
         if (slot.token.has_buffer) begin
           reading_t r;
           r.token     = slot.token;
@@ -237,6 +238,11 @@ module tb_rob;
         end
       end
     end
+  end
+
+  // The model needs the first cycle of every offer, ready or not
+  always @(negedge clk) begin
+    if (!reset && slot.valid) model.offer(int'(slot.token.beam), slot.token.seq, cycle);
   end
 
   // Drive reads and returns on the falling edge
@@ -399,7 +405,7 @@ module tb_rob;
   // ---------------------------------------------------------------------------
   // Double-bit errors in the queue
   // ---------------------------------------------------------------------------
-  localparam int QUEUE_W = BEAM_W + SEQ_W + BUFFER_W + CHANNEL_BLOCKS;
+  localparam int QUEUE_W = BEAM_W + SEQ_W + BUFFER_W + CHANNEL_BLOCKS + 1;
 
   logic [QUEUE_W-1:0] queue_written       [int];
   int                 corrupted_beam = -1;
@@ -419,11 +425,12 @@ module tb_rob;
     seq_t s;
     buffer_t f;
     logic [CHANNEL_BLOCKS-1:0] p;
+    logic e;
     @(negedge clk);
     if (int'(dut.u_queue.stored) <= ahead)
       fail($sformatf("queue too short for the injection: %0d stored", dut.u_queue.stored));
     address = (int'(dut.u_queue.read_pointer) + ahead) % POOL_BUFFERS;
-    {b, s, f, p} = queue_written[address];
+    {b, s, f, p, e} = queue_written[address];
     dut.u_queue.u_ram.u_ram.storage[address][1] ^= 1'b1;
     dut.u_queue.u_ram.u_ram.storage[address][QUEUE_W-3] ^= 1'b1;
     if (both) begin
@@ -450,6 +457,7 @@ module tb_rob;
   // Scenarios
   // ---------------------------------------------------------------------------
   `include "rob_scenarios.svh"
+  `include "rob_probe.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
@@ -461,8 +469,13 @@ module tb_rob;
     reset = 0;
     // Fresh buffers are handed out only as the pool clear after reset passes them
     idle(POOL_BUFFERS * WORDS + 16);
-    run_scenario(test_name);
-    check_all(test_name);
+    probe_mode = (test_name.len() > 6 && test_name.substr(0, 5) == "probe_");
+    if (probe_mode) begin
+      run_probe(test_name);
+    end else begin
+      run_scenario(test_name);
+      check_all(test_name);
+    end
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end

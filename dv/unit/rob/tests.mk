@@ -15,13 +15,21 @@ rob_$(1)_$(2)_SIZE  := $(2)
 rob_$(1)_$(2)_ARGS  := +test=$(1)
 endef
 
+# Time-base probes, checked without the model
+PROBE_SCENARIOS := slip_ahead slip_records slip_silent slip_window return_ends carrying_quorum edges slip_live \
+                   slip_owner slip_past_jump staggered stalled_marks stalled_resync clear_records
+$(foreach s,$(PROBE_SCENARIOS),$(eval $(call rob_test,probe_$(s),reduced)))
+
+# After an outage of every beam, a beam that comes back first more than
+# max_jump past the old time base resynchronizes the stream alone, and the
+# beams that come back on the old timeline are LATE and lose every spectrum
+# up to its block boundary (85 here). The design follows the rule.
+KNOWN_ISSUES += rob_probe_slip_past_jump_reduced
+
 ROB_SCENARIOS := basic dr1 burst silent jump wrap overrun hijack outage model commit reset ecc ecc_both \
                  log_stall free_error quorum commit_passed \
                  lost_ahead lost_quorum lost_outside lost_bridge window_step rejoin_counts \
-                 outage_slip returning_silent outage_first
+                 outage_slip returning_silent outage_first \
+                 slipped_first rejoin_mark marks_busy
 $(foreach s,$(ROB_SCENARIOS),$(eval $(call rob_test,$(s),reduced)))
 $(foreach s,basic dr1 burst overrun model,$(eval $(call rob_test,$(s),throughput)))
-
-# Slot R of the beam whose packet is the first after an outage of every beam
-# leaves without epoch_start here, so these scenarios fail as known issues
-KNOWN_ISSUES += rob_outage_slip_reduced rob_returning_silent_reduced rob_outage_first_reduced
