@@ -36,6 +36,7 @@ type
     beam   : beam_t;
     seq    : seq_t;
     buffer : buffer_t;
+    epoch  : boolean;
   end;
 
   beam_state_t : record
@@ -54,6 +55,8 @@ type
     jump_from     : seq_t;
     jump_to       : seq_t;
     jump_epoch    : boolean;
+    parity        : boolean;
+    emit_parity   : boolean;
     queued        : count_t;
     noted         : count_t;
     table         : array [slot_t] of entry_t;
@@ -62,12 +65,14 @@ type
   consumer_t : record
     started : boolean;
     jumped  : boolean;
+    epoch   : boolean;
     next    : seq_t;
     owed    : array [seq_t] of boolean;
   end;
 
 var
   synced    : boolean;
+  outage    : boolean;
   time_base : seq_t;
   beams     : array [beam_t] of beam_state_t;
   queue     : array [queue_t] of token_t;
@@ -114,6 +119,7 @@ begin
     queue[queue_len].beam   := b;
     queue[queue_len].seq    := beams[b].head;
     queue[queue_len].buffer := beams[b].table[slot].buffer;
+    queue[queue_len].epoch  := beams[b].parity;
     queued[beams[b].table[slot].buffer] := true;
     queue_len := queue_len + 1;
     beams[b].queued := beams[b].queued + 1;
@@ -230,6 +236,7 @@ begin
           consumer[c].owed[s] := false;
         end;
       end;
+      beams[c].parity := !beams[c].parity;
     else
       beams[c].emit := start;
       add_mark(c, start);
@@ -244,6 +251,7 @@ begin
     undefine beams[c].rejoin_seq;
   end;
   synced    := true;
+  outage    := false;
   time_base := wrap(start - 1);
 end;
 
@@ -286,12 +294,11 @@ begin
 end;
 
 function members() : int_t;
-var n : int_t; every_lost : boolean;
+var n : int_t;
 begin
   n := 0;
-  every_lost := all_lost();
   for c : beam_t do
-    if (every_lost & returning(c)) | (!every_lost & beams[c].mode = LIVE) then
+    if member(c) then
       n := n + 1;
     end;
   end;
@@ -317,26 +324,46 @@ begin
   return member(c) | members() = 0;
 end;
 
--- Every beam lost and fewer than the quorum returning
+-- Carrying beams: the live and the returning beams
+function carrying() : int_t;
+var n : int_t;
+begin
+  n := 0;
+  for c : beam_t do
+    if beams[c].mode = LIVE | returning(c) then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+-- Second group: the lost beams that are not returning
+function second(c : beam_t) : boolean;
+begin
+  return beams[c].mode != LIVE & !returning(c);
+end;
+
+-- Provisional rules: an outage not yet ended and fewer than the quorum
+-- carrying the time base
 function provisional() : boolean;
 begin
-  return synced & all_lost() & members() < QUORUM;
+  return synced & outage & carrying() < QUORUM;
 end;
 
 -- Resynchronization group of the packet's beam: the counting beams, or the
--- beams that are not returning while the time base is provisional
+-- second group under the provisional rules
 function in_group(b : beam_t; c : beam_t) : boolean;
 begin
-  if provisional() & !returning(b) then
-    return !returning(c);
+  if provisional() & second(b) then
+    return second(c);
   end;
   return counting(c);
 end;
 
 function group_quorum(b : beam_t) : int_t;
 begin
-  if provisional() & !returning(b) then
-    return members() + 1;
+  if provisional() & second(b) then
+    return carrying() + 1;
   end;
   return quorum_in_force();
 end;
@@ -347,7 +374,7 @@ var consistent : 0..NUM_BEAMS; newest : int_t; offset : int_t; needed : int_t;
 begin
   needed   := group_quorum(b);
   by_group := false;
-  if provisional() & !returning(b) & members() > 0 then
+  if provisional() & second(b) & carrying() > 0 then
     by_group := sdiff(q, time_base) <= MAX_JUMP & sdiff(q, time_base) >= -MAX_JUMP;
   end;
   consistent := 0;
@@ -375,8 +402,11 @@ begin
   beams[b].outside_kept  := false;
   beams[b].outside_seq   := q;
   if consistent >= needed & !jump_in_progress() then
-    cover "beams behind a provisional time base resynchronize the stream" by_group;
+    cover "the second group resynchronizes the stream within max_jump of T" by_group;
     cover "a record kept over a step of T completes a resynchronization" by_group & kept;
+    cover "a record more than a window after T completes a resynchronization"
+      by_group & sdiff(q, time_base) > WINDOW;
+    cover "the second group resynchronizes after a beam is live again" by_group & !all_lost();
     resync(block_ceiling(wrap(q + newest)));
   end;
 end;
@@ -406,10 +436,19 @@ end;
 
 procedure accept_packet(b : beam_t; q : seq_t);
 var d : int_t; count : 0..NUM_BEAMS; slot : slot_t; found : boolean; in_force : int_t;
-    ahead : boolean; previous_base : seq_t; every_lost : boolean; provisional_base : boolean;
+    ahead : boolean; previous_base : seq_t; provisional_base : boolean;
     own_group : boolean; counts : array [beam_t] of boolean;
 begin
-  in_force := quorum_in_force();
+  in_force         := quorum_in_force();
+  provisional_base := provisional();
+  own_group        := provisional_base & second(b);
+
+  -- The outage ends with the quorum carrying T. While every beam is lost it
+  -- is set again in the same cycle, so it is kept.
+  if carrying() >= QUORUM & !all_lost() then
+    outage := false;
+  end;
+
   if !synced then
     record_outside(b, q);
     return;
@@ -419,10 +458,7 @@ begin
     record_outside(b, q);
     return;
   end;
-  every_lost       := all_lost();
-  provisional_base := provisional();
-  own_group        := provisional_base & !returning(b);
-  if own_group & sdiff(q, beams[b].head) < 0 then
+  if own_group & (sdiff(q, beams[b].head) < 0 | (d > WINDOW & carrying() > 0)) then
     record_outside(b, q);
     return;
   end;
@@ -449,7 +485,7 @@ begin
         found := true;
         time_base := wrap(q - back);
         for c : beam_t do
-          if !every_lost | counts[c] then
+          if !provisional_base | counts[c] then
             beams[c].outside_valid := false;
             beams[c].outside_kept  := false;
             undefine beams[c].outside_seq;
@@ -469,7 +505,7 @@ begin
   end;
   if sdiff(q, beams[b].head) < 0 then
     if own_group then
-      error "packet of a beam that is not returning dropped as late";
+      error "packet of the second group dropped as late";
     end;
     return;
   end;
@@ -511,6 +547,7 @@ begin
       content[f].beam   := b;
       content[f].seq    := q;
       content[f].buffer := f;
+      content[f].epoch  := beams[b].parity;
       beams[b].table[slot].has_buffer := true;
       beams[b].table[slot].buffer     := f;
     end;
@@ -539,12 +576,16 @@ begin
   if queue_len = 0 then
     return false;
   end;
-  return queue[0].beam = b & queue[0].seq != beams[b].emit;
+  return queue[0].beam = b
+         & (queue[0].seq != beams[b].emit | queue[0].epoch != beams[b].emit_parity);
 end;
 
+-- A resynchronization back by less than a window reuses sequence numbers of
+-- the old window, so an entry leaves only in the epoch of its parity
 function data_ready() : boolean;
 begin
-  return queue_len > 0 & beams[queue[0].beam].emit = queue[0].seq;
+  return queue_len > 0 & beams[queue[0].beam].emit = queue[0].seq
+         & queue[0].epoch = beams[queue[0].beam].emit_parity;
 end;
 
 function rob_busy() : boolean;
@@ -685,6 +726,9 @@ ruleset b : beam_t do
   ==>
   begin
     beams[b].mode := LOST;
+    if all_lost() then
+      outage := true;
+    end;
   end;
 
   -- A rejoining beam that falls silent stays in its rejoin and stops returning
@@ -728,8 +772,10 @@ ruleset b : beam_t do
     beams[b].jump_pending := false;
     undefine beams[b].jump_from;
     undefine beams[b].jump_to;
-    beams[b].jump_epoch := true;
-    consumer[b].jumped := true;
+    beams[b].jump_epoch  := true;
+    beams[b].emit_parity := !beams[b].emit_parity;
+    consumer[b].jumped   := true;
+    consumer[b].epoch    := !consumer[b].epoch;
   end;
 end;
 
@@ -745,6 +791,9 @@ begin
   end;
   if content[t.buffer].beam != b | content[t.buffer].seq != t.seq then
     error "buffer holds another slot's data";
+  end;
+  if content[t.buffer].epoch != consumer[b].epoch then
+    error "buffer sent outside its own epoch";
   end;
   epoch := take_epoch(b, t.seq);
   deliver(b, t.seq, epoch);
@@ -834,6 +883,7 @@ end;
 startstate
 begin
   synced := false;
+  outage := false;
   faults := 0;
   undefine time_base;
   queue_len := 0;
@@ -854,6 +904,8 @@ begin
     undefine beams[c].jump_from;
     undefine beams[c].jump_to;
     beams[c].jump_epoch    := false;
+    beams[c].parity        := false;
+    beams[c].emit_parity   := false;
     beams[c].queued        := 0;
     beams[c].noted         := 0;
     for s : slot_t do
@@ -862,6 +914,7 @@ begin
     end;
     consumer[c].started := false;
     consumer[c].jumped  := false;
+    consumer[c].epoch   := false;
     undefine consumer[c].next;
     for s : seq_t do
       consumer[c].owed[s] := false;
