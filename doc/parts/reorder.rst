@@ -686,16 +686,17 @@ The protocol model (pmt_rob_protocol.m) has three beams, a window of two
 slots, blocks of two spectra, max_jump of 3, quorum 2 in the form of
 section 5, a sequence modulus of 16, a pool of two buffers and two epoch
 marks per beam. Packets are committed in one step. It checks exactly-once
-order per beam, buffer ownership and data (the consumer checks that a buffer
-holds the slot it is sent for), and that a window with no step left to take
-has released everything behind it. Ownership is the held bit of section 10.1,
-and the model checks that a buffer is taken only while free, that a held
-buffer is in exactly one place, and that every release clears a set bit. At
-most one queue entry per run is read with a double-bit error, in the main
-copy or in both copies (section 10.4). The model checks that the slot of the
-dropped entry still leaves once, in order, and that the buffer of an entry
-lost in both copies is released by the repair once the entries behind it have
-left.
+order per beam, buffer ownership and data, and that a window with no step
+left to take has released everything behind it. The consumer checks that a
+buffer holds the slot it is sent for and that it is sent in the epoch in
+which it was written. Queue entries carry the parity of their epoch
+(section 7.2). Ownership is the held bit of section 10.1, and the model
+checks that a buffer is taken only while free, that a held buffer is in
+exactly one place, and that every release clears a set bit. At most one queue
+entry per run is read with a double-bit error, in the main copy or in both
+copies (section 10.4). The model checks that the slot of the dropped entry
+still leaves once, in order, and that the buffer of an entry lost in both
+copies is released by the repair once the entries behind it have left.
 
 The consumer of the model checks epoch_start on every slot. The first slot of
 each epoch and every rejoin slot R (section 8) must carry it, and no other
@@ -706,20 +707,23 @@ before the rejoin starts (section 6).
 
 A beam times out only while it is live (section 8). A rejoining beam is
 returning from each accepted packet on, and because the model has no clock it
-stops returning by a free rule, as a live beam times out. The resynchronization
-check runs only when the packet's own beam belongs to the group that is
-counted (section 9). For the time base after an outage of every beam the
-model checks the following:
+stops returning by a free rule, as a live beam times out. The outage of
+section 5 is set when the last live beam times out and is cleared by a
+resynchronization or by a packet that finds at least Q carrying beams. The
+resynchronization check runs only when the packet's own beam belongs to the
+group that is counted (section 9). For the time base after an outage of every
+beam the model checks the following:
 
-- a packet more than a window ahead of the reach of every other returning
-  beam leaves T where it was;
-- while the time base is provisional, no packet of a beam that is not
-  returning is dropped as LATE;
-- the beams that are not returning resynchronize the stream from packets
-  within max_jump of a provisional T, and they do so also with an outside
-  record that was kept over a step of T by the returning beams.
+- while every beam is lost, a packet more than a window ahead of the reach
+  of every other returning beam leaves T where it was;
+- under the provisional rules, no packet of a beam of the second group is
+  dropped as LATE;
+- the second group resynchronizes the stream from packets within max_jump of
+  T while at least one beam carries T, and it does so also with an outside
+  record that was kept over a step of T, with a packet more than a window
+  after T, and after a beam is live again.
 
-The last item is written as two cover statements. A cover statement that is
+The last item is written as four cover statements. A cover statement that is
 never true within the bound fails the run.
 
 Beams are a symmetric set, and every state is shifted so that the time base
@@ -739,17 +743,31 @@ by more than one slot. It also simplifies the following rules:
 
 - The model has no clock. Timeouts and the end of a return are free rules,
   so both marks of a beam can be in use after a few rules, where section 7.4
-  needs slot tokens stalled for beam_timeout cycles.
-- Q is 2 with three beams, so the time base is provisional only with no
-  returning beam or with one, and the beams that are not returning need one
-  or two of them to agree.
+  needs slot tokens stalled for beam_timeout cycles. A live beam can also be
+  declared lost right after a LATE packet that counts as accepted
+  (section 6). The model therefore allows more losses than pmt_rob, and it
+  does not check that rule.
+- Q is 2 with three beams, so the provisional rules apply only with one
+  carrying beam or none, and the second group needs one or two of its beams
+  to agree. C then equals L, so the model does not tell C + 1 from L + 1.
+- While every beam is lost the outage stays set, also after a packet that
+  finds two returning beams, as in pmt_rob, which sets it in every such
+  cycle. The outage therefore outlasts that packet once a beam is live.
+- A token is offered and taken in one step. The cycles in which a mark is
+  already free, or an old epoch already ended, while the token still waits
+  for ready are not modeled.
 - A rejoin whose slot R already holds a mark takes the second mark as well.
   Section 7.4 does not say whether a mark on the same slot is shared.
 - A mark is free while the first slot of a new epoch waits to be sent. Only a
   beam that still finishes its old epoch holds its marks back.
-- The check that no packet of a beam that is not returning is LATE restates
-  rank 1 of section 6, so in the model it can fail only when that rule is
-  changed. The cover statements show that the rule has its effect.
+- The check that no packet of the second group is LATE restates rank 1 of
+  section 6, so in the model it can fail only when that rule is changed. The
+  cover statements show that the rule has its effect.
+- A resynchronization back by less than a window is reached after six rules,
+  but a new entry that meets its own sequence number in the old epoch needs
+  14 rules with the consumer at most one slot behind. The epoch check of the
+  consumer therefore cannot fail within the bound of ``make model``
+  (section 14.3).
 
 14.2 Pipeline model
 ~~~~~~~~~~~~~~~~~~~
@@ -771,32 +789,36 @@ every hardware thread.
 14.3 Results
 ~~~~~~~~~~~~
 
-The runs of ``make model`` at commit c4c79fe are given in the next table.
+The runs of ``make model`` at commit f937103 are given in the next table.
 They were measured on a machine shared with other jobs, at a load average of
-about seven on eight cores.
+10 to 12 on eight cores. The time limit of each run is 600 seconds.
 
 ==========  =========  ===========  ======  ===================================
 Model       States     Rules fired  Time    Result
 ==========  =========  ===========  ======  ===================================
-protocol    3,364,820  15,444,529   240 s   no error, the two cover statements
-                                            true 2,007 and 61 times
+protocol    3,624,384  16,278,785   282 s   no error, the four cover statements
+                                            true 15,223, 1,213, 9,012 and
+                                            8,044 times
 pipeline    581,621    3,635,830    14 s    no error
 ==========  =========  ===========  ======  ===================================
 
-The first cover statement is first true at a depth of 9 rules and the second
-at a depth of 11. Each rule that the checks guard was verified by restoring
-its former form, or breaking it, in a copy of the protocol model. The copies
-run with the same bound on one thread and fail as given in the next table.
-A copy that fails a cover statement completes its search, so it has no
-counterexample.
+The cover statements are first true at a depth of 8 rules, except the one
+with a kept outside record, which is first true at 9. Each rule that the
+checks guard was verified by restoring its former form, or breaking it, in a
+copy of the protocol model. The copies run with the same bound on one thread
+and fail as given in the next table. A copy that fails a cover statement
+completes its search, so it has no counterexample.
 
 =======================================  ==================================  ==============
 Rule restored or broken                  Failing check                       Counterexample
 =======================================  ==================================  ==============
-a packet of a beam that is not           LATE packet of a beam that is not   6 rules
-returning and lies before its head is    returning
-LATE (section 5)
-only the counting beams resynchronize    both cover statements               none
+a packet of the second group that lies   LATE packet of the second group     6 rules
+before its head is LATE (section 5)
+a packet of the second group more than   cover statement with a packet more  none
+a window after T is AHEAD (section 5)    than a window after T
+the provisional rules hold only while    cover statement after a beam is     none
+every beam is lost (section 5)           live again
+only the counting beams resynchronize    all four cover statements           none
 (section 9)
 every outside record is cleared when T   cover statement with a kept         none
 moves (section 5)                        outside record
@@ -804,10 +826,12 @@ one epoch mark, R marked only while no   rejoin slot without epoch_start     11 
 earlier start is unsent (section 7.4)
 a rejoin starts also with no free mark   rejoin slot without epoch_start     12 rules
 (section 8)
-every beam counts while all are lost     T moved by a beam ahead of the      9 rules
+every beam counts while all are lost     T moved by a beam ahead of the      10 rules
 (section 5)                              returning beams
 the repair releases no buffer            buffer lost in both copies held     6 rules
 (section 10.4)                           outside a repair
+queue entries without epoch parity       none within the bound               none
+(section 7.2)
 =======================================  ==================================  ==============
 
 In the shortest counterexample of the first copy every beam is lost, none is
@@ -815,6 +839,20 @@ returning, and a packet behind its beam's head is dropped as LATE. In the
 copy with one mark, a lost beam rejoins at a block boundary while the start
 of the first resynchronization is still unsent, and its slot R leaves
 without epoch_start.
+
+The copy without epoch parity explores the same 3,624,384 states as the
+model, so within 12 rules the parity never decides which token leaves. To
+reach further, the double-bit error rules and the far packet were removed
+from the model and from the copy, and both were searched to a depth of 14
+rules. The copy then fails the epoch check of the consumer with a
+counterexample of 14 rules, found after 7,973,500 states in 522 seconds.
+After the first resynchronization every beam is lost, and one packet behind
+its beam's head resynchronizes the stream back to N while the old windows
+still hold N and N + 1. Every beam sends slot N of the old epoch. A beam then
+writes slot N + 1 of the new epoch and slides past it, and the buffer leaves
+as slot N + 1 of the old epoch. The model reduced in the same way finds no
+error at that depth (8,050,534 states in 538 seconds). These two runs are not
+part of ``make model``.
 
 14.4 Counterexamples
 ~~~~~~~~~~~~~~~~~~~~
