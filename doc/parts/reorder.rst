@@ -142,13 +142,13 @@ during a packet counts from the next packet on.
 
 After an outage of every beam, the time base is provisional until enough
 beams carry it again. The carrying beams are the live beams and the returning
-beams, and C is their number at the header lookup. The time base becomes
-provisional in the cycle in which every beam is lost. A good packet whose
-header lookup finds at least Q carrying beams ends that state, and so does a
-resynchronization. A packet whose lookup finds the time base provisional and
-fewer than Q carrying beams is decided under the provisional rules, in which
-the lost beams that are not returning form a second group that can move the
-stream elsewhere:
+beams, and C is their number at the header lookup. The time base is
+provisional in every cycle in which every beam is lost. After that it stays
+provisional until a good packet whose header lookup found at least Q carrying
+beams ends while some beam is not lost, or until a resynchronization. A
+packet whose lookup finds the time base provisional and fewer than Q carrying
+beams is decided under the provisional rules, in which the lost beams that
+are not returning form a second group that can move the stream elsewhere:
 
 - a packet of a beam of that group that lies before the beam's head at the
   header lookup is an outside packet (case 1 of section 6), not a late one,

@@ -298,8 +298,8 @@ Each line gives the issue and its reason.
 - A queue entry lost in both copies is repaired once the reorder queue has drained past it, not through the
   lost-beam timeout, because a beam that keeps receiving packets never times out. Only its slot is lost. The
   formal proof of buffer ownership assumes no entry lost in both copies; the bound assertions and the Murphi
-  model cover the repair. make model found no error at commit a10cc7d: the protocol model explored 1,302,864
-  states (depth bound 12) and the pipeline model 581,621.
+  model cover the repair. make model found no error at commit f937103: the protocol model explored 3,624,384
+  states (depth bound 12, one search thread) and the pipeline model 581,621.
 - Formal proofs not written: every spectrum slot leaving pmt_rob exactly once, the ring guards of pmt_mem (a read
   never passes its writer nor falls more than the maximum delay behind it) and one AXI ID per client at the
   pmt_mem level. Their bound SVA checkers run in simulation. A buffer left free being offered within three
