@@ -147,10 +147,10 @@ final one. Each names the command that measured it.
 | Robustness seeds 1 and 2 through the RTL | record for record against the model | both matched at commit f7a2ab2 (the final RTL) at the full-load pace (360 idle cycles after each frame): 5 of 5 and 6 of 6 records, 100 and 97 counters equal, no trigger message expected. Only the lossy run of each seed goes through the RTL (reduced size, 40 blocks) | `make robustness-rtl` |
 | Latency of the trigger | within 20 ms | 11.36 ms at the worst position at commit f7a2ab2 (the final RTL, also 11.36 ms at 5e0d26e): fill 8.43 ms (421,690 simulated cycles scaled by 8 to the full chip's per-beam input rate), processing 0.44 ms (simulated at the throughput size and full-load pace, 140 cycles fewer than at commit 6d94e11), 2.48 ms computed for the beam-blocks of the other 28 beams at the measured stage-2 spacing of 35,485 cycles (cold start) | `make latency` |
 | Delay tables against the cold-plasma law | (no target) | mean error 0.240 samples, 76.0 % of channels exact, worst 1 sample at full size; 0.272 samples, 72.8 %, worst 2 at the reduced size | `make test-tables_selftest` |
-| Coverage of lines and branches per unit, cover points | 90 % in every unit, every cover point | every unit over 90 % at commit 5e0d26e: lines 99.0 % and branches 98.2 % over the design, lowest pmt_dma with 94.8 % of lines and 93.4 % of branches; 128 of 135 cover points hit, the other 7 excluded with their reasons; the two build-option tests and perf_throughput, sb2_throughput and box_full are built without coverage, each with its reason in the exclusions, and testbench and checker files carry no line points | `make coverage` |
-| Formal proofs | proved at small sizes | 10 proofs, all passed and all unbounded (induction) at commit 5e0d26e, 1.4 CPU-minutes together in the CI run of that commit: SECDED at 13, 32 and 64 data bits with zero, one and two flipped bits, the FIFO at depths 2 and 3, the round-robin arbiter, pmt_dma's record input never stalled and its record credits held to the FIFO's room (credits_match_room, credited_record_taken), the outstanding-read limit of a read port (with its burst count stated as the port's own, design review DR-49), reorder buffer ownership, and the asynchronous FIFO with both clocks and both resets free at every step and a free delay on each synchronizer bit (no entry read that was not written since the last reset of both sides, order kept, nothing read twice). Nine run abc pdr. The asynchronous FIFO proof, in which each clock is the enable of its flops on the solver clock, runs pdr on its five properties joined into one output and passed at commit 0e97745 in 0.9 CPU-minutes (53 s, 50 to 73 s in four runs on a shared machine), against 13.7 CPU-minutes under SymbiYosys's multiclock option with scorr, dc2 and dretime ahead of pdr at commit 0e9fefb on the same machine. Both figures are from `make formal-async_fifo.unbounded` | `make formal` |
-| Mutants (one-line RTL faults, half in control logic) | all killed, at most two waived | 51 rows at commit 5e0d26e: 49 killed, 2 waived with written reasons (M15, M35), none open. M37 to M46 were drawn with the same script on the units restructured since the first draw (seed 37). Rows whose lines moved were re-pointed. M47 to M54 were drawn with the same script on the lines changed since by the bank lock, the record credit, the stage count ports and the phase handshake (seed 47, draw.py --commits with the commits of those changes). Five fell on the phase handshake of pmt_async_fifo and three on pmt_sb_events, none on the bank lock or the record credit. All eight were killed at commit 6c2b12e, M49 by sb1_done_held, in 296 CPU-seconds from an empty compiler cache (`make mutant-M47` to `make mutant-M54`). M07 and M42 were re-pointed to the signals renamed by the registered unit boundaries | `make mutants` |
-| CI time (.ci/run) | half an hour on eight cores, within 80 minutes on two | 75.7 minutes on two cores: clean clone of commit 5e0d26e, empty HOME, taskset to cores 0 and 1 with every other process kept off them, JOBS=2, beside a layout and other runs on the other cores; the run was paused for 2.3 of those minutes while the layout's detailed routing needed the memory. 183 passed, 0 failed, coverage met, 10 proofs passed, 49 mutants killed and 2 waived, 146.3 CPU-minutes (8,440 s user and 341 s system); make cpu-report counts the top-level and unit runs at 75.6 CPU-minutes, the builds at 33.3, the mutants at 26.3, the input generation at 5.3 and the proofs at 1.4 | `.ci/run` |
+| Coverage of lines and branches per unit, cover points | 90 % in every unit, every cover point | every unit over 90 % at commit d1ad162: lines 99.0 % and branches 98.3 % over the design, lowest pmt_dma with 94.8 % of lines and 93.4 % of branches, pmt_rob 99.3 % and 98.5 %; 128 of 135 cover points hit, the other 7 excluded with their reasons; the two build-option tests and perf_throughput, sb2_throughput and box_full are built without coverage, each with its reason in the exclusions, and testbench and checker files carry no line points | `make coverage` |
+| Formal proofs | proved at small sizes | 10 proofs, all passed and all unbounded (induction) at commit d1ad162, 1.4 CPU-minutes together in the CI run of that commit: SECDED at 13, 32 and 64 data bits with zero, one and two flipped bits, the FIFO at depths 2 and 3, the round-robin arbiter, pmt_dma's record input never stalled and its record credits held to the FIFO's room (credits_match_room, credited_record_taken), the outstanding-read limit of a read port (with its burst count stated as the port's own, design review DR-49), reorder buffer ownership, and the asynchronous FIFO with both clocks and both resets free at every step and a free delay on each synchronizer bit (no entry read that was not written since the last reset of both sides, order kept, nothing read twice). Nine run abc pdr. The asynchronous FIFO proof, in which each clock is the enable of its flops on the solver clock, runs pdr on its five properties joined into one output and passed at commit 0e97745 in 0.9 CPU-minutes (53 s, 50 to 73 s in four runs on a shared machine), against 13.7 CPU-minutes under SymbiYosys's multiclock option with scorr, dc2 and dretime ahead of pdr at commit 0e9fefb on the same machine. Both figures are from `make formal-async_fifo.unbounded` | `make formal` |
+| Mutants (one-line RTL faults, half in control logic) | all killed, at most two waived | 51 rows at commit d1ad162: 49 killed, 2 waived with written reasons (M15, M35), none open. M37 to M46 were drawn with the same script on the units restructured since the first draw (seed 37). Rows whose lines moved were re-pointed. M47 to M54 were drawn with the same script on the lines changed since by the bank lock, the record credit, the stage count ports and the phase handshake (seed 47, draw.py --commits with the commits of those changes). Five fell on the phase handshake of pmt_async_fifo and three on pmt_sb_events, none on the bank lock or the record credit. All eight were killed at commit 6c2b12e, M49 by sb1_done_held, in 296 CPU-seconds from an empty compiler cache (`make mutant-M47` to `make mutant-M54`). M07 and M42 were re-pointed to the signals renamed by the registered unit boundaries | `make mutants` |
+| CI time (.ci/run) | half an hour on eight cores, within 80 minutes on two | 72.6 minutes on two cores: clean clone of commit d1ad162 (the final RTL and tests; later commits change documents and the Murphi model only, which CI does not run), empty HOME, taskset to cores 0 and 1 with every other process kept off them, JOBS=2, beside a layout and other runs on the other cores, never paused for memory. 205 passed, 0 failed (rob_probe_slip_past_jump_reduced failed as a listed known issue), coverage met, 10 proofs passed, 49 mutants killed and 2 waived, 144.4 CPU-minutes (8,174 s user and 487 s system); make cpu-report counts the runs at 66.8 CPU-minutes, the builds at 35.1, the mutants at 31.6, the input generation at 4.5 and the proofs at 1.4 | `.ci/run` |
 | Cells per unit at the reduced size, after buffering | at most 50,000 per unit | 8 of 11 units within, every unit meets its 375 ps of slack. pmt_mem (66,675), pmt_sb1 (84,823) and pmt_box (95,153) stay over after two attempts each; pmt_box is cut into three partitions within the budget, pmt_sb1 and pmt_mem into partitions that fit the cells but not yet the boundary rule (tables below) | `make synth-unit` |
 | Static timing of pmt_top at the reduced size, slow corner, 15 % margin | every path meets 400 MHz | every unit meets inside pmt_top at commit 5e0d26e (final RTL), worst u_sb1 511 ps, then u_csr 537 ps and u_rob 548 ps, 52,305 buffers. The run took 8.0 minutes with JOBS=2 beside other jobs (buffering and timing 4.9 minutes) and peaked at 2.7 GB (2,737,672 KB) | `make synth-reduced` |
 | Static timing at full size, slow corner, 15 % margin | every path meets 400 MHz | every unit meets at commit 5e0d26e (final RTL), worst u_rob 443 ps (57 levels, flop to flop inside the reorder window), then u_csr 494 ps and u_sb1 513 ps, every other unit 567 ps or more. 995,748 cells and 112,202 flops before buffering, 109,015 buffers. The run took 22.1 minutes with JOBS=2 beside other jobs (buffering and timing 9.0 minutes) and peaked at 4.8 GB (4,783,808 KB) | `make synth-full` |
