@@ -81,4 +81,8 @@ export PLACE_DENSITY     = 0.60
 # Hold is repaired at CTS and global routing with estimated wires; the margin
 # covers what the routed wires take back at BC (22 ps on pmt_rob without it)
 export HOLD_SLACK_MARGIN = 50
+
+# Setup is repaired with a margin as well, because the hold buffers on input
+# paths and the routed wires took 3.3 ps more than pmt_rob's slack at WC
+export SETUP_SLACK_MARGIN = 40
 export NUM_CORES        := $(shell nproc)

@@ -21,8 +21,10 @@ close $report
 # gains the unit's clock insertion delay for setup and loses it for hold. The
 # same budget is timed here against the clock at one register of the unit
 # (information only, not a pass rule of pnr_check.sh).
+# The final stage clears SDC_FILE from the environment, so unit.sdc is found
+# beside this script
 set ::pmt_reference_pin [get_full_name [lindex [all_registers -edge_triggered -clock_pins] 0]]
-source $::env(SDC_FILE)
+source [file join [file dirname [file normalize [info script]]] unit.sdc]
 set_propagated_clock [all_clocks]
 set report [open $::env(REPORTS_DIR)/6_boundary.rpt w]
 puts $report "REFERENCE $::pmt_reference_pin"
