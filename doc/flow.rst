@@ -88,7 +88,10 @@ platform's fakeram7 (one port) and fakeregfile (one read and one write port) mac
 models are in rtl/common/macros. A smaller 1R1W wrapper is tiled onto fakeregfile macros as well when its
 instance sets MACRO_MIN_BITS below its size, and synthesis then leaves it as a black box too. Setup and
 hold are checked at the WC and BC corners. Hold is repaired after CTS and global routing with a margin of
-50 ps, because the routed wires can take back more than 20 ps of what was repaired on estimated ones.
+50 ps, because the routed wires can take back more than 20 ps of what was repaired on estimated ones, and
+setup with a margin of 40 ps for the same reason. Macros keep a halo of 4 um, of which 2 um is a placement
+blockage, so rows remain between macros that the macro placer packs edge to edge. With a 2 um halo the tie
+cells of unused macro inputs could not be legalized between them.
 
 The wrappers rely on a macro keeping its read data while its read enable is low, as the models in
 rtl/common/macros do. The platform's own Verilog models of fakeram7 and fakeregfile drive the output
