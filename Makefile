@@ -284,22 +284,29 @@ synth-unit-%:
 synth-%:
 	syn/synth.sh $* $(BUILD)/synth/$*
 
-# pnr lays out the units one after another, smallest first, each in its own
-# run. PNR_UNITS picks one unit or a group, or layout partitions of the units
-# over the cell budget (pmt_box.core), and PNR_TARGETS the flow stages
-# (synth floorplan for a quick check). A unit that fails does not stop the
-# ones after it, and the target fails at the end. The flow's own makefile runs
-# with -j1, because under the job pool of this one it asks for the floorplan
-# SDC before the stage that writes it; its tools take NUM_CORES threads.
-PNR_UNITS   ?= pmt_ing pmt_dma pmt_coi pmt_nrm pmt_csr pmt_cnd pmt_rob pmt_mem pmt_box pmt_sb1 pmt_sb2
+# pnr lays out every block of PNR_UNITS in its own run of the flow: the units
+# within the cell budget whole, and those over it as the layout partitions of
+# syn/partitions.tsv. PNR_JOBS runs go side by side, each with its share of
+# the cores, and each writes its log to $(BUILD)/pnr/<block>.log. PNR_TARGETS
+# picks the flow stages (synth floorplan for a quick check). A run that fails
+# does not stop the others, and the report check at the end fails on any
+# block that did not finish or missed a rule. The flow's own makefile runs
+# with -j1, because under a job pool it asks for the floorplan SDC before the
+# stage that writes it.
+PNR_OVER    := pmt_mem pmt_sb1 pmt_box
+PNR_UNITS   ?= pmt_ing pmt_dma pmt_coi pmt_nrm pmt_csr pmt_cnd pmt_rob pmt_sb2 \
+               $(foreach unit,$(PNR_OVER),$(filter $(unit).%,$(PARTITIONS)))
 PNR_TARGETS ?= finish
+PNR_JOBS    ?= 1
+PNR_CORES   ?= $(shell echo $$(( $$(nproc) / $(PNR_JOBS) > 0 ? $$(nproc) / $(PNR_JOBS) : 1 )))
 
 pnr:
-	@status=0; for unit in $(PNR_UNITS); do \
-	  $(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk PMT_UNIT=$$unit \
-	    WORK_HOME=$(CURDIR)/$(BUILD)/pnr $(PNR_TARGETS) || status=1; \
-	  syn/pnr_check.sh $(BUILD)/pnr $$unit || status=1; \
-	done; exit $$status
+	@mkdir -p $(BUILD)/pnr
+	@printf '%s\n' $(PNR_UNITS) | xargs -P $(PNR_JOBS) -I @ sh -c \
+	  '$(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk PMT_UNIT=@ \
+	    NUM_CORES=$(PNR_CORES) WORK_HOME=$(CURDIR)/$(BUILD)/pnr $(PNR_TARGETS) > $(BUILD)/pnr/@.log 2>&1 \
+	    && echo "@: flow finished" || echo "@: flow failed, see $(BUILD)/pnr/@.log"'
+	@syn/pnr_check.sh $(BUILD)/pnr $(PNR_UNITS)
 
 # -----------------------------------------------------------------------------
 # Search targets on the reference model (outside CI)

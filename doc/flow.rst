@@ -81,9 +81,12 @@ between units that is registered on neither side, or a missing report section.
 3. Layout
 =========
 
-``make pnr`` runs the OpenROAD flow on each unit at the reduced size, one unit after another, from
-syn/config.mk and syn/unit.sdc. PNR_UNITS picks the units (all by default, smallest first) and PNR_TARGETS
-the flow stages (``synth floorplan`` for a quick check). RAM wrappers over 4,096 bits are tiled onto the
+``make pnr`` runs the OpenROAD flow on every block at the reduced size from syn/config.mk and
+syn/unit.sdc: the eight units within the cell budget whole, and pmt_mem, pmt_sb1 and pmt_box as their
+layout partitions (below). PNR_UNITS picks the blocks and PNR_TARGETS the flow stages (``synth floorplan``
+for a quick check). PNR_JOBS runs go side by side, each with its share of the cores. One run at a time
+is the default, because the detailed routing of a block near the cell budget can take most of a 24 GB
+machine. RAM wrappers over 4,096 bits are tiled onto the
 platform's fakeram7 (one port) and fakeregfile (one read and one write port) macros, whose simulation
 models are in rtl/common/macros. A smaller 1R1W wrapper is tiled onto fakeregfile macros as well when its
 instance sets MACRO_MIN_BITS below its size, and synthesis then leaves it as a black box too. Setup and

@@ -81,7 +81,7 @@ make model                   # Murphi models (installs rumur), outside CI
 make synth-unit UNIT=pmt_box # one unit at the reduced size against the boundary budget, outside CI
 make synth-unit UNIT=pmt_box.core  # one layout partition of syn/partitions.tsv, outside CI
 make synth                   # every unit, then pmt_top at reduced and full size, outside CI
-make pnr PNR_UNITS=pmt_ing   # OpenROAD flow on ASAP7, unit by unit at the reduced size, outside CI
+make pnr                     # OpenROAD flow on ASAP7, block by block at the reduced size, outside CI (PNR_UNITS, PNR_JOBS)
 make netlist-reset netlist-test NETLIST_UNITS=pmt_dma  # unit netlist from X, and in top_pulses, outside CI
 make sensitivity robustness  # search targets on the reference model, outside CI
 make latency                 # trigger latency on pmt_top at the throughput size, outside CI
@@ -122,8 +122,10 @@ syn/unit.sdc (Synthesis and Layout Flow, section 1). Because wires are left out,
 its period as slack (375 ps at 400 MHz). It prints the cells outside the RAM macros against the layout budget
 of 50,000, flops, memory bits, worst slack and the unit's port bits that are not registered. `make synth` runs
 every unit and then pmt_top at both sizes, and lists every unit-to-unit signal that is combinational in both
-units. `make pnr` runs the stock OpenROAD flow for each unit in PNR_UNITS from one config.mk and the same SDC,
-and syn/pnr_check.sh reads each run's reports and fails on a missing section or a failed run. `make
+units. `make pnr` runs the stock OpenROAD flow from one config.mk and the same SDC on the eight units within the
+budget whole and on the layout partitions of pmt_mem, pmt_sb1 and pmt_box, one run at a time unless PNR_JOBS
+is raised, and syn/pnr_check.sh reads each run's reports and fails on a missing section, a failed rule or a
+run that did not finish. `make
 netlist-reset` starts a unit's netlist from X in every flop in Icarus and requires every control output to
 be known after reset, and `make netlist-test` runs top_pulses with that netlist in place of the unit's RTL
 (Synthesis and Layout Flow, section 4). Both first fail on any net that a cell reads and nothing drives. They read the final netlist of make pnr where the unit is laid out and
