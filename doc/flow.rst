@@ -39,12 +39,13 @@ receiving unit must capture within the remaining 60 %. The minimum delays hold e
 period after the edge. Crossings between the core and MAC clocks in pmt_ing are held to one core period,
 as in the chip constraints.
 
-The port delays refer to the ideal clock edge, while the layout times the unit's registers on the
-propagated clock from CTS on. An input from another unit therefore gains the unit's clock insertion delay
-for setup and loses it for hold, and an output the reverse. On a balanced chip clock tree the neighbouring
-unit launches and captures with about the same insertion delay, so syn/corner_report.tcl also times the
-unit-to-unit ports of the finished layout against the clock at one register of the unit. It writes the
-result to 6_boundary.rpt, and syn/pnr_check.sh prints it as information, not as a pass rule.
+The delays of unit-to-unit ports refer to the clock at one register of the unit (the first by name of
+those on the core clock), because a neighbouring unit on a balanced chip clock tree launches and captures
+with about the same insertion delay. Before the clock tree is built that clock is the ideal edge, so
+synthesis and placement see the same budget. Chip ports and the MAC stream ports refer to the ideal edge.
+Against the ideal edge a unit-to-unit input would gain the unit's insertion delay for setup and lose it for
+hold. With about 250 ps of insertion delay, hold repair then filled every registered input with delay
+buffers and stopped at its buffer limit in pmt_coi and pmt_csr.
 
 2. Synthesis
 ============

@@ -73,18 +73,6 @@ for unit in units:
             rows.append((f"{check} WNS at {corner} (ps)", min(worst, 0.0), lambda v: v >= 0))
             rows.append((f"{check} TNS at {corner} (ps)", total, lambda v: v >= 0))
 
-    # Unit-to-unit ports timed on the propagated clock, information only
-    boundary_path = reports + "/6_boundary.rpt"
-    if not os.path.exists(boundary_path):
-        problems.append("no 6_boundary.rpt")
-    else:
-        for line in open(boundary_path):
-            match = re.match(r"^BOUNDARY (\S+) (setup|hold) ws (\S+) tns (\S+)$", line.strip())
-            if match:
-                rows.append((f"boundary {match.group(2)} WNS at {match.group(1)} (ps)", float(match.group(3)), None))
-            elif not line.startswith("REFERENCE "):
-                problems.append(f"unparsed boundary line: {line.strip()}")
-
     for label, value, rule in rows:
         if value is None:
             continue

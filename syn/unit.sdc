@@ -50,12 +50,23 @@ proc pmt_matches {name patterns} {
 }
 
 # -----------------------------------------------------------------------------
+# Reference register
+# -----------------------------------------------------------------------------
+# Unit-to-unit port delays refer to the clock at one register of the unit,
+# because a neighbouring unit on a balanced chip clock tree launches and
+# captures with about the same insertion delay. Against the ideal edge an
+# input path would gain the unit's insertion delay for setup and lose it for
+# hold, which filled every registered input with hold buffers. Before the
+# clock tree is built the reference is the ideal edge.
+set core_registers {}
+foreach pin [all_registers -clock core_clk -edge_triggered -clock_pins] {
+  lappend core_registers [get_full_name $pin]
+}
+set reference_pin [lindex [lsort $core_registers] 0]
+
+# -----------------------------------------------------------------------------
 # Port delays
 # -----------------------------------------------------------------------------
-# The delays refer to the ideal clock edge. syn/corner_report.tcl reads this
-# file again with pmt_reference_pin set, to time the unit-to-unit ports
-# against the clock at one register of the unit, as a neighbouring unit on a
-# balanced chip clock tree would launch and capture them.
 foreach port [get_ports *] {
   set name [get_full_name $port]
   if {[pmt_matches $name {clk mac_clk}]} {
@@ -75,8 +86,8 @@ foreach port [get_ports *] {
   } else {
     set input_share  $driver_share
     set output_share $receiver_share
-    if {[info exists ::pmt_reference_pin] && $clock eq "core_clk"} {
-      set reference [list -reference_pin $::pmt_reference_pin]
+    if {$clock eq "core_clk"} {
+      set reference [list -reference_pin $reference_pin]
     }
   }
   if {[get_property $port direction] == "input"} {
