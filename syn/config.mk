@@ -75,6 +75,13 @@ export POST_FINAL_REPORT_TCL = $(PMT_ROOT)/syn/corner_report.tcl
 # Floorplan and placement
 # -----------------------------------------------------------------------------
 export CORE_UTILIZATION  = 40
+
+# The 136 boxcar history macros of pmt_box.core take 85 % of a floorplan at
+# 40 % once their halos are counted, and the macro placer finds no packing
+PMT_UTILIZATION_pmt_box.core = 25
+ifneq ($(PMT_UTILIZATION_$(PMT_UNIT)),)
+export CORE_UTILIZATION  = $(PMT_UTILIZATION_$(PMT_UNIT))
+endif
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY     = 0.60
 
