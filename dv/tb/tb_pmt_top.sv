@@ -843,10 +843,17 @@ module tb_pmt_top #(
                                            dut.u_sb2.u_sum.init_address : dut.u_sb2.u_sum.cache_address);
   end
 
+  // The copies write a beat one cycle after the lanes take it
+  logic [DRAM_DATA_W-1:0] tile_bus_data;
+
+  always @(posedge clk) begin
+    tile_bus_data <= dut.u_sb1.u_lanes.tile_write_data;
+  end
+
   for (genvar bank = 0; bank < TILE_BANKS; bank++) begin : g_tile_port
     assign tile_write_enable[bank]  = dut.u_sb1.u_lanes.g_bank[bank].u_tile_a.write_enable;
     assign tile_write_address[bank] = int'(dut.u_sb1.u_lanes.g_bank[bank].u_tile_a.write_address);
-    assign tile_write_data[bank]    = dut.u_sb1.u_lanes.tile_write_data;
+    assign tile_write_data[bank]    = tile_bus_data;
   end
 
   // Targets from +window_fault and +tile_fault
@@ -1040,10 +1047,10 @@ module tb_pmt_top #(
     for (genvar granule = 0; granule < TILE_GRANULES; granule++) begin : g_granule
       always @(negedge clk) begin
         if (tile_flip_cycle != 0 && tile_flip_cycle == cycles && tile_flip_bank == bank) begin
-          dut.u_sb1.u_lanes.g_bank[bank].u_tile_a.g_granule[granule].u_ram.storage[tile_flip_address][1:0] =
-              ~dut.u_sb1.u_lanes.g_bank[bank].u_tile_a.g_granule[granule].u_ram.storage[tile_flip_address][1:0];
-          dut.u_sb1.u_lanes.g_bank[bank].u_tile_b.g_granule[granule].u_ram.storage[tile_flip_address][1:0] =
-              ~dut.u_sb1.u_lanes.g_bank[bank].u_tile_b.g_granule[granule].u_ram.storage[tile_flip_address][1:0];
+          dut.u_sb1.u_lanes.g_bank[bank].u_tile_a.u_ram.g_granule[granule].u_ram.storage[tile_flip_address][1:0] =
+              ~dut.u_sb1.u_lanes.g_bank[bank].u_tile_a.u_ram.g_granule[granule].u_ram.storage[tile_flip_address][1:0];
+          dut.u_sb1.u_lanes.g_bank[bank].u_tile_b.u_ram.g_granule[granule].u_ram.storage[tile_flip_address][1:0] =
+              ~dut.u_sb1.u_lanes.g_bank[bank].u_tile_b.u_ram.g_granule[granule].u_ram.storage[tile_flip_address][1:0];
         end
       end
     end

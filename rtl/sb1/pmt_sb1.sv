@@ -33,6 +33,19 @@ module pmt_sb1 (
 
   assign cleared = !initializing;
 
+  // The lanes take their sweep from flops, one cycle behind
+  logic       lanes_init_write;
+  logic [9:0] lanes_init_address;
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      lanes_init_write <= 1'b0;
+    end else begin
+      lanes_init_write <= initializing && 32'(init_address) < 2 * LEVEL_ROWS;
+    end
+    lanes_init_address <= 10'(init_address);
+  end
+
   always_ff @(posedge clk) begin
     if (reset) begin
       initializing <= 1'b1;
@@ -211,8 +224,8 @@ module pmt_sb1 (
       .tile_write_address (tile_write_address),
       .tile_write_data    (tile_write_data),
       .row                (row),
-      .init_write         (initializing && 32'(init_address) < 2 * LEVEL_ROWS),
-      .init_address       (10'(init_address)),
+      .init_write         (lanes_init_write),
+      .init_address       (lanes_init_address),
       .push_valid         (push_valid),
       .push_entry         (push_entry),
       .lanes_bad          (lanes_bad),

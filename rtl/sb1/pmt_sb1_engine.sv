@@ -51,8 +51,9 @@ module pmt_sb1_engine (
 
   // Cycles from the last row of a level until its results can be read
   localparam int DRAIN = 6;
-  // Writer entries kept free for rows already in the lanes
-  localparam int WRITER_LIMIT = 10;
+  // Writer entries kept free for rows already in the lanes, which push seven
+  // cycles after their issue
+  localparam int WRITER_LIMIT = 8;
   localparam int DESCRIPTORS = 4;
 
   typedef enum logic [2:0] {

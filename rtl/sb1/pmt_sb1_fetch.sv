@@ -231,10 +231,21 @@ module pmt_sb1_fetch (
     end
   end
 
-  assign tile_write         = tile_read.rsp_valid;
-  assign tile_write_bank    = response_time[3:0];
-  assign tile_write_address = {response_slot, response_row, response_beat};
-  assign tile_write_data    = tile_read.rsp_data;
+  // The write bus leaves from flops, so the beat reaches the tile buffer one
+  // cycle after the response
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      tile_write <= 1'b0;
+    end else begin
+      tile_write <= tile_read.rsp_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tile_write_bank    <= response_time[3:0];
+    tile_write_address <= {response_slot, response_row, response_beat};
+    tile_write_data    <= tile_read.rsp_data;
+  end
 
   assign invalid_read_pulse = tile_read.rsp_valid && tile_read.rsp_invalid;
   assign invalid_read_beam  = slot_token[response_slot].beam;

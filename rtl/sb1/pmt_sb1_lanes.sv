@@ -92,6 +92,76 @@ module pmt_sb1_lanes (
   assign work_address_a = {row.region_in, row.base_a + 9'(row.row)};
 
   // ---------------------------------------------------------------------------
+  // Stages S1 and S2: tile reads, then work reads
+  // ---------------------------------------------------------------------------
+  // The tile copies take every input from a flop of this module and return
+  // their words from flops, two cycles after the read. The work buffers are
+  // read one cycle after the tiles, so both words arrive in stage I1.
+  row_command_t             row_s1;
+  row_command_t             row_s2;
+  logic         [LANES-1:0] mask_a_s1;
+  logic         [LANES-1:0] mask_b_s1;
+  logic         [LANES-1:0] mask_a_s2;
+  logic         [LANES-1:0] mask_b_s2;
+  logic         [LANES-1:0] tile_read_a;
+  logic         [LANES-1:0] tile_read_b;
+  logic         [      6:0] tile_read_address_a;
+  logic         [      6:0] tile_read_address_b [LANES];
+  logic         [      2:0] tile_granule_a;
+  logic         [      2:0] tile_granule_b;
+  logic         [LANES-1:0] work_read_a_s1;
+  logic         [LANES-1:0] work_read_b_s1;
+  logic         [      9:0] work_address_a_s1;
+  logic         [      9:0] work_address_b_s1   [LANES];
+  logic         [LANES-1:0] work_read_a;
+  logic         [LANES-1:0] work_read_b;
+  logic         [      9:0] work_read_address_a;
+  logic         [      9:0] work_read_address_b [LANES];
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      row_s1         <= '0;
+      row_s2         <= '0;
+      mask_a_s1      <= '0;
+      mask_b_s1      <= '0;
+      mask_a_s2      <= '0;
+      mask_b_s2      <= '0;
+      tile_read_a    <= '0;
+      tile_read_b    <= '0;
+      work_read_a_s1 <= '0;
+      work_read_b_s1 <= '0;
+      work_read_a    <= '0;
+      work_read_b    <= '0;
+    end else begin
+      row_s1         <= row;
+      row_s2         <= row_s1;
+      mask_a_s1      <= mask_a;
+      mask_b_s1      <= mask_b;
+      mask_a_s2      <= mask_a_s1;
+      mask_b_s2      <= mask_b_s1;
+      tile_read_a    <= read_a & {LANES{row.leaf}};
+      tile_read_b    <= read_b & {LANES{row.leaf}};
+      work_read_a_s1 <= read_a & {LANES{!row.leaf}};
+      work_read_b_s1 <= read_b & {LANES{!row.leaf}};
+      work_read_a    <= work_read_a_s1;
+      work_read_b    <= work_read_b_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tile_read_address_a <= tile_address_a;
+    tile_granule_a      <= row.a[4:2];
+    tile_granule_b      <= row.b[4:2];
+    work_address_a_s1   <= work_address_a;
+    work_read_address_a <= work_address_a_s1;
+    for (int bank = 0; bank < LANES; bank++) begin
+      tile_read_address_b[bank] <= tile_address_b[bank];
+      work_address_b_s1[bank]   <= work_address_b[bank];
+      work_read_address_b[bank] <= work_address_b_s1[bank];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Tile write bus, coded once for every bank and copy
   // ---------------------------------------------------------------------------
   localparam int GRANULE_W = 32;
@@ -103,12 +173,14 @@ module pmt_sb1_lanes (
   localparam int TILE_SELECT_W = $clog2(GRANULES);
 
   logic [TILE_CODE_W-1:0] tile_code;
-  logic [TILE_CODE_W-1:0] write_code;
   logic [  GRANULE_W-1:0] copy_data          [COPIES];
   logic [     COPIES-1:0] copy_corrected;
   logic [     COPIES-1:0] copy_uncorrectable;
-  logic [     COPIES-1:0] copy_reading;
+  logic                   bus_next;
   logic                   bus_busy;
+  logic [      LANES-1:0] bus_bank;
+  logic [            6:0] bus_address;
+  logic [TILE_CODE_W-1:0] bus_code;
 
   for (genvar granule = 0; granule < GRANULES; granule++) begin : g_encode
     pmt_secded_enc #(
@@ -122,9 +194,13 @@ module pmt_sb1_lanes (
   // ---------------------------------------------------------------------------
   // Tile scrub walker, one granule of every copy per step
   // ---------------------------------------------------------------------------
-  typedef enum logic [1:0] {
+  // The walker decides one cycle ahead of the copies, on the write bus and
+  // the read enables that their input flops take next.
+  typedef enum logic [2:0] {
     TILE_SCRUB_IDLE,
     TILE_SCRUB_PENDING,
+    TILE_SCRUB_READ,
+    TILE_SCRUB_WAIT,
     TILE_SCRUB_CHECK,
     TILE_SCRUB_WRITE
   } tile_scrub_state_t;
@@ -133,18 +209,22 @@ module pmt_sb1_lanes (
   logic              [              6:0] tile_scrub_address;
   logic              [TILE_SELECT_W-1:0] tile_scrub_granule;
   logic                                  tile_scrub_retry;
+  logic                                  tile_scrub_issue;
   logic                                  tile_scrub_read;
   logic                                  tile_scrub_check;
   logic                                  tile_scrub_report;
+  logic                                  tile_bus_seen;
   logic              [       COPIES-1:0] fix_pick;
   logic              [       COPIES-1:0] fix_copy;
+  logic              [       COPIES-1:0] fix_enable;
   logic              [    GRANULE_W-1:0] fix_data;
   logic              [      PIECE_W-1:0] fix_code;
-  logic                                  fix_write;
+  logic                                  fix_issue;
   logic                                  fix_overwritten;
 
-  assign bus_busy = tile_write || init_write;
-  assign tile_scrub_read = tile_scrub_state == TILE_SCRUB_PENDING && !(|copy_reading) && !bus_busy;
+  assign bus_next = tile_write || init_write;
+  assign tile_scrub_issue = tile_scrub_state == TILE_SCRUB_PENDING && !(|(read_a | read_b) && row.leaf)
+                            && !bus_next;
   assign tile_scrub_check = tile_scrub_state == TILE_SCRUB_CHECK;
   assign tile_scrub_report = tile_scrub_check && !tile_scrub_retry;
 
@@ -169,16 +249,19 @@ module pmt_sb1_lanes (
     end
   end
 
-  assign fix_write = tile_scrub_state == TILE_SCRUB_WRITE && !bus_busy;
+  assign fix_issue = tile_scrub_state == TILE_SCRUB_WRITE && !bus_next && !fix_overwritten;
 
   // Every write-back is followed by a second read of the granule without a
-  // report, which finds the next corrected copy or ends the step
+  // report, which finds the next corrected copy or ends the step. A bus write
+  // that lands between the read and the check may hit the word, so the
+  // granule is read again.
   always_ff @(posedge clk) begin
     if (reset) begin
       tile_scrub_state   <= TILE_SCRUB_IDLE;
       tile_scrub_address <= '0;
       tile_scrub_granule <= '0;
       tile_scrub_retry   <= 1'b0;
+      tile_bus_seen      <= 1'b0;
       fix_copy           <= '0;
       fix_data           <= '0;
     end else begin
@@ -189,9 +272,16 @@ module pmt_sb1_lanes (
           end
         end
         TILE_SCRUB_PENDING: begin
-          if (tile_scrub_read) begin
-            tile_scrub_state <= TILE_SCRUB_CHECK;
+          if (tile_scrub_issue) begin
+            tile_scrub_state <= TILE_SCRUB_READ;
           end
+        end
+        TILE_SCRUB_READ: begin
+          tile_scrub_state <= TILE_SCRUB_WAIT;
+        end
+        TILE_SCRUB_WAIT: begin
+          tile_scrub_state <= TILE_SCRUB_CHECK;
+          tile_bus_seen    <= bus_busy;
         end
         TILE_SCRUB_CHECK: begin
           fix_copy <= fix_pick;
@@ -200,8 +290,7 @@ module pmt_sb1_lanes (
               fix_data <= copy_data[copy];
             end
           end
-          // A tile write in the check cycle may hit the word, so it is read again
-          if (|copy_corrected && bus_busy) begin
+          if (|copy_corrected && (tile_bus_seen || bus_busy || bus_next)) begin
             tile_scrub_state <= TILE_SCRUB_PENDING;
             tile_scrub_retry <= 1'b1;
           end else if (|copy_corrected) begin
@@ -218,7 +307,7 @@ module pmt_sb1_lanes (
           end
         end
         default: begin
-          if (fix_write || fix_overwritten) begin
+          if (fix_issue || fix_overwritten) begin
             tile_scrub_state <= TILE_SCRUB_PENDING;
             tile_scrub_retry <= 1'b1;
           end
@@ -234,8 +323,28 @@ module pmt_sb1_lanes (
       .codeword(fix_code)
   );
 
+  // Bus and scrub flops towards the copies
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      bus_busy        <= 1'b0;
+      bus_bank        <= '0;
+      tile_scrub_read <= 1'b0;
+      fix_enable      <= '0;
+    end else begin
+      bus_busy        <= bus_next;
+      tile_scrub_read <= tile_scrub_issue;
+      fix_enable      <= {COPIES{fix_issue}} & fix_copy;
+      for (int bank = 0; bank < LANES; bank++) begin
+        bus_bank[bank] <= (tile_write && tile_write_bank == 4'(bank)) || init_write;
+      end
+    end
+  end
+
   // The sweep after reset writes code zero, which is the code of data zero
-  assign write_code = init_write ? '0 : (tile_write ? tile_code : {GRANULES{fix_code}});
+  always_ff @(posedge clk) begin
+    bus_address <= init_write ? init_address[6:0] : tile_write_address;
+    bus_code    <= init_write ? '0 : (tile_write ? tile_code : {GRANULES{fix_code}});
+  end
 
   // ---------------------------------------------------------------------------
   // Buffers, one bank per lane, one copy per source
@@ -244,8 +353,6 @@ module pmt_sb1_lanes (
   logic  [GRANULE_W-1:0] tile_data_b              [LANES];
   part_t [    LANES-1:0] work_data_a;
   part_t [    LANES-1:0] work_data_b;
-  logic  [    LANES-1:0] work_read_a;
-  logic  [    LANES-1:0] work_read_b;
   logic  [  2*LANES-1:0] work_scrub_corrected;
   logic  [  2*LANES-1:0] work_scrub_uncorrectable;
   logic  [    LANES-1:0] tile_error_a;
@@ -256,78 +363,73 @@ module pmt_sb1_lanes (
   logic  [    LANES-1:0] corrected_tile_b;
   logic  [    LANES-1:0] corrected_work_a;
   logic  [    LANES-1:0] corrected_work_b;
+  logic  [  4*LANES-1:0] report_corrected;
+  logic  [  4*LANES-1:0] report_uncorrectable;
 
   logic                  work_write;
   logic  [          9:0] work_write_address;
   part_t [    LANES-1:0] work_write_data;
 
   for (genvar bank = 0; bank < LANES; bank++) begin : g_bank
-    logic tile_bank_write;
-
-    assign tile_bank_write = (tile_write && tile_write_bank == 4'(bank)) || init_write;
-    assign copy_data[2*bank] = tile_data_a[bank];
+    assign copy_data[2*bank]   = tile_data_a[bank];
     assign copy_data[2*bank+1] = tile_data_b[bank];
-    assign copy_reading[2*bank] = read_a[bank] && row.leaf;
-    assign copy_reading[2*bank+1] = read_b[bank] && row.leaf;
 
-    pmt_ecc_ram_granule #(
+    pmt_sb1_tile #(
         .GRANULE_W(GRANULE_W),
         .GRANULES (GRANULES),
         .DEPTH    (128)
     ) u_tile_a (
         .clk                  (clk),
         .reset                (reset),
-        .write_enable         (tile_bank_write),
-        .write_address        (init_write ? init_address[6:0] : tile_write_address),
-        .write_code           (write_code),
-        .read_enable          (read_a[bank] && row.leaf),
-        .read_address         (tile_address_a),
-        .read_granule         (row.a[4:2]),
+        .write_enable         (bus_bank[bank]),
+        .write_address        (bus_address),
+        .write_code           (bus_code),
+        .read_enable          (tile_read_a[bank]),
+        .read_address         (tile_read_address_a),
+        .read_granule         (tile_granule_a),
         .read_data            (tile_data_a[bank]),
         .read_corrected       (corrected_tile_a[bank]),
         .read_uncorrectable   (tile_error_a[bank]),
         .scrub_read           (tile_scrub_read),
         .scrub_address        (tile_scrub_address),
         .scrub_granule        (tile_scrub_granule),
-        .fix_write            (fix_write && fix_copy[2*bank]),
+        .fix_write            (fix_enable[2*bank]),
         .decoded_corrected    (copy_corrected[2*bank]),
         .decoded_uncorrectable(copy_uncorrectable[2*bank])
     );
 
-    pmt_ecc_ram_granule #(
+    pmt_sb1_tile #(
         .GRANULE_W(GRANULE_W),
         .GRANULES (GRANULES),
         .DEPTH    (128)
     ) u_tile_b (
         .clk                  (clk),
         .reset                (reset),
-        .write_enable         (tile_bank_write),
-        .write_address        (init_write ? init_address[6:0] : tile_write_address),
-        .write_code           (write_code),
-        .read_enable          (read_b[bank] && row.leaf),
-        .read_address         (tile_address_b[bank]),
-        .read_granule         (row.b[4:2]),
+        .write_enable         (bus_bank[bank]),
+        .write_address        (bus_address),
+        .write_code           (bus_code),
+        .read_enable          (tile_read_b[bank]),
+        .read_address         (tile_read_address_b[bank]),
+        .read_granule         (tile_granule_b),
         .read_data            (tile_data_b[bank]),
         .read_corrected       (corrected_tile_b[bank]),
         .read_uncorrectable   (tile_error_b[bank]),
         .scrub_read           (tile_scrub_read),
         .scrub_address        (tile_scrub_address),
         .scrub_granule        (tile_scrub_granule),
-        .fix_write            (fix_write && fix_copy[2*bank+1]),
+        .fix_write            (fix_enable[2*bank+1]),
         .decoded_corrected    (copy_corrected[2*bank+1]),
         .decoded_uncorrectable(copy_uncorrectable[2*bank+1])
     );
 
-    assign scrub_corrected[4*bank]       = tile_scrub_report && copy_corrected[2*bank];
-    assign scrub_corrected[4*bank+1]     = tile_scrub_report && copy_corrected[2*bank+1];
-    assign scrub_uncorrectable[4*bank]   = tile_scrub_report && copy_uncorrectable[2*bank];
-    assign scrub_uncorrectable[4*bank+1] = tile_scrub_report && copy_uncorrectable[2*bank+1];
-    assign scrub_corrected[4*bank+2]     = work_scrub_corrected[2*bank];
-    assign scrub_corrected[4*bank+3]     = work_scrub_corrected[2*bank+1];
-    assign scrub_uncorrectable[4*bank+2] = work_scrub_uncorrectable[2*bank];
-    assign scrub_uncorrectable[4*bank+3] = work_scrub_uncorrectable[2*bank+1];
-    assign work_read_a[bank]             = read_a[bank] && !row.leaf;
-    assign work_read_b[bank]             = read_b[bank] && !row.leaf;
+    assign report_corrected[4*bank]       = tile_scrub_report && copy_corrected[2*bank];
+    assign report_corrected[4*bank+1]     = tile_scrub_report && copy_corrected[2*bank+1];
+    assign report_uncorrectable[4*bank]   = tile_scrub_report && copy_uncorrectable[2*bank];
+    assign report_uncorrectable[4*bank+1] = tile_scrub_report && copy_uncorrectable[2*bank+1];
+    assign report_corrected[4*bank+2]     = work_scrub_corrected[2*bank];
+    assign report_corrected[4*bank+3]     = work_scrub_corrected[2*bank+1];
+    assign report_uncorrectable[4*bank+2] = work_scrub_uncorrectable[2*bank];
+    assign report_uncorrectable[4*bank+3] = work_scrub_uncorrectable[2*bank+1];
   end
 
   pmt_sb1_work #(
@@ -341,12 +443,12 @@ module pmt_sb1_lanes (
       .write_address      (init_write ? init_address : work_write_address),
       .write_data         (init_write ? '0 : work_write_data),
       .read_enable_a      (work_read_a),
-      .read_address_a     (work_address_a),
+      .read_address_a     (work_read_address_a),
       .read_data_a        (work_data_a),
       .corrected_a        (corrected_work_a),
       .uncorrectable_a    (work_error_a),
       .read_enable_b      (work_read_b),
-      .read_address_b     (work_address_b),
+      .read_address_b     (work_read_address_b),
       .read_data_b        (work_data_b),
       .corrected_b        (corrected_work_b),
       .uncorrectable_b    (work_error_b),
@@ -368,16 +470,35 @@ module pmt_sb1_lanes (
       mask_a1 <= '0;
       mask_b1 <= '0;
     end else begin
-      row1    <= row;
-      mask_a1 <= mask_a;
-      mask_b1 <= mask_b;
+      row1    <= row_s2;
+      mask_a1 <= mask_a_s2;
+      mask_b1 <= mask_b_s2;
     end
   end
 
-  assign tile_error_pulse = (|tile_error_a) || (|tile_error_b);
-  assign work_error_pulse = (|work_error_a) || (|work_error_b);
-  assign read_corrected   = (|corrected_tile_a) || (|corrected_tile_b)
-                            || (|corrected_work_a) || (|corrected_work_b);
+  logic tile_error_found;
+  logic work_error_found;
+
+  assign tile_error_found = (|tile_error_a) || (|tile_error_b);
+  assign work_error_found = (|work_error_a) || (|work_error_b);
+
+  // Reports towards the events, one cycle after the read finds them
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      tile_error_pulse    <= 1'b0;
+      work_error_pulse    <= 1'b0;
+      read_corrected      <= 1'b0;
+      scrub_corrected     <= '0;
+      scrub_uncorrectable <= '0;
+    end else begin
+      tile_error_pulse <= tile_error_found;
+      work_error_pulse <= work_error_found;
+      read_corrected      <= (|corrected_tile_a) || (|corrected_tile_b)
+                             || (|corrected_work_a) || (|corrected_work_b);
+      scrub_corrected <= report_corrected;
+      scrub_uncorrectable <= report_uncorrectable;
+    end
+  end
 
   // Leaf bytes become pairs; the flag code counts as no sample
   function automatic part_t leaf_part(input logic [GRANULE_W-1:0] word, input logic [1:0] channel);
@@ -472,11 +593,19 @@ module pmt_sb1_lanes (
   // ---------------------------------------------------------------------------
   // Stage I4: add, write back or round for the writer
   // ---------------------------------------------------------------------------
-  // The last stage uses only the write and output fields of the row
+  // The last stage uses only the write fields of the row
   /* verilator lint_off UNUSEDSIGNAL */
   row_command_t row4;
   /* verilator lint_on UNUSEDSIGNAL */
-  part_t        lane_sum[LANES];
+  part_t        lane_total[LANES];
+  part_t        lane_sum  [LANES];
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_total[lane].total = lane_a3[lane].total + lane_b3[lane].total;
+      lane_total[lane].count = lane_a3[lane].count + lane_b3[lane].count;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (reset) begin
@@ -487,8 +616,7 @@ module pmt_sb1_lanes (
     end else begin
       row4 <= row3;
       for (int lane = 0; lane < LANES; lane++) begin
-        lane_sum[lane].total <= lane_a3[lane].total + lane_b3[lane].total;
-        lane_sum[lane].count <= lane_a3[lane].count + lane_b3[lane].count;
+        lane_sum[lane] <= lane_total[lane];
       end
     end
   end
@@ -502,32 +630,48 @@ module pmt_sb1_lanes (
   end
 
   // Errors stay with the tile from the row that finds them
+  logic bad_next;
+
+  always_comb begin
+    bad_next = bad;
+    if (row_s2.valid && row_s2.tile_start) begin
+      bad_next = row_s2.force_invalid;
+    end else if ((row_s2.valid && row_s2.force_invalid) || tile_error_found || work_error_found) begin
+      bad_next = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (reset) begin
       bad <= 1'b0;
-    end else if (row.valid && row.tile_start) begin
-      bad <= row.force_invalid;
-    end else if ((row.valid && row.force_invalid) || tile_error_pulse || work_error_pulse) begin
-      bad <= 1'b1;
+    end else begin
+      bad <= bad_next;
     end
   end
 
   assign lanes_bad = bad;
 
-  always_comb begin
-    push_valid           = row4.valid && (row4.output_row || row4.block_end);
-    push_entry           = '0;
-    push_entry.beat      = row4.output_row;
-    push_entry.block_end = row4.block_end;
-    push_entry.token     = row4.token;
-    push_entry.subband   = row4.subband;
-    push_entry.trial     = row4.trial;
-    push_entry.last      = row4.last;
+  // Writer entry, registered beside the sums with the error state they meet
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      push_valid <= 1'b0;
+    end else begin
+      push_valid <= row3.valid && (row3.output_row || row3.block_end);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    push_entry.beat      <= row3.output_row;
+    push_entry.block_end <= row3.block_end;
+    push_entry.token     <= row3.token;
+    push_entry.subband   <= row3.subband;
+    push_entry.trial     <= row3.trial;
+    push_entry.last      <= row3.last;
     for (int lane = 0; lane < LANES; lane++) begin
-      if (bad || row4.force_invalid) begin
-        push_entry.data[16*lane+:16] = {10'd0, COARSE_INVALID_COUNT};
+      if (bad_next || row3.force_invalid) begin
+        push_entry.data[16*lane+:16] <= {10'd0, COARSE_INVALID_COUNT};
       end else begin
-        push_entry.data[16*lane+:16] = coarse_of(lane_sum[lane]);
+        push_entry.data[16*lane+:16] <= coarse_of(lane_total[lane]);
       end
     end
   end

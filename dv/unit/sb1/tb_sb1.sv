@@ -802,8 +802,8 @@ module tb_sb1;
             && int'(dut.u_fetch.slot_tile[s]) == tile_ecc_tile) begin
           // Row 0, beat 0 of bank 3: sequence 32B + 19 of the first subband,
           // channels 0 to 3
-          dut.u_lanes.g_bank[3].u_tile_a.g_granule[0].u_ram.storage[64*s][4] ^= 1'b1;
-          dut.u_lanes.g_bank[3].u_tile_a.g_granule[0].u_ram.storage[64*s][20] ^= 1'b1;
+          dut.u_lanes.g_bank[3].u_tile_a.u_ram.g_granule[0].u_ram.storage[64*s][4] ^= 1'b1;
+          dut.u_lanes.g_bank[3].u_tile_a.u_ram.g_granule[0].u_ram.storage[64*s][20] ^= 1'b1;
           tile_ecc_placed = 1'b1;
           $display("double-bit error placed in tile slot %0d", s);
         end
@@ -828,14 +828,14 @@ module tb_sb1;
   for (genvar bank = 0; bank < LANES1; bank++) begin : g_scrub_flip
     always @(negedge clk) begin
       if (scenario == "tile_scrub" && !tile_scrub_placed && !reset && dut.cleared) begin
-        dut.u_lanes.g_bank[bank].u_tile_a.g_granule[SCRUB_GRANULE].u_ram.storage[SCRUB_WORD][SCRUB_BIT] ^= 1'b1;
-        dut.u_lanes.g_bank[bank].u_tile_b.g_granule[SCRUB_GRANULE].u_ram.storage[SCRUB_WORD][SCRUB_BIT] ^= 1'b1;
+        dut.u_lanes.g_bank[bank].u_tile_a.u_ram.g_granule[SCRUB_GRANULE].u_ram.storage[SCRUB_WORD][SCRUB_BIT] ^= 1'b1;
+        dut.u_lanes.g_bank[bank].u_tile_b.u_ram.g_granule[SCRUB_GRANULE].u_ram.storage[SCRUB_WORD][SCRUB_BIT] ^= 1'b1;
       end
     end
 
     always_comb begin
-      copy_left[2*bank] = int'(dut.u_lanes.g_bank[bank].u_tile_a.g_granule[SCRUB_GRANULE].u_ram.storage[SCRUB_WORD] != '0);
-      copy_left[2*bank+1] = int'(dut.u_lanes.g_bank[bank].u_tile_b.g_granule[SCRUB_GRANULE].u_ram.storage[SCRUB_WORD] != '0);
+      copy_left[2*bank] = int'(dut.u_lanes.g_bank[bank].u_tile_a.u_ram.g_granule[SCRUB_GRANULE].u_ram.storage[SCRUB_WORD] != '0);
+      copy_left[2*bank+1] = int'(dut.u_lanes.g_bank[bank].u_tile_b.u_ram.g_granule[SCRUB_GRANULE].u_ram.storage[SCRUB_WORD] != '0);
     end
   end
 
