@@ -72,6 +72,12 @@ def main():
     size, top, memories_path, alias_path, timing_path = sys.argv[1:6]
     # A layout partition keeps its unit's module name
     title = os.environ.get("PMT_PARTITION") or top
+    # A partition rooted at a submodule names its units from that root
+    root = ""
+    for line in open(os.path.join(os.path.dirname(os.path.abspath(__file__)), "partitions.tsv")):
+        fields = line.rstrip("\n").split("\t")
+        if fields[0] == title and len(fields) == 4 and fields[1] != "-":
+            root = fields[1] + "."
     memories = json.load(open(memories_path))["modules"]
     alias = {clean(k): clean(v) for k, v in json.load(open(alias_path)).items()}
 
@@ -125,7 +131,8 @@ def main():
         cell_type = clean(cell_type)
         match = re.match(r"^(\w+)\$" + top + r"\.(\S+)$", cell_type)
         if match and cell_type in stats:
-            units[match.group(2)] = roll_up(cell_type)
+            name = match.group(2)
+            units[name[len(root):] if root and name.startswith(root) else name] = roll_up(cell_type)
         else:
             glue[cell_type] += count
     units["(top level)"] = glue

@@ -92,9 +92,18 @@ Specification, section 11). One scrubber checks the same granule of every
 copy in a step, in a cycle in which no copy is read or written. A corrected
 granule is held in a register and written back into one copy at a time, in
 the first cycle without a tile write. A tile write of that word wins over the
-write-back. After each write-back, or a tile write during the check, the
-granule is read again without a report, and the step ends when no copy needs
-a correction.
+write-back. After each write-back, or a tile write that lands between the
+read of the granule and its check, the granule is read again without a
+report, and the step ends when no copy needs a correction.
+
+Every copy of the tile buffer takes its addresses, enables and write code from
+registers and returns its decoded granule and error flags from a register,
+two cycles after the read. A response beat is written into the tile buffer
+two cycles after it arrives. The work buffers are read one cycle after the
+tile buffer, so the words of both sources meet in the same stage, and a row
+reaches the series queue seven cycles after it is issued. These registers
+allow the control, the lanes and the tile buffer copies to be laid out as
+separate partitions.
 
 The work buffers hold the rows of the levels below the top level, 512 rows
 for each parity of the level. Every lane keeps two copies of its own values,
@@ -531,7 +540,9 @@ on scrub.tick, in cycles in which that RAM is idle (every copy of the tile
 buffer or of the work buffers). In every cycle the unit
 sums the corrections and the double-bit detections that its scrub steps found
 (one per word, or per granule in the tile buffer), and
-the scrub port reports the two sums one cycle later.
+the scrub port reports the two sums one cycle later. The reports of the tile
+buffer and the work buffers are registered in the lanes first, so they reach
+the port two cycles after the step.
 
 7. Table generator
 ------------------

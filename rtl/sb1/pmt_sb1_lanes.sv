@@ -218,13 +218,16 @@ module pmt_sb1_lanes (
   logic              [       COPIES-1:0] fix_copy;
   logic              [       COPIES-1:0] fix_enable;
   logic              [    GRANULE_W-1:0] fix_data;
+  logic              [    GRANULE_W-1:0] picked_data;
   logic              [      PIECE_W-1:0] fix_code;
   logic                                  fix_issue;
   logic                                  fix_overwritten;
 
   assign bus_next = tile_write || init_write;
-  assign tile_scrub_issue = tile_scrub_state == TILE_SCRUB_PENDING && !(|(read_a | read_b) && row.leaf)
-                            && !bus_next;
+  // The second source reads a rotation of its lane mask, so its OR is taken
+  // on the mask, ahead of the bank multiplexers
+  assign tile_scrub_issue = tile_scrub_state == TILE_SCRUB_PENDING && !bus_next
+                            && !(row.valid && row.read && row.leaf && (|mask_a || |mask_b));
   assign tile_scrub_check = tile_scrub_state == TILE_SCRUB_CHECK;
   assign tile_scrub_report = tile_scrub_check && !tile_scrub_retry;
 
@@ -236,6 +239,14 @@ module pmt_sb1_lanes (
       below = below | (below << step);
     end
     fix_pick = copy_corrected & ~below;
+  end
+
+  // The pick is one-hot, so the copies are ORed rather than chained
+  always_comb begin
+    picked_data = '0;
+    for (int copy = 0; copy < COPIES; copy++) begin
+      picked_data = picked_data | ({GRANULE_W{fix_pick[copy]}} & copy_data[copy]);
+    end
   end
 
   // A tile write of the word being fixed wins and ends the write-back
@@ -285,11 +296,7 @@ module pmt_sb1_lanes (
         end
         TILE_SCRUB_CHECK: begin
           fix_copy <= fix_pick;
-          for (int copy = 0; copy < COPIES; copy++) begin
-            if (fix_pick[copy]) begin
-              fix_data <= copy_data[copy];
-            end
-          end
+          fix_data <= picked_data;
           if (|copy_corrected && (tile_bus_seen || bus_busy || bus_next)) begin
             tile_scrub_state <= TILE_SCRUB_PENDING;
             tile_scrub_retry <= 1'b1;
