@@ -79,11 +79,12 @@ export CORE_UTILIZATION  = 40
 # Blocks whose macros with their halos would take more than about half of a
 # floorplan at 40 % get a lower utilization, because the macro placer finds
 # no packing for them (pmt_box.core 85 %, pmt_sb2 80 %, pmt_sb1.tiles 92 %,
-# pmt_sb1.lanes 87 % at 40 %)
+# pmt_sb1.lanes 87 %, pmt_sb1.core 88 % at 40 %)
 PMT_UTILIZATION_pmt_box.core   = 25
 PMT_UTILIZATION_pmt_sb2        = 25
 PMT_UTILIZATION_pmt_sb1.tiles  = 22
 PMT_UTILIZATION_pmt_sb1.lanes  = 23
+PMT_UTILIZATION_pmt_sb1.core   = 24
 ifneq ($(PMT_UTILIZATION_$(PMT_UNIT)),)
 export CORE_UTILIZATION  = $(PMT_UTILIZATION_$(PMT_UNIT))
 endif
