@@ -13,6 +13,7 @@ rtl/common/pmt_async_fifo.sv
 rtl/common/pmt_sync_fifo.sv
 rtl/common/pmt_pick.sv
 rtl/common/pmt_port_stage.sv
+rtl/common/pmt_input_stage.sv
 rtl/common/pmt_ecc_fifo.sv
 rtl/common/pmt_rr_arb.sv
 rtl/common/pmt_inv_sqrt_table.sv

@@ -121,10 +121,14 @@ on the final beat. beam, seq, epoch_start and bank are taken from the first
 beat and ``invalid`` from the last. The spectrum is written as one burst of
 SPECTRUM_BEATS beats (32 at full size) with ID 0 into the slot of the beam's
 current block. Section 6.1 gives the slot and when a spectrum waits.
-The beats of a granted burst pass a two-entry register stage on their way to
-W, so that ``m_axi_dram_wready`` does not reach ``spectrum.ready`` and the
+The spectrum port is registered on entry. A two-entry input stage drives
+``spectrum.ready`` from a flop and places every other input of the port one
+gate before a flop, and it accepts up to two beats while the writer decides
+where the spectrum goes, with one transfer per cycle at full rate. The beats of
+a granted burst then pass a second two-entry register stage on their way to W,
+so that ``m_axi_dram_wready`` does not reach ``spectrum.ready`` and the
 spectrum data does not reach ``m_axi_dram_wdata`` in the same cycle. A beat
-therefore leaves on W at the earliest one cycle after it was accepted.
+therefore leaves on W at the earliest two cycles after it was accepted.
 
 5.2 Subband ring writes
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -267,7 +271,7 @@ carries the bank of the first spectrum of its block. A block
 becomes readable when its spectrum with seq[4:0] = 31 and every earlier
 ID-0 burst have their responses. It is then queued for stage 1.
 
-A spectrum that needs the next slot waits (spectrum.ready stays low) while
+A spectrum that needs the next slot waits in the input stage while
 three or more blocks of its beam have been started by the writer and not yet
 finished by stage 1 (sb1_done). Stage 1 reads at most INPUT_HISTORY_BLOCKS (5)
 blocks behind its token, so the writer can never enter a slot that stage 1
@@ -400,7 +404,8 @@ the ID times out. TIMEOUT_ID0 to TIMEOUT_ID3 is counted and logged. Then:
   It is not one of the failed bursts and completes as usual. Read requests keep being
   accepted and classified while the client's queue has room, and substituted
   answers still flow in order behind the failed bursts. A writer holds its next
-  burst (spectrum.ready, or series_write.ready for a first beat, stays low).
+  burst (the input stage fills and spectrum.ready goes low, or series_write.ready
+  stays low for a first beat).
   Series writes accepted before the timeout wait in the writer's queue, and a
   spectrum whose burst was decided before the timeout but not yet granted the
   write channel waits as well.

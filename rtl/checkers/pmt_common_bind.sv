@@ -111,3 +111,19 @@ bind pmt_ecc_fifo pmt_sync_fifo_checker #(
     .out_data (out_data),
     .count    (count)
 );
+
+// The spare is valid only beside a valid output, so the two add up to a count
+bind pmt_input_stage pmt_sync_fifo_checker #(
+    .WIDTH(WIDTH),
+    .DEPTH(2)
+) u_checker (
+    .clk      (clk),
+    .reset    (reset),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .in_data  (in_data),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_data (out_data),
+    .count    ({out_valid && spare_valid, out_valid != spare_valid})
+);

@@ -139,6 +139,22 @@ module pmt_mem_input_writer
   // Spectrum events
   logic                              last_beat;
 
+  // Spectrum port stage
+  typedef struct packed {
+    beam_t                  beam;
+    seq_t                   seq;
+    logic                   epoch_start;
+    logic                   bank;
+    logic                   last;
+    logic                   invalid;
+    logic [DRAM_DATA_W-1:0] data;
+  } spectrum_beat_t;
+
+  spectrum_beat_t port_beat;
+  spectrum_beat_t beat;
+  logic           beat_valid;
+  logic           beat_ready;
+
   // Write data stage
   typedef struct packed {
     logic                   last;
@@ -186,21 +202,44 @@ module pmt_mem_input_writer
   // ---------------------------------------------------------------------------
   track_entry_t held_entry;
 
-  assign last_beat = spectrum.valid && spectrum.ready && spectrum.last;
+  // Port stage, so that spectrum.ready comes from a flop and every spectrum
+  // input meets one gate before its flop
+  assign port_beat.beam        = spectrum.beam;
+  assign port_beat.seq         = spectrum.seq;
+  assign port_beat.epoch_start = spectrum.epoch_start;
+  assign port_beat.bank        = spectrum.bank;
+  assign port_beat.last        = spectrum.last;
+  assign port_beat.invalid     = spectrum.invalid;
+  assign port_beat.data        = spectrum.data;
+
+  pmt_input_stage #(
+      .WIDTH($bits(spectrum_beat_t))
+  ) u_port_stage (
+      .clk      (clk),
+      .reset    (reset),
+      .in_valid (spectrum.valid),
+      .in_ready (spectrum.ready),
+      .in_data  (port_beat),
+      .out_valid(beat_valid),
+      .out_ready(beat_ready),
+      .out_data (beat)
+  );
+
+  assign last_beat = beat_valid && beat_ready && beat.last;
 
   always_comb begin
-    spectrum.ready = 1'b0;
+    beat_ready = 1'b0;
     case (state)
-      STATE_STREAM: spectrum.ready = stream_ready;
-      STATE_DROP: spectrum.ready = 1'b1;
+      STATE_STREAM: beat_ready = stream_ready;
+      STATE_DROP: beat_ready = 1'b1;
       default: ;
     endcase
   end
 
   // Beats pass a two-entry stage on their way to W, so that neither wready
   // nor the spectrum stream reaches the other port in the same cycle
-  assign stream_beat.last = spectrum.last;
-  assign stream_beat.data = spectrum.data;
+  assign stream_beat.last = beat.last;
+  assign stream_beat.data = beat.data;
 
   pmt_sync_fifo #(
       .WIDTH($bits(w_beat_t)),
@@ -208,7 +247,7 @@ module pmt_mem_input_writer
   ) u_w_stage (
       .clk      (clk),
       .reset    (reset),
-      .in_valid (state == STATE_STREAM && spectrum.valid),
+      .in_valid (state == STATE_STREAM && beat_valid),
       .in_ready (stream_ready),
       .in_data  (stream_beat),
       .out_valid(w_valid),
@@ -233,7 +272,7 @@ module pmt_mem_input_writer
       state <= STATE_IDLE;
     end else begin
       case (state)
-        STATE_IDLE: if (spectrum.valid) state <= STATE_LOOKUP;
+        STATE_IDLE: if (beat_valid) state <= STATE_LOOKUP;
         STATE_LOOKUP: state <= STATE_DECIDE;
         STATE_DECIDE: if (proceed) state <= fatal ? STATE_DROP : STATE_REQUEST;
         STATE_REQUEST: begin
@@ -251,10 +290,10 @@ module pmt_mem_input_writer
 
   always_ff @(posedge clk) begin
     if (state == STATE_IDLE) begin
-      beam       <= spectrum.beam;
-      seq        <= spectrum.seq;
-      epoch_flag <= spectrum.epoch_start;
-      bank       <= spectrum.bank;
+      beam       <= beat.beam;
+      seq        <= beat.seq;
+      epoch_flag <= beat.epoch_start;
+      bank       <= beat.bank;
     end
     if (state == STATE_LOOKUP) begin
       beam_started     <= write_started[beam];
@@ -273,7 +312,7 @@ module pmt_mem_input_writer
   // ---------------------------------------------------------------------------
   // Per-beam ring state
   // ---------------------------------------------------------------------------
-  assign spectrum_invalid = last_beat && spectrum.invalid;
+  assign spectrum_invalid = last_beat && beat.invalid;
 
   for (genvar index = 0; index < NUM_BEAMS; index++) begin : g_beam
     logic decide_here;
@@ -331,7 +370,7 @@ module pmt_mem_input_writer
     if (reset) begin
       pending_events <= '0;
     end else if (last_beat) begin
-      pending_events <= {spectrum.invalid, 1'b1};
+      pending_events <= {beat.invalid, 1'b1};
     end else if (writer_in_ready && !(proceed && sequence_error)) begin
       if (pending_events[0]) begin
         pending_events[0] <= 1'b0;

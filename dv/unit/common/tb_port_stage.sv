@@ -45,6 +45,9 @@ module tb_port_stage;
   logic             stage_in_ready;
   logic             stage_out_valid;
   logic [WIDTH-1:0] stage_out_data;
+  logic             input_in_ready;
+  logic             input_out_valid;
+  logic [WIDTH-1:0] input_out_data;
   logic             single_in_ready;
   logic             single_out_valid;
   logic [WIDTH-1:0] single_out_data;
@@ -96,6 +99,19 @@ module tb_port_stage;
       .out_data (stage_out_data)
   );
 
+  pmt_input_stage #(
+      .WIDTH(WIDTH)
+  ) u_input (
+      .clk      (clk),
+      .reset    (reset),
+      .in_valid (in_valid),
+      .in_ready (input_in_ready),
+      .in_data  (in_data),
+      .out_valid(input_out_valid),
+      .out_ready(out_ready),
+      .out_data (input_out_data)
+  );
+
   // ---------------------------------------------------------------------------
   // Cycle-by-cycle comparison
   // ---------------------------------------------------------------------------
@@ -111,6 +127,10 @@ module tb_port_stage;
       if (stage_in_ready !== reference_in_ready || stage_out_valid !== reference_out_valid ||
           (reference_out_valid && stage_out_data !== reference_out_data)) begin
         mismatch("port stage");
+      end
+      if (input_in_ready !== reference_in_ready || input_out_valid !== reference_out_valid ||
+          (reference_out_valid && input_out_data !== reference_out_data)) begin
+        mismatch("input stage");
       end
       if (single_in_ready !== single_reference_in_ready ||
           single_out_valid !== single_reference_out_valid ||
