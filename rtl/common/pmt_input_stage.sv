@@ -32,8 +32,8 @@ module pmt_input_stage #(
   logic [WIDTH-1:0] spare_data_next;
   logic             out_valid_next;
   logic             spare_valid_next;
+  logic             ready_next;
 
-  assign in_ready   = !spare_valid;
   assign pop        = out_valid && out_ready;
   assign refill     = !out_valid || pop;
 
@@ -62,19 +62,30 @@ module pmt_input_stage #(
       .result  (spare_data_next)
   );
 
-  // Valid bits with and without an arriving entry. The spare is only ever
-  // valid beside a valid main register.
+  // Valid bits and ready with and without an arriving entry. The spare is
+  // only ever valid beside a valid main register. in_ready is a flop of its
+  // own, low from the second cycle of reset to the first cycle after it, so
+  // the port accepts nothing across a reset.
   pmt_pick #(
-      .WIDTH(2)
+      .WIDTH(3)
   ) u_valid_pick (
-      .select  (in_valid),
+      .select(in_valid),
       .select_n(!in_valid),
-      .chosen  ({!reset, !reset && keep_main}),
-      .other   ({!reset && (spare_valid || keep_main), !reset && spare_valid && keep_main}),
-      .result  ({out_valid_next, spare_valid_next})
+      .chosen({
+        !reset && (in_ready || spare_valid || keep_main),
+        !reset && keep_main && (in_ready || spare_valid),
+        !reset && !(keep_main && (in_ready || spare_valid))
+      }),
+      .other({
+        !reset && (spare_valid || keep_main),
+        !reset && spare_valid && keep_main,
+        !reset && !(spare_valid && keep_main)
+      }),
+      .result({out_valid_next, spare_valid_next, ready_next})
   );
 
   always_ff @(posedge clk) begin
+    in_ready    <= ready_next;
     out_valid   <= out_valid_next;
     spare_valid <= spare_valid_next;
     out_data    <= out_data_next;

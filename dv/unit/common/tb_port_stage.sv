@@ -122,13 +122,22 @@ module tb_port_stage;
     end
   endtask
 
+  // The input stage refuses the first cycle after reset, as a unit port must,
+  // so the stimulus offers nothing in that cycle
+  logic after_reset;
+
+  always @(posedge clk) begin
+    after_reset <= reset;
+  end
+
   always @(negedge clk) begin
     if (!reset) begin
       if (stage_in_ready !== reference_in_ready || stage_out_valid !== reference_out_valid ||
           (reference_out_valid && stage_out_data !== reference_out_data)) begin
         mismatch("port stage");
       end
-      if (input_in_ready !== reference_in_ready || input_out_valid !== reference_out_valid ||
+      if (input_in_ready !== (reference_in_ready && !after_reset) ||
+          input_out_valid !== reference_out_valid ||
           (reference_out_valid && input_out_data !== reference_out_data)) begin
         mismatch("input stage");
       end
@@ -160,6 +169,7 @@ module tb_port_stage;
     in_data   = '0;
     repeat (3) @(negedge clk);
     reset = 1'b0;
+    in_valid = 1'b0;
 
     // Random rates, each held for a phase, with a reset in traffic between
     for (int phase = 0; phase < PHASES; phase++) begin
@@ -167,7 +177,8 @@ module tb_port_stage;
       if (phase % 8 == 7) begin
         reset = 1'b1;
         traffic(50, 50, 2);
-        reset = 1'b0;
+        reset    = 1'b0;
+        in_valid = 1'b0;
       end
     end
     traffic(100, 100, PHASE_CYCLES);
