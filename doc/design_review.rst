@@ -371,8 +371,8 @@ run on the design in this repository. A finding whose covering test does not exi
    * - DR-67
      - 59 unit-to-unit signals were combinational on both sides of their boundary (decoded from flops in the driving unit, more than one gate before a flop in the receiving one), against the rule that every signal between units is registered on at least one side: the event-log handshakes of all ten units, the status inputs of the register block, the slot port of pmt_nrm, the fine and box ports of pmt_box, and the stage-1 and stage-2 request, series, done and token handshakes with pmt_mem.
      - moderate
-     - pmt_csr registers its log ports and status inputs on entry, pmt_nrm and pmt_box drive their readies from flops, and the other ports pass through a two-register port stage (pmt_port_stage) whose valid, data and ready are flops. The spectrum port from pmt_nrm to pmt_mem remains (a known issue), because the output queue that registers it takes pmt_nrm over the cell budget.
-     - make synth (syn/synth_summary.py), common_port_stage, the csr, nrm, box, sb1, sb2 and mem unit tests, top_pulses
+     - pmt_csr registers its log ports and status inputs on entry, pmt_nrm and pmt_box drive their readies from flops, and the other ports pass through a two-register port stage (pmt_port_stage) whose valid, data and ready are flops. The spectrum port from pmt_nrm to pmt_mem is registered on entry to pmt_mem by a two-entry input stage (pmt_input_stage) whose ready is a flop and whose inputs meet one gate before their flops, because an output queue in pmt_nrm took that unit over the cell budget.
+     - make synth (syn/synth_summary.py), common_port_stage, the csr, nrm, box, sb1, sb2 and mem unit tests, top_pulses, top_reset_core
    * - DR-68
      - After an outage of every beam, every beam counted until the first beam reached its rejoin slot, because a rejoining beam still has its beam_lost bit set. With quorum 2, beams 0 and 1 back at s0 + 43 and in their rejoin, beam 2 back 50 spectra ahead moved the time base alone, and 190 of the 192 packets that beams 0, 1 and 3 sent after the outage were dropped as LATE.
      - serious

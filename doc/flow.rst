@@ -90,8 +90,10 @@ is the default, because the detailed routing of a block near the cell budget can
 machine. RAM wrappers over 4,096 bits are tiled onto the
 platform's fakeram7 (one port) and fakeregfile (one read and one write port) macros, whose simulation
 models are in rtl/common/macros. A smaller 1R1W wrapper is tiled onto fakeregfile macros as well when its
-instance sets MACRO_MIN_BITS below its size, and synthesis then leaves it as a black box too. Setup and
-hold are checked at the WC and BC corners. Hold is repaired after CTS and global routing with a margin of
+instance sets MACRO_MIN_BITS below its size, and synthesis then leaves it as a black box too. Blocks whose macros
+with their halos would take more than about half of the floorplan at 40 % utilization are placed at a lower
+utilization (pmt_box.core and pmt_sb2 at 25 %, pmt_sb1.tiles at 22 %, pmt_sb1.lanes at 23 %, pmt_sb1.core at 24 %), because the
+macro placer finds no packing for them otherwise. Setup and hold are checked at the WC and BC corners. Hold is repaired after CTS and global routing with a margin of
 50 ps, because the routed wires can take back more than 20 ps of what was repaired on estimated ones, and
 setup with a margin of 40 ps for the same reason. Macros keep a halo of 4 um, of which 2 um is a placement
 blockage, so rows remain between macros that the macro placer packs edge to edge. With a 2 um halo the tie
@@ -157,24 +159,23 @@ between units. The partitions are listed in the following table with the figures
      - as pmt_box.core
    * - pmt_sb1.core
      - pmt_sb1 without u_lanes
-     - 22,396
-     - 2,897
-     - 0 ps
-     - not registered on either side: the result entries towards the writer, the read error and scrub
-       reports, and the tile write bus, which passes from the tile read port through u_fetch as wires
+     - 27,557
+     - 4,032
+     - 445 ps
+     - registered on one side: the sweep towards the lanes and the tile response beat are flops of this
+       partition, and the writer entries, error pulses and scrub reports are flops of pmt_sb1.lanes
    * - pmt_sb1.lanes
      - u_lanes without its 32 tile buffer copies
-     - 26,036
-     - 1,951
-     - -1,035 ps
-     - not registered on either side: the row command from pmt_sb1.core reaches the tile read enables
-       and addresses through this partition in the same cycle, and the decoded tile read data returns
-       through the lane multiplexers before its first flop
+     - 26,542
+     - 3,389
+     - 506 ps
+     - registered on one side: the tile read controls, the encoded write bus and the scrub and fix
+       enables are flops of this partition, and each tile copy returns its decoded word from flops
    * - pmt_sb1.tiles
-     - the 32 tile buffer copies of u_lanes (pmt_ecc_ram_granule)
-     - 30,594
-     - 128
-     - 64 ps
+     - the 32 tile buffer copies of u_lanes (pmt_sb1_tile)
+     - 32,019
+     - 1,280
+     - 902 ps
      - as pmt_sb1.lanes
    * - pmt_mem.core
      - pmt_mem without the two ring writers
