@@ -105,7 +105,8 @@ unknown when not read, so the memories that replace the platform macros on a chi
 data until the next read.
 
 A unit passes when every net is routed, the router reports no DRC violation, and neither corner has negative
-setup or hold slack. syn/pnr_check.sh prints, for each unit, the cells, area, utilization, power, DRC count
+setup or hold slack. The flow's final report also checks that every instance reaches the power grid, and a
+run that fails that check writes no final figures and fails too. syn/pnr_check.sh prints, for each unit, the cells, area, utilization, power, DRC count
 and the setup and hold WNS and TNS of each corner, and fails on a missing figure or a failed rule.
 
 Layout partitions
@@ -179,29 +180,22 @@ between units. The partitions are listed in the following table with the figures
      - as pmt_sb1.lanes
    * - pmt_mem.core
      - pmt_mem without the two ring writers
-     - 38,608
-     - 6,919
+     - 38,390
+     - 6,922
      - -381 ps
      - not registered on either side: the burst request and grant, the write data handshake, the write
        responses, the readable, marker and subband token handshakes and the event queue handshakes
    * - pmt_mem.writers
      - u_input_writer and u_series_writer
-     - 27,665
-     - 5,121
-     - -373 ps
+     - 29,585
+     - 5,713
+     - -359 ps
      - as pmt_mem.core
 
-Only the cut of pmt_box meets the rule, and each of its three partitions keeps the 375 ps of slack required.
-The cuts of pmt_sb1 and pmt_mem leave the signals listed above combinational in both partitions, so
-those partitions miss the boundary budget, and the signals must be registered in the RTL before the partitions
-are laid out. In the runs of pmt_sb1.lanes and pmt_sb1.tiles the port classing (several thousand port bits)
-was stopped before it finished, and their figures are taken from the timing step before it. Each partition is
-laid out on its own, and joining the partitions of a unit in one floorplan is not done.
-
-The flow's synthesis and floorplan stages were run on pmt_box.snr_high (``make pnr PNR_UNITS=pmt_box.snr_high
-PNR_TARGETS="synth floorplan"``): 28,068 instances and 3,546 um2 at 40 % utilization, with 102 ps of setup
-slack and -82 ps of hold slack before placement. The floorplan reports 182 input port bits without an input
-delay and 104 unconstrained endpoints, which were not traced. No partition was placed or routed.
+The cuts of pmt_box and pmt_sb1 meet the rule, and each of their partitions keeps the 375 ps of slack
+required. The cut of pmt_mem leaves the signals listed above combinational in both partitions, so those
+partitions miss the boundary budget, and the signals must be registered in the RTL before they are laid out.
+Each partition is laid out on its own, and joining the partitions of a unit in one floorplan is not done.
 
 4. Netlist runs
 ===============

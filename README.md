@@ -172,8 +172,8 @@ since (pmt_ing, pmt_cnd, pmt_coi and pmt_dma).
 | pmt_ing | 18,687 | 3,298 | 763 ps | within | 4d05634 |
 | pmt_rob | 48,191 | 3,826 | 495 ps | within | d1ad162 |
 | pmt_nrm | 48,860 | 4,835 | 499 ps | within | 06ac612 |
-| pmt_mem | 66,675 | 12,044 | 516 ps | over | 06ac612 |
-| pmt_sb1 | 84,823 | 5,832 | 511 ps | over | 06ac612 |
+| pmt_mem | 68,172 | 12,635 | 516 ps | over | ee3df00 |
+| pmt_sb1 | 87,307 | 8,701 | 617 ps | over | ef85135 |
 | pmt_sb2 | 49,807 | 3,031 | 519 ps | within | 06ac612 |
 | pmt_box | 95,153 | 8,744 | 592 ps | over | 06ac612 |
 | pmt_cnd | 44,630 | 5,517 | 623 ps | within | 4d05634 |
@@ -183,19 +183,19 @@ since (pmt_ing, pmt_cnd, pmt_coi and pmt_dma).
 
 The three units over the budget are cut into layout partitions at submodule boundaries (syn/partitions.tsv,
 Synthesis and Layout Flow, section 3). The partitions, measured the same way, are listed below. Those of
-pmt_box have every signal across a cut registered on one side. Those of pmt_sb1 and pmt_mem fit the cell
-budget, but signals cross their cuts unregistered on both sides, so they miss the boundary budget.
+pmt_box and pmt_sb1 have every signal across a cut registered on one side. Those of pmt_mem fit the cell
+budget, but signals cross their cut unregistered on both sides, so they miss the boundary budget.
 
 | Partition | Contents | Cells | Flops | Worst slack | Commit |
 |---|---|---|---|---|---|
 | pmt_box.core | pmt_box without the S/N lanes | 35,205 | 4,702 | 592 ps | a566f96 |
 | pmt_box.snr_low | S/N lanes 0 to 3 | 31,719 | 2,160 | 545 ps | 02ef86b |
 | pmt_box.snr_high | S/N lanes 4 to 6 | 27,215 | 1,725 | 413 ps | 02ef86b |
-| pmt_sb1.core | pmt_sb1 without its lanes | 22,396 | 2,897 | 0 ps | between 99494cb and 02ef86b, before 4ae54c7 |
-| pmt_sb1.lanes | the lanes without their 32 tile copies | 26,036 | 1,951 | -1,035 ps | between 99494cb and 02ef86b, before 4ae54c7 |
-| pmt_sb1.tiles | the 32 tile copies | 30,594 | 128 | 64 ps | between 99494cb and 02ef86b, before 4ae54c7 |
-| pmt_mem.core | pmt_mem without its two writers | 38,608 | 6,919 | -381 ps | between 99494cb and 02ef86b |
-| pmt_mem.writers | the input and series writers | 27,665 | 5,121 | -373 ps | between 99494cb and 02ef86b |
+| pmt_sb1.core | pmt_sb1 without its lanes | 27,557 | 4,032 | 445 ps | ef85135 |
+| pmt_sb1.lanes | the lanes without their 32 tile copies | 26,542 | 3,389 | 506 ps | ef85135 |
+| pmt_sb1.tiles | the 32 tile copies | 32,019 | 1,280 | 902 ps | ef85135 |
+| pmt_mem.core | pmt_mem without its two writers | 38,390 | 6,922 | -381 ps | ee3df00 |
+| pmt_mem.writers | the input and series writers | 29,585 | 5,713 | -359 ps | ee3df00 |
 
 The end-to-end tests (tests named top_*) replay frames written by scapy through pmt_top at the reduced size,
 with the LPDDR5 model, random host backpressure, random trigger backpressure and random register timing, and
@@ -231,22 +231,22 @@ core reset inside a MAC reset.
 
 Each line gives the issue and its reason.
 
-- pmt_mem (66,675 cells), pmt_sb1 (84,823) and pmt_box (95,153) are over the 50,000-cell budget of one layout
-  run after two attempts each. The port stages of the unit boundary added 2,855 cells to pmt_sb1 and 687 to
-  pmt_box, and the partitions were not synthesized again after them. In pmt_mem the series writer (17,300), the
-  input writer (9,900) and the token queues (8,400) remain in cells, and the tracking and token queues stay in
-  flops on purpose, because a double-bit error there would release a wrong block to stage 2 that nothing
-  downstream could catch. In pmt_sb1 each of the 32 tile copies needs its own read multiplexer and decoder
-  (about 27,000 together), because a row reads both operands in one cycle. In pmt_box the seven S/N lanes take
-  57,148 cells while bit-exact to the present detection arithmetic, and the budget needs an S/N computed once
-  per sample for a width chosen by a cheaper score, which changes the specification, the model and the
-  sensitivity figure. pmt_box is cut into three partitions that meet the cell budget and the registered-boundary
-  rule. The partitions of pmt_sb1 (core, lanes, tiles) and pmt_mem (core, writers) fit the cell budget, but
-  their cuts leave signals unregistered on both sides (the row command, tile read data, result entries, scrub
-  reports and the tile write bus of pmt_sb1, which passes through its core as wires; the burst, write-data,
-  response, token and event handshakes of pmt_mem), so they miss the boundary budget by up to 1,035 and 381 ps
-  until those signals are registered. No partition was placed or routed, and a partition's netlist keeps its
-  unit's module name.
+- pmt_mem (68,172 cells), pmt_sb1 (87,307) and pmt_box (95,153) are over the 50,000-cell budget of one unit,
+  so `make synth` fails. In pmt_sb1 each of the 32 tile copies needs its own read multiplexer and decoder (about
+  870 cells each), because the lanes make 32 one-byte tile reads in every cycle and a plan may use 90 % of the
+  cycles, which leaves no time to share a decoder, and the rest of the unit is over 50,000 cells without them.
+  In pmt_box the seven S/N lanes take 57,148 cells while bit-exact to the present detection arithmetic, and
+  the budget needs an S/N computed once per sample for a width chosen by a cheaper score, which changes the
+  specification, the model and the sensitivity figure. In pmt_mem the event queues take about 11,900 cells
+  (eleven four-entry FIFOs), the series write-data queue about 7,900 and the tracking and token queues about
+  10,800, which stay in flops on purpose, because a double-bit error there would release a wrong block to
+  stage 2 that nothing downstream could catch. The input stage of the spectrum port added about 1,500 cells
+  to pmt_mem, and its input writer's W stage (about 1,900 cells) could now be fed from that stage directly,
+  which was not done. The three units are laid out as layout partitions instead. Those of pmt_box and
+  pmt_sb1 meet the cell budget and have every signal across a cut registered on one side. The partitions of
+  pmt_mem (core, writers) fit the cell budget, but the burst, write-data, response, token and event
+  handshakes cross their cut unregistered on both sides, so they miss the boundary budget by 381 ps and
+  were not laid out. A partition's netlist keeps its unit's module name.
 - Only pmt_ing, pmt_rob, pmt_dma and pmt_cnd are laid out, pmt_ing, pmt_rob and pmt_dma on their final RTL and
   pmt_cnd on its final logic. pmt_rob's unit-to-unit ports miss by 328.5 ps of setup at WC and 75.4 ps of hold
   at BC when timed against the propagated clock rather than the ideal edge of unit.sdc (layout row), which a
