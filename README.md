@@ -149,37 +149,35 @@ final one. Each names the command that measured it.
 | Robustness seeds 1 and 2 through the RTL | record for record against the model | both matched at commit f7a2ab2 (the final RTL) at the full-load pace (360 idle cycles after each frame): 5 of 5 and 6 of 6 records, 100 and 97 counters equal, no trigger message expected. Only the lossy run of each seed goes through the RTL (reduced size, 40 blocks) | `make robustness-rtl` |
 | Latency of the trigger | within 20 ms | 11.36 ms at the worst position at commit f7a2ab2 (the final RTL, also 11.36 ms at 5e0d26e): fill 8.43 ms (421,690 simulated cycles scaled by 8 to the full chip's per-beam input rate), processing 0.44 ms (simulated at the throughput size and full-load pace, 140 cycles fewer than at commit 6d94e11), 2.48 ms computed for the beam-blocks of the other 28 beams at the measured stage-2 spacing of 35,485 cycles (cold start) | `make latency` |
 | Delay tables against the cold-plasma law | (no target) | mean error 0.240 samples, 76.0 % of channels exact, worst 1 sample at full size; 0.272 samples, 72.8 %, worst 2 at the reduced size | `make test-tables_selftest` |
-| Coverage of lines and branches per unit, cover points | 90 % in every unit, every cover point | every unit over 90 % at commit d1ad162: lines 99.0 % and branches 98.3 % over the design, lowest pmt_dma with 94.8 % of lines and 93.4 % of branches, pmt_rob 99.3 % and 98.5 %; 128 of 135 cover points hit, the other 7 excluded with their reasons; the two build-option tests and perf_throughput, sb2_throughput and box_full are built without coverage, each with its reason in the exclusions, and testbench and checker files carry no line points | `make coverage` |
-| Formal proofs | proved at small sizes | 10 proofs, all passed and all unbounded (induction) at commit d1ad162, 1.4 CPU-minutes together in the CI run of that commit: SECDED at 13, 32 and 64 data bits with zero, one and two flipped bits, the FIFO at depths 2 and 3, the round-robin arbiter, pmt_dma's record input never stalled and its record credits held to the FIFO's room (credits_match_room, credited_record_taken), the outstanding-read limit of a read port (with its burst count stated as the port's own, design review DR-49), reorder buffer ownership, and the asynchronous FIFO with both clocks and both resets free at every step and a free delay on each synchronizer bit (no entry read that was not written since the last reset of both sides, order kept, nothing read twice). Nine run abc pdr. The asynchronous FIFO proof, in which each clock is the enable of its flops on the solver clock, runs pdr on its five properties joined into one output and passed at commit 0e97745 in 0.9 CPU-minutes (53 s, 50 to 73 s in four runs on a shared machine), against 13.7 CPU-minutes under SymbiYosys's multiclock option with scorr, dc2 and dretime ahead of pdr at commit 0e9fefb on the same machine. Both figures are from `make formal-async_fifo.unbounded` | `make formal` |
-| Mutants (one-line RTL faults, half in control logic) | all killed, at most two waived | 51 rows at commit d1ad162: 49 killed, 2 waived with written reasons (M15, M35), none open. M37 to M46 were drawn with the same script on the units restructured since the first draw (seed 37). Rows whose lines moved were re-pointed. M47 to M54 were drawn with the same script on the lines changed since by the bank lock, the record credit, the stage count ports and the phase handshake (seed 47, draw.py --commits with the commits of those changes). Five fell on the phase handshake of pmt_async_fifo and three on pmt_sb_events, none on the bank lock or the record credit. All eight were killed at commit 6c2b12e, M49 by sb1_done_held, in 296 CPU-seconds from an empty compiler cache (`make mutant-M47` to `make mutant-M54`). M07 and M42 were re-pointed to the signals renamed by the registered unit boundaries | `make mutants` |
-| CI time (.ci/run) | half an hour on eight cores, within 80 minutes on two | 72.6 minutes on two cores: clean clone of commit d1ad162 (the final RTL and tests; later commits change documents and the Murphi model only, which CI does not run), empty HOME, taskset to cores 0 and 1 with every other process kept off them, JOBS=2, beside a layout and other runs on the other cores, never paused for memory. 205 passed, 0 failed (rob_probe_slip_past_jump_reduced failed as a listed known issue), coverage met, 10 proofs passed, 49 mutants killed and 2 waived, 144.4 CPU-minutes (8,174 s user and 487 s system); make cpu-report counts the runs at 66.8 CPU-minutes, the builds at 35.1, the mutants at 31.6, the input generation at 4.5 and the proofs at 1.4 | `.ci/run` |
-| Cells per unit at the reduced size, after buffering | at most 50,000 per unit | 8 of 11 units within, every unit meets its 375 ps of slack. pmt_mem (66,675), pmt_sb1 (84,823) and pmt_box (95,153) stay over after two attempts each; pmt_box is cut into three partitions within the budget, pmt_sb1 and pmt_mem into partitions that fit the cells but not yet the boundary rule (tables below) | `make synth-unit` |
-| Static timing of pmt_top at the reduced size, slow corner, 15 % margin | every path meets 400 MHz | every unit meets inside pmt_top at commit 5e0d26e (the final RTL of every unit but pmt_rob, whose final RTL meets with 495 ps on its own in make synth-unit; make synth-reduced was not run again), worst u_sb1 511 ps, then u_csr 537 ps and u_rob 548 ps, 52,305 buffers. The run took 8.0 minutes with JOBS=2 beside other jobs (buffering and timing 4.9 minutes) and peaked at 2.7 GB (2,737,672 KB) | `make synth-reduced` |
-| Static timing at full size, slow corner, 15 % margin | every path meets 400 MHz | every unit meets at commit 5e0d26e (final RTL), worst u_rob 443 ps (57 levels, flop to flop inside the reorder window), then u_csr 494 ps and u_sb1 513 ps, every other unit 567 ps or more. 995,748 cells and 112,202 flops before buffering, 109,015 buffers. The run took 22.1 minutes with JOBS=2 beside other jobs (buffering and timing 9.0 minutes) and peaked at 4.8 GB (4,783,808 KB) | `make synth-full` |
-| On-chip memory at full size, with check bits | about 75 Mbit (plan) | 76.14 Mbit in RAM wrappers at commit 5e0d26e (76,137,650 bits), 1.02 times the plan: pmt_box 62.17 (boxcar history 60.82), pmt_rob 5.06 (pool 5.01), pmt_sb1 4.04, pmt_nrm 2.02, pmt_sb2 1.48, pmt_coi 0.83, pmt_csr 0.44, pmt_cnd 0.10 and pmt_mem 0.01. They tile onto 11,257 fakeregfile macros of 3.08 mm2 in all | `make synth-full` |
+| Coverage of lines and branches per unit, cover points | 90 % in every unit, every cover point | every unit over 90 % at commit a1542b1: lines 99.1 % and branches 98.3 % over the design, lowest pmt_dma with 94.8 % of lines and 93.4 % of branches, pmt_rob 99.3 % and 98.5 %; 128 of 135 cover points hit, the other 7 excluded with their reasons; the two build-option tests and perf_throughput, sb2_throughput and box_full are built without coverage, each with its reason in the exclusions, and testbench and checker files carry no line points | `make coverage` |
+| Formal proofs | proved at small sizes | 10 proofs, all passed and all unbounded (induction) at commit a1542b1: SECDED at 13, 32 and 64 data bits with zero, one and two flipped bits, the FIFO at depths 2 and 3, the round-robin arbiter, pmt_dma's record input never stalled and its record credits held to the FIFO's room (credits_match_room, credited_record_taken), the outstanding-read limit of a read port (with its burst count stated as the port's own, design review DR-49), reorder buffer ownership, and the asynchronous FIFO with both clocks and both resets free at every step and a free delay on each synchronizer bit (no entry read that was not written since the last reset of both sides, order kept, nothing read twice). Nine run abc pdr. The asynchronous FIFO proof, in which each clock is the enable of its flops on the solver clock, runs pdr on its five properties joined into one output and passed at commit 0e97745 in 0.9 CPU-minutes (53 s, 50 to 73 s in four runs on a shared machine), against 13.7 CPU-minutes under SymbiYosys's multiclock option with scorr, dc2 and dretime ahead of pdr at commit 0e9fefb on the same machine. Both figures are from `make formal-async_fifo.unbounded` | `make formal` |
+| Mutants (one-line RTL faults, half in control logic) | all killed, at most two waived | 51 rows at commit a1542b1: 49 killed, 2 waived with written reasons (M15, M35), none open. M37 to M46 were drawn with the same script on the units restructured since the first draw (seed 37). Rows whose lines moved were re-pointed. M47 to M54 were drawn with the same script on the lines changed since by the bank lock, the record credit, the stage count ports and the phase handshake (seed 47, draw.py --commits with the commits of those changes). Five fell on the phase handshake of pmt_async_fifo and three on pmt_sb_events, none on the bank lock or the record credit. All eight were killed at commit 6c2b12e, M49 by sb1_done_held, in 296 CPU-seconds from an empty compiler cache (`make mutant-M47` to `make mutant-M54`). M07 and M42 were re-pointed to the signals renamed by the registered unit boundaries | `make mutants` |
+| CI time (.ci/run) | half an hour on eight cores, within 80 minutes on two | 72.6 minutes on two cores at commit d1ad162 (clean clone, empty HOME, taskset to cores 0 and 1, JOBS=2, 144.4 CPU-minutes). At commit a1542b1 (the final RTL and tests; later commits change documents only) a clean clone with an empty HOME passed in 69.3 minutes with JOBS=3 on eight cores shared with layouts and make synth: 205 passed, 0 failed (rob_probe_slip_past_jump_reduced failed as a listed known issue), coverage met (99.1 % of lines, 98.3 % of branches), 10 proofs passed, 49 mutants killed and 2 waived, 149.0 CPU-minutes (8,396 s user and 543 s system), 3 % more than at d1ad162. It was not timed on two cores again | `.ci/run` |
+| Cells per unit at the reduced size, after buffering | at most 50,000 per unit | 8 of 11 units within, every unit meets its 375 ps of slack, at commit a1542b1. pmt_mem (68,172), pmt_sb1 (87,307) and pmt_box (95,153) are over, so make synth fails. They are laid out as layout partitions, those of pmt_box and pmt_sb1 within the budget and registered at their cuts, those of pmt_mem within the budget but not registered at their cut (tables below). No unit-to-unit signal is combinational on both sides | `make synth` |
+| Static timing of pmt_top at the reduced size, slow corner, 15 % margin | every path meets 400 MHz | every unit meets inside pmt_top at commit a1542b1, worst u_rob 498 ps, then u_csr 535 ps and u_sb2 590 ps, 52,494 buffers. Buffering and timing took 10.7 minutes in 2.6 GB | `make synth` |
+| Static timing at full size, slow corner, 15 % margin | every path meets 400 MHz | every unit meets at commit a1542b1, worst u_rob 414 ps (57 levels, flop to flop inside the reorder window), then u_csr 494 ps and u_sb2 567 ps, every other unit 591 ps or more. 1,010,374 cells and 117,057 flops before buffering, 110,554 buffers. Buffering and timing took 23.4 minutes in 4.6 GB, and the whole make synth took 70 minutes with JOBS=2 beside layouts and CI, at most 4.8 GB | `make synth` |
+| On-chip memory at full size, with check bits | about 75 Mbit (plan) | 76.14 Mbit in RAM wrappers at commit a1542b1 (76,138,194 bits), 1.02 times the plan: pmt_box 62.17 (boxcar history 60.82), pmt_rob 5.06 (pool 5.01), pmt_sb1 4.04, pmt_nrm 2.02, pmt_sb2 1.48, pmt_coi 0.83, pmt_csr 0.44, pmt_cnd 0.10 and pmt_mem 0.01. They tile onto 11,257 fakeregfile macros of 3.08 mm2 in all | `make synth` |
 | Layout, unit by unit at the reduced size | routed, no DRC, no negative setup or hold slack at WC and BC | pmt_ing, at commit bebee64 (its final RTL, with the phase handshake of pmt_async_fifo): every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC, 18,024 cells, 2,573 um2, 43 % utilization, 4.2 mW, in 1.8 hours with up to eight threads and at most 7.6 GB beside other jobs. pmt_dma, at commit bd8a034 (its final RTL): every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC, 23,156 cells, 3,609 um2, 42 % utilization, 9.0 mW, in 1.3 hours on eight cores with at most 9.9 GB beside other jobs. Its earlier layout, before the reset-gate flop (design review DR-47), had missed setup by 50.8 ps at WC on reset to record.ready. pmt_cnd, at commit 1af7cba (its logic is unchanged since, its record port has gained the credit input, which it leaves unused): every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC, 41,362 cells, 6,376 um2, 41 % utilization, 13.9 mW, in 2.2 hours on eight cores with at most 15.2 GB beside other jobs. pmt_rob, at its final RTL (commit 1578860), laid out with the flow of commit 8f72684 from CTS on and the placement of commit d1ad162: every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC (worst setup slack 21.8 ps at WC, worst hold slack 43.7 ps at BC), 62,661 instances, of which 12,761 are tap and end cells, 3,466 tie cells and 8,160 timing repair buffers (make synth-unit counts 48,191 cells), 16,350 um2 of which 10,138 um2 are its 38 RAM macros, 43 % utilization, 97.1 mW. The attempts before it did not finish. With the 2 um macro halo, legalization could not place the tie cells of unused macro inputs between macros packed edge to edge, first in detailed placement and then, with a longer legalization reach, in CTS. Rows and blockage ending 1 um from the macros left channels that the power grid could not reach. A halo of 4 um with a 2 um placement blockage placed every cell. That run routed with 0 DRC violations but missed setup at WC by 3.3 ps, on slot.ready through the hold buffers of that input into a sequence register of the emitter. The flow now repairs setup with a 40 ps margin, and the run from CTS on the same placement passed. Detailed routing took 44 minutes on six threads, with at most 20.5 GB beside other jobs. Timed against the propagated clock at a register (6_boundary.rpt, information only), its unit-to-unit ports miss by 328.5 ps of setup at WC and 75.4 ps of hold at BC, because the port budgets of unit.sdc refer to the ideal clock edge (flow, section 1). The other units were laid out with the 2 um halo and not again. pmt_coi, at commit bebee64, went through global routing only (43,481 instances, 43 % utilization, 152.5 ps of setup and 0.4 ps of hold slack before detailed routing). pmt_box.snr_high went through synthesis and floorplan only (28,068 instances, 3,546 um2 at 40 % utilization). No other unit or partition was laid out | `make pnr` |
-| Netlist runs of every unit | every control output known after reset from X; one top-level test passes | In the buffered netlists of make synth-unit for the RTL of commit 4d05634, every net that a cell reads has a driver in all eleven units, and reset from X (Icarus, ASAP7 cell models, 512 cycles) leaves every control output known in ten of them. pmt_ing fails as a known issue. Its s_axis_mac_tready is X in every cycle after reset, because the handshake phase flops of pmt_async_fifo (write_phase, read_phase) have no reset and keep their X. top_pulses passes against the model (11 of 11 records, 97 counters equal) with the netlist of each of the eleven units in place of its RTL inside pmt_top, each run 1 to 2.5 minutes after a build of 5 to 15 minutes. The netlist of pmt_box in that run was synthesized before wires joined inside a module were given buffers, with the same cells and no undriven net. After the later changes, the six units whose RTL changed since (pmt_csr, pmt_nrm, pmt_sb2, pmt_box, pmt_sb1 and pmt_mem) were synthesized again at commit 5e0d26e (final RTL), and each passed the driver check, the reset run from X and top_pulses (11 of 11 records, 97 counters equal). The laid-out netlist of pmt_rob on its final RTL (the layout of the layout row, NETLIST_FROM=pnr) passed the same three runs (11 of 11 records, 97 counters equal), with the models of the RAM macros that a laid-out netlist instantiates. The other laid-out units were not run as laid-out netlists, and pmt_top was not run as a whole netlist | `make netlist-reset netlist-test` |
+| Netlist runs of every unit | every control output known after reset from X; one top-level test passes | In the buffered netlists of make synth-unit for the RTL of commit 4d05634, every net that a cell reads has a driver in all eleven units, and reset from X (Icarus, ASAP7 cell models, 512 cycles) leaves every control output known in ten of them. pmt_ing fails as a known issue. Its s_axis_mac_tready is X in every cycle after reset, because the handshake phase flops of pmt_async_fifo (write_phase, read_phase) have no reset and keep their X. top_pulses passes against the model (11 of 11 records, 97 counters equal) with the netlist of each of the eleven units in place of its RTL inside pmt_top, each run 1 to 2.5 minutes after a build of 5 to 15 minutes. The netlist of pmt_box in that run was synthesized before wires joined inside a module were given buffers, with the same cells and no undriven net. After the later changes, the six units whose RTL changed since (pmt_csr, pmt_nrm, pmt_sb2, pmt_box, pmt_sb1 and pmt_mem) were synthesized again at commit 5e0d26e (final RTL), and each passed the driver check, the reset run from X and top_pulses (11 of 11 records, 97 counters equal). pmt_sb1 at commit ef85135 and pmt_mem at commit a1542b1 (their final RTL) were synthesized again and passed the same three runs (pmt_mem with 11 of 11 records and 97 counters equal). The laid-out netlist of pmt_rob on its final RTL (the layout of the layout row, NETLIST_FROM=pnr) passed the same three runs (11 of 11 records, 97 counters equal), with the models of the RAM macros that a laid-out netlist instantiates. The other laid-out units were not run as laid-out netlists, and pmt_top was not run as a whole netlist | `make netlist-reset netlist-test` |
 
 The cells of each unit at the reduced size, after buffering, are listed in the following table (`make
-synth-unit UNIT=<unit>`, RAM wrappers over 4,096 bits and arrays that their instance places on register-file
-macros are macros, the rest in cells, constants on tie cells, 375 ps of slack required). Each figure was
-measured on the commit named, which holds the unit's final RTL, with the synthesis scripts of the final tree.
-`make synth` at commit 0e9fefb gave the same cells, flops and slack for every unit whose RTL has not changed
-since (pmt_ing, pmt_cnd, pmt_coi and pmt_dma).
+synth` at commit a1542b1, which runs `make synth-unit UNIT=<unit>` for every unit: RAM wrappers over 4,096
+bits and arrays that their instance places on register-file macros are macros, the rest in cells, constants
+on tie cells, 375 ps of slack required).
 
-| Unit | Cells | Flops | Worst slack | Budget | Commit |
-|---|---|---|---|---|---|
-| pmt_ing | 18,687 | 3,298 | 763 ps | within | 4d05634 |
-| pmt_rob | 48,191 | 3,826 | 495 ps | within | d1ad162 |
-| pmt_nrm | 48,860 | 4,835 | 499 ps | within | 06ac612 |
-| pmt_mem | 68,172 | 12,635 | 516 ps | over | ee3df00 |
-| pmt_sb1 | 87,307 | 8,701 | 617 ps | over | ef85135 |
-| pmt_sb2 | 49,807 | 3,031 | 519 ps | within | 06ac612 |
-| pmt_box | 95,153 | 8,744 | 592 ps | over | 06ac612 |
-| pmt_cnd | 44,630 | 5,517 | 623 ps | within | 4d05634 |
-| pmt_coi | 33,158 | 7,088 | 764 ps | within | 4d05634 |
-| pmt_dma | 24,117 | 5,464 | 452 ps | within | 4d05634 |
-| pmt_csr | 45,121 | 6,580 | 571 ps | within | 06ac612 |
+| Unit | Cells | Flops | Worst slack | Budget |
+|---|---|---|---|---|
+| pmt_ing | 18,687 | 3,298 | 763 ps | within |
+| pmt_rob | 48,203 | 3,826 | 498 ps | within |
+| pmt_nrm | 48,849 | 4,835 | 499 ps | within |
+| pmt_mem | 68,172 | 12,635 | 516 ps | over |
+| pmt_sb1 | 87,307 | 8,701 | 617 ps | over |
+| pmt_sb2 | 49,807 | 3,031 | 519 ps | within |
+| pmt_box | 95,153 | 8,744 | 592 ps | over |
+| pmt_cnd | 44,630 | 5,517 | 623 ps | within |
+| pmt_coi | 33,158 | 7,088 | 764 ps | within |
+| pmt_dma | 24,117 | 5,464 | 452 ps | within |
+| pmt_csr | 45,121 | 6,580 | 571 ps | within |
 
 The three units over the budget are cut into layout partitions at submodule boundaries (syn/partitions.tsv,
 Synthesis and Layout Flow, section 3). The partitions, measured the same way, are listed below. Those of
@@ -280,15 +278,6 @@ Each line gives the issue and its reason.
 - Static timing is an estimate before placement. `make synth` times the buffered netlist without wires and
   leaves out paths from the reset ports, which are buffered only in placement (design review DR-47 shows what
   that hides).
-- 9 unit-to-unit signals are combinational in both units (syn/synth_summary.py over the make synth-unit reports
-  of pmt_csr, pmt_nrm, pmt_sb1, pmt_sb2, pmt_box and pmt_mem for the RTL of commit 06ac612, with the reports of
-  the other units and pmt_top from commit 19d864e). They are the spectrum port from pmt_nrm to pmt_mem: valid,
-  last, invalid, epoch_start, bank, beam, seq and data, which pmt_nrm decodes from its output FIFO, and
-  spectrum.ready back, which pmt_mem decodes from its state. Each passes more than one gate in the receiving
-  unit. A four-entry queue whose head is the output register (pmt_port_fifo at commit aa1d2b6) registered the
-  whole port in pmt_nrm but took it to 51,664 cells, so it was taken out again, and the fix on the pmt_mem side
-  was not made. The units changed for the registered boundary were not laid out or synthesized
-  inside pmt_top.
 - The sensitivity and robustness figures rest on the reference model, which is bit-exact to the
   specification. The 200-pulse set was not run through the RTL, and of the robustness runs only the lossy case
   of seeds 1 and 2 was.
