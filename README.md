@@ -158,7 +158,7 @@ final one. Each names the command that measured it.
 | Static timing at full size, slow corner, 15 % margin | every path meets 400 MHz | every unit meets at commit a1542b1, worst u_rob 414 ps (57 levels, flop to flop inside the reorder window), then u_csr 494 ps and u_sb2 567 ps, every other unit 591 ps or more. 1,010,374 cells and 117,057 flops before buffering, 110,554 buffers. Buffering and timing took 23.4 minutes in 4.6 GB, and the whole make synth took 70 minutes with JOBS=2 beside layouts and CI, at most 4.8 GB | `make synth` |
 | On-chip memory at full size, with check bits | about 75 Mbit (plan) | 76.14 Mbit in RAM wrappers at commit a1542b1 (76,138,194 bits), 1.02 times the plan: pmt_box 62.17 (boxcar history 60.82), pmt_rob 5.06 (pool 5.01), pmt_sb1 4.04, pmt_nrm 2.02, pmt_sb2 1.48, pmt_coi 0.83, pmt_csr 0.44, pmt_cnd 0.10 and pmt_mem 0.01. They tile onto 11,257 fakeregfile macros of 3.08 mm2 in all | `make synth` |
 | Layout, unit by unit at the reduced size | routed, no DRC, no negative setup or hold slack at WC and BC | pmt_ing, at commit bebee64 (its final RTL, with the phase handshake of pmt_async_fifo): every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC, 18,024 cells, 2,573 um2, 43 % utilization, 4.2 mW, in 1.8 hours with up to eight threads and at most 7.6 GB beside other jobs. pmt_dma, at commit bd8a034 (its final RTL): every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC, 23,156 cells, 3,609 um2, 42 % utilization, 9.0 mW, in 1.3 hours on eight cores with at most 9.9 GB beside other jobs. Its earlier layout, before the reset-gate flop (design review DR-47), had missed setup by 50.8 ps at WC on reset to record.ready. pmt_cnd, at commit 1af7cba (its logic is unchanged since, its record port has gained the credit input, which it leaves unused): every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC, 41,362 cells, 6,376 um2, 41 % utilization, 13.9 mW, in 2.2 hours on eight cores with at most 15.2 GB beside other jobs. pmt_rob, at its final RTL (commit 1578860), laid out with the flow of commit 8f72684 from CTS on and the placement of commit d1ad162: every net routed, 0 router DRC violations, no negative setup or hold slack at WC or BC (worst setup slack 21.8 ps at WC, worst hold slack 43.7 ps at BC), 62,661 instances, of which 12,761 are tap and end cells, 3,466 tie cells and 8,160 timing repair buffers (make synth-unit counts 48,191 cells), 16,350 um2 of which 10,138 um2 are its 38 RAM macros, 43 % utilization, 97.1 mW. The attempts before it did not finish. With the 2 um macro halo, legalization could not place the tie cells of unused macro inputs between macros packed edge to edge, first in detailed placement and then, with a longer legalization reach, in CTS. Rows and blockage ending 1 um from the macros left channels that the power grid could not reach. A halo of 4 um with a 2 um placement blockage placed every cell. That run routed with 0 DRC violations but missed setup at WC by 3.3 ps, on slot.ready through the hold buffers of that input into a sequence register of the emitter. The flow now repairs setup with a 40 ps margin, and the run from CTS on the same placement passed. Detailed routing took 44 minutes on six threads, with at most 20.5 GB beside other jobs. Timed against the propagated clock at a register (6_boundary.rpt, information only), its unit-to-unit ports miss by 328.5 ps of setup at WC and 75.4 ps of hold at BC, because the port budgets of unit.sdc refer to the ideal clock edge (flow, section 1). The other units were laid out with the 2 um halo and not again. pmt_coi, at commit bebee64, went through global routing only (43,481 instances, 43 % utilization, 152.5 ps of setup and 0.4 ps of hold slack before detailed routing). pmt_box.snr_high went through synthesis and floorplan only (28,068 instances, 3,546 um2 at 40 % utilization). No other unit or partition was laid out | `make pnr` |
-| Netlist runs of every unit | every control output known after reset from X; one top-level test passes | In the buffered netlists of make synth-unit for the RTL of commit 4d05634, every net that a cell reads has a driver in all eleven units, and reset from X (Icarus, ASAP7 cell models, 512 cycles) leaves every control output known in ten of them. pmt_ing fails as a known issue. Its s_axis_mac_tready is X in every cycle after reset, because the handshake phase flops of pmt_async_fifo (write_phase, read_phase) have no reset and keep their X. top_pulses passes against the model (11 of 11 records, 97 counters equal) with the netlist of each of the eleven units in place of its RTL inside pmt_top, each run 1 to 2.5 minutes after a build of 5 to 15 minutes. The netlist of pmt_box in that run was synthesized before wires joined inside a module were given buffers, with the same cells and no undriven net. After the later changes, the six units whose RTL changed since (pmt_csr, pmt_nrm, pmt_sb2, pmt_box, pmt_sb1 and pmt_mem) were synthesized again at commit 5e0d26e (final RTL), and each passed the driver check, the reset run from X and top_pulses (11 of 11 records, 97 counters equal). pmt_sb1 at commit ef85135 and pmt_mem at commit a1542b1 (their final RTL) were synthesized again and passed the same three runs (pmt_mem with 11 of 11 records and 97 counters equal). The laid-out netlist of pmt_rob on its final RTL (the layout of the layout row, NETLIST_FROM=pnr) passed the same three runs (11 of 11 records, 97 counters equal), with the models of the RAM macros that a laid-out netlist instantiates. The other laid-out units were not run as laid-out netlists, and pmt_top was not run as a whole netlist | `make netlist-reset netlist-test` |
+| Netlist runs of every unit | every control output known after reset from X; one top-level test passes | In the buffered netlists of make synth-unit for the RTL of commit 4d05634, every net that a cell reads has a driver in all eleven units, and reset from X (Icarus, ASAP7 cell models, 512 cycles) leaves every control output known in ten of them. pmt_ing fails as a known issue. Its s_axis_mac_tready is X in every cycle after reset, because the handshake phase flops of pmt_async_fifo (write_phase, read_phase) have no reset and keep their X. top_pulses passes against the model (11 of 11 records, 97 counters equal) with the netlist of each of the eleven units in place of its RTL inside pmt_top, each run 1 to 2.5 minutes after a build of 5 to 15 minutes. The netlist of pmt_box in that run was synthesized before wires joined inside a module were given buffers, with the same cells and no undriven net. After the later changes, the six units whose RTL changed since (pmt_csr, pmt_nrm, pmt_sb2, pmt_box, pmt_sb1 and pmt_mem) were synthesized again at commit 5e0d26e (the final RTL of the first four), and each passed the driver check, the reset run from X and top_pulses (11 of 11 records, 97 counters equal). pmt_sb1 at commit ef85135 and pmt_mem at commit a1542b1 (their final RTL) were synthesized again and passed the same three runs (pmt_mem with 11 of 11 records and 97 counters equal). The laid-out netlist of pmt_rob on its final RTL (the layout of the layout row, NETLIST_FROM=pnr) passed the same three runs (11 of 11 records, 97 counters equal), with the models of the RAM macros that a laid-out netlist instantiates. The other laid-out units were not run as laid-out netlists, and pmt_top was not run as a whole netlist | `make netlist-reset netlist-test` |
 
 The cells of each unit at the reduced size, after buffering, are listed in the following table (`make
 synth` at commit a1542b1, which runs `make synth-unit UNIT=<unit>` for every unit: RAM wrappers over 4,096
