@@ -25,7 +25,7 @@ and the trigger rule was rebuilt, rows DR-40 to DR-54 while layout, timing, cove
 proofs were worked through, rows DR-55 to DR-63 in a second review of the landed RTL against the
 specification, row DR-64 while the bank lock was checked against resynchronizations, row DR-65 while the
 known issues of the stage count ports were decided, row DR-66 while the time base was checked with beams lost, row DR-67 when the unit
-boundaries were listed again by make synth, row DR-68 while outages of every beam were checked, and rows DR-69 to DR-71 while a slipped beam was the first back after such an outage. Each of these was shown with a failing case. The findings
+boundaries were listed again by make synth, row DR-68 while outages of every beam were checked, and rows DR-69 to DR-71 while a slipped beam was the first back after such an outage, and rows DR-72 and DR-73 while every block was taken through the layout flow. Each of these was shown with a failing case. The findings
 are listed in the following table. The test column names the make target or test that covers the finding, as
 run on the design in this repository. A finding whose covering test does not exist yet says so.
 
@@ -393,3 +393,13 @@ run on the design in this repository. A finding whose covering test does not exi
      - serious
      - Every queue entry carries the parity of its epoch, set by the walk (the old epoch's while the walk still empties its window), and the emitter sends an entry only in its own epoch (Reorder, section 7.2).
      - top_rob_resync_overlap
+   * - DR-72
+     - Unit-to-unit port delays referred to the ideal clock edge. After CTS the registers of pmt_coi see the clock about 250 ps late, so every registered input failed hold by up to 185 ps (4,237 endpoints), and hold repair stopped at its buffer limit after 9,044 buffers, in pmt_coi and in pmt_csr. The same reference gave every input path the insertion delay as extra setup time, which pmt_rob's layout needed (328.5 ps of setup missing against the clock at a register).
+     - serious
+     - The delays of unit-to-unit ports refer to the clock at one register of the unit, as a neighbouring unit on a balanced chip tree launches and captures them, with the same shares of the period (Synthesis and Layout Flow, section 1). pmt_coi then needed 1,711 hold buffers at CTS. pmt_ing, pmt_dma, pmt_cnd and pmt_rob were not laid out again with it.
+     - make pnr (pmt_coi, pmt_box.snr_high, pmt_box.snr_low)
+   * - DR-73
+     - At 40 % utilization the macros of pmt_box.core, pmt_sb2 and the pmt_sb1 partitions take 80 to 92 % of the floorplan once their 4 um halos are counted, and the macro placer finds no packing. At 25 %, pmt_box.core places but misses setup by 584.7 ps at global routing on the history partial sums, whose macros spread over the die.
+     - serious
+     - Those blocks are floorplanned at 22 to 25 % utilization (Synthesis and Layout Flow, section 3). The setup miss of pmt_box.core is open, and so is a power stripe for row pieces between macros, which pmt_coi's final power-grid check found unconnected.
+     - make pnr (pmt_box.core, pmt_sb2, pmt_coi); the miss is a known issue
