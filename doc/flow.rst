@@ -93,7 +93,7 @@ models are in rtl/common/macros. A smaller 1R1W wrapper is tiled onto fakeregfil
 instance sets MACRO_MIN_BITS below its size, and synthesis then leaves it as a black box too. Blocks whose macros
 with their halos would take more than about half of the floorplan at 40 % utilization are placed at a lower
 utilization (pmt_box.core and pmt_sb2 at 25 %, pmt_sb1.tiles at 22 %, pmt_sb1.lanes at 23 %, pmt_sb1.core at 24 %), because the
-macro placer finds no packing for them otherwise. Setup and hold are checked at the WC and BC corners. Hold is repaired after CTS and global routing with a margin of
+macro placer finds no packing for them otherwise. For the 184 macros of pmt_sb1.lanes it found none at 23 % either. Setup and hold are checked at the WC and BC corners. Hold is repaired after CTS and global routing with a margin of
 50 ps, because the routed wires can take back more than 20 ps of what was repaired on estimated ones, and
 setup with a margin of 40 ps for the same reason. Macros keep a halo of 4 um, of which 2 um is a placement
 blockage, so rows remain between macros that the macro placer packs edge to edge. With a 2 um halo the tie
