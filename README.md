@@ -246,19 +246,18 @@ Each line gives the issue and its reason.
   handshakes cross their cut unregistered on both sides, so they miss the boundary budget by 381 ps and
   were not laid out. A partition's netlist keeps its unit's module name.
 - make pnr does not pass (layout row). Of the blocks laid out with the present flow, pmt_box.snr_high and
-  pmt_box.snr_low pass. pmt_coi routes cleanly and meets timing but fails the power-grid check on
-  row pieces between two macros, which the next floorplan must either power (a stripe over the whole channel)
-  or leave without rows. pmt_csr did not finish global routing after its hold repair. The 5 % hold budget of
-  every unit-to-unit output costs a delay buffer chain on each registered output bit, and pmt_csr drives
-  several thousand configuration bits. pmt_box.core misses setup by 584.7 ps at global routing, because the
-  low utilization that lets its 136 history macros be packed spreads them over the die. the macro placer
-  found no packing for pmt_sb1.lanes at 23 % utilization. pmt_sb1.tiles, pmt_sb1.core, pmt_nrm and the
-  partitions of pmt_mem were not laid out, and pmt_ing, pmt_dma,
-  pmt_cnd and pmt_rob were laid out only with the earlier port delays. Detailed routing of a block of 35,000 to
-  55,000 instances takes 10 to 18 GB on four threads, so one routes at a time on a 24 GB machine, and a plain
-  make pnr of all 16 blocks takes more than a day. pmt_dma meets setup on the path from reset to record.ready
-  that an earlier layout missed (design review DR-47). Joining the laid-out units in one floorplan of pmt_top
-  is not done, and neither is a netlist run of pmt_top as a whole.
+  pmt_box.snr_low pass. pmt_coi routes cleanly and meets timing but fails the power-grid check on row pieces
+  between two macros, which the next floorplan must either power (a stripe over the whole channel) or leave
+  without rows. pmt_csr did not finish global routing after its hold repair. The 5 % hold budget of every
+  unit-to-unit output costs a delay buffer chain on each registered output bit, and pmt_csr drives several
+  thousand configuration bits. pmt_box.core misses setup by 584.7 ps at global routing, because the low
+  utilization that lets its 136 history macros be packed spreads them over the die. The macro placer found
+  no packing for pmt_sb1.lanes at 23 % utilization. pmt_sb1.tiles, pmt_sb1.core, pmt_nrm and the partitions
+  of pmt_mem were not laid out, and pmt_ing, pmt_dma, pmt_cnd and pmt_rob were laid out only with the earlier
+  port delays. Detailed routing of a block of 35,000 to 55,000 instances takes 10 to 18 GB on four threads,
+  so one routes at a time on a 24 GB machine, and a plain make pnr of all 16 blocks takes more than a day.
+  Joining the laid-out units in one floorplan of pmt_top is not done, and neither is a netlist run of pmt_top
+  as a whole.
 - The two handshake phases and the write pointer of pmt_async_fifo have no direct reset, because a reset of one
   side alone must not put them out of step with the other side (Ingest, section 7). The testbench starts from
   every value of the handshake flops and meets the TREADY bound, but a gate-level run of pmt_ing started from X
