@@ -141,13 +141,13 @@ final one. Each names the command that measured it.
 
 | Target (requirements) | Required | Measured | Command |
 |---|---|---|---|
-| Throughput at full load through pmt_top: LPDDR5 model with 200 ns latency and random stalls, random host backpressure, no testbench write into design state | no spectrum dropped, stage 2 under 70 % busy | PASS at commit bf99a17 (the final RTL): stage 2 busy 64.2 % (817,584 of 1,273,822 cycles of the MEASURE registers), 0 spectra dropped (OVERRUN), 82 of 82 records and 15 of 15 trigger messages matched to the model, 96 counters equal; 1,474,560 MAC beats. At commit 5e0d26e the run took 41.3 minutes of simulation (2,477 s of CPU); its time at bf99a17, beside a layout, was not recorded | `make test-top_full_load` |
+| Throughput at full load through pmt_top: LPDDR5 model with 200 ns latency and random stalls, random host backpressure, no testbench write into design state | no spectrum dropped, stage 2 under 70 % busy | PASS at commit bf99a17 (before the registered partition cuts of pmt_sb1 and the input stage of pmt_mem, and not run since): stage 2 busy 64.2 % (817,584 of 1,273,822 cycles of the MEASURE registers), 0 spectra dropped (OVERRUN), 82 of 82 records and 15 of 15 trigger messages matched to the model, 96 counters equal; 1,474,560 MAC beats. At commit 5e0d26e the run took 41.3 minutes of simulation (2,477 s of CPU); its time at bf99a17, beside a layout, was not recorded | `make test-top_full_load` |
 | Stage 2 busy at full load, throughput testbench | under 70 % | 66.2 % at commit 5e0d26e, in the CI run of that commit (138,730 busy cycles, token to last fine sample, over 4 stage-2 beam-blocks of 52,428.8 cycles at the throughput size), no spectrum dropped, pool peak 3 of 68. The run starts warm: the testbench moves the first valid block inside pmt_mem back, so that every tile and window read goes to DRAM from the first block. The data read is power-up content and all 512 trial groups come out invalid, so the run measures timing only. 16 s of simulation after a 1-minute build | `make test-perf_throughput` |
 | Stage 1 time per beam-block at the widest band (885-1,500 MHz) | within the block period | 39,458 cycles mean of 52,428.8 (75 %), longest 40,469, no overrun, at commit 5e0d26e (same run as the row above) | `make test-perf_throughput` |
 | Sensitivity: pulses reaching 90 % of the brute-force S/N | at least 90 % of 200 | 92.5 % (185 of 200) at commit 5e0d26e (also at 1470376), on the reference model at the full per-beam size (1,024 channels, 1,024 trials, 1,200-1,500 MHz), pulses 3,072 samples apart, hold_limit 2. The 15 that miss are 13 width-1 and 2 width-2 pulses. 12 of them fall below 0.9 from the dedispersion tree alone (median tree loss 8.1 % at width 1), and 3 with a brute-force S/N of 7.03 or less leave no record. 26 minutes with JOBS=8 | `make sensitivity` |
 | Robustness: extra candidates above 7 sigma, 1 % loss plus bursts up to 64 | at most 2 over 20 seeds | 0 over 20 seeds at commit 5e0d26e (the final reference model), and the untouched beams of every seed identical in every field but the coincidence count and the vetoed, triggered and unknown-count flags (reference model, reduced size, 40 blocks per seed, records from 5 sigma). 1.1 minutes with JOBS=6 | `make robustness` |
-| Robustness seeds 1 and 2 through the RTL | record for record against the model | both matched at commit f7a2ab2 (the final RTL) at the full-load pace (360 idle cycles after each frame): 5 of 5 and 6 of 6 records, 100 and 97 counters equal, no trigger message expected. Only the lossy run of each seed goes through the RTL (reduced size, 40 blocks) | `make robustness-rtl` |
-| Latency of the trigger | within 20 ms | 11.36 ms at the worst position at commit f7a2ab2 (the final RTL, also 11.36 ms at 5e0d26e): fill 8.43 ms (421,690 simulated cycles scaled by 8 to the full chip's per-beam input rate), processing 0.44 ms (simulated at the throughput size and full-load pace, 140 cycles fewer than at commit 6d94e11), 2.48 ms computed for the beam-blocks of the other 28 beams at the measured stage-2 spacing of 35,485 cycles (cold start) | `make latency` |
+| Robustness seeds 1 and 2 through the RTL | record for record against the model | both matched at commit f7a2ab2 (before the registered partition cuts of pmt_sb1 and the input stage of pmt_mem, and not run since) at the full-load pace (360 idle cycles after each frame): 5 of 5 and 6 of 6 records, 100 and 97 counters equal, no trigger message expected. Only the lossy run of each seed goes through the RTL (reduced size, 40 blocks) | `make robustness-rtl` |
+| Latency of the trigger | within 20 ms | 11.36 ms at the worst position at commit f7a2ab2 (before the registered partition cuts of pmt_sb1 and the input stage of pmt_mem, and not measured since; also 11.36 ms at 5e0d26e): fill 8.43 ms (421,690 simulated cycles scaled by 8 to the full chip's per-beam input rate), processing 0.44 ms (simulated at the throughput size and full-load pace, 140 cycles fewer than at commit 6d94e11), 2.48 ms computed for the beam-blocks of the other 28 beams at the measured stage-2 spacing of 35,485 cycles (cold start) | `make latency` |
 | Delay tables against the cold-plasma law | (no target) | mean error 0.240 samples, 76.0 % of channels exact, worst 1 sample at full size; 0.272 samples, 72.8 %, worst 2 at the reduced size | `make test-tables_selftest` |
 | Coverage of lines and branches per unit, cover points | 90 % in every unit, every cover point | every unit over 90 % at commit a1542b1: lines 99.1 % and branches 98.3 % over the design, lowest pmt_dma with 94.8 % of lines and 93.4 % of branches, pmt_rob 99.3 % and 98.5 %; 128 of 135 cover points hit, the other 7 excluded with their reasons; the two build-option tests and perf_throughput, sb2_throughput and box_full are built without coverage, each with its reason in the exclusions, and testbench and checker files carry no line points | `make coverage` |
 | Formal proofs | proved at small sizes | 10 proofs, all passed and all unbounded (induction) at commit a1542b1: SECDED at 13, 32 and 64 data bits with zero, one and two flipped bits, the FIFO at depths 2 and 3, the round-robin arbiter, pmt_dma's record input never stalled and its record credits held to the FIFO's room (credits_match_room, credited_record_taken), the outstanding-read limit of a read port (with its burst count stated as the port's own, design review DR-49), reorder buffer ownership, and the asynchronous FIFO with both clocks and both resets free at every step and a free delay on each synchronizer bit (no entry read that was not written since the last reset of both sides, order kept, nothing read twice). Nine run abc pdr. The asynchronous FIFO proof, in which each clock is the enable of its flops on the solver clock, runs pdr on its five properties joined into one output and passed at commit 0e97745 in 0.9 CPU-minutes (53 s, 50 to 73 s in four runs on a shared machine), against 13.7 CPU-minutes under SymbiYosys's multiclock option with scorr, dc2 and dretime ahead of pdr at commit 0e9fefb on the same machine. Both figures are from `make formal-async_fifo.unbounded` | `make formal` |
