@@ -157,7 +157,7 @@ final one. Each names the command that measured it.
 | Static timing of pmt_top at the reduced size, slow corner, 15 % margin | every path meets 400 MHz | every unit meets inside pmt_top at commit a1542b1, worst u_rob 498 ps, then u_csr 535 ps and u_sb2 590 ps, 52,494 buffers. Buffering and timing took 10.7 minutes in 2.6 GB | `make synth` |
 | Static timing at full size, slow corner, 15 % margin | every path meets 400 MHz | every unit meets at commit a1542b1, worst u_rob 414 ps (57 levels, flop to flop inside the reorder window), then u_csr 494 ps and u_sb2 567 ps, every other unit 591 ps or more. 1,010,374 cells and 117,057 flops before buffering, 110,554 buffers. Buffering and timing took 23.4 minutes in 4.6 GB, and the whole make synth took 70 minutes with JOBS=2 beside layouts and CI, at most 4.8 GB | `make synth` |
 | On-chip memory at full size, with check bits | about 75 Mbit (plan) | 76.14 Mbit in RAM wrappers at commit a1542b1 (76,138,194 bits), 1.02 times the plan: pmt_box 62.17 (boxcar history 60.82), pmt_rob 5.06 (pool 5.01), pmt_sb1 4.04, pmt_nrm 2.02, pmt_sb2 1.48, pmt_coi 0.83, pmt_csr 0.44, pmt_cnd 0.10 and pmt_mem 0.01. They tile onto 11,257 fakeregfile macros of 3.08 mm2 in all | `make synth` |
-| Layout, block by block at the reduced size | every block routed, no DRC, no negative setup or hold slack at WC and BC | make pnr does not pass. The blocks were run one by one with PNR_UNITS on the flow of this tree, in which unit-to-unit port delays refer to the clock at a register of the unit (Synthesis and Layout Flow, section 1), with MALLOC_ARENA_MAX=2 in the environment from the detailed routing of pmt_box.snr_high on. pmt_box.snr_high and pmt_box.snr_low pass (commit e225b5c, their final RTL): every net routed, 0 router DRC violations, worst setup slack 32.5 and 72.5 ps at WC, worst hold slack 46.6 and 46.8 ps at BC, 30,144 and 35,201 instances, 3,681 and 4,320 um2, 42 % utilization, 54.3 and 59.1 mW, 1.1 and 1.5 hours on four threads, at most 8.9 and 10.1 GB. pmt_sb2 (commit d36e88a, at 25 % utilization) reached detailed routing, where its first run was ended by the kernel for memory beside another routing run, and its second run had not finished when these figures were written. pmt_coi (commit 57656f9, its final RTL) routed every net with 0 router DRC violations but fails the power-grid check of the flow's final report, so the run writes no final figures. 98 filler and end-cap instances, in row pieces 4 um wide between two macros just below and above them, reach no power stripe, because the stripe of that channel spans only the height of the macros. With that check left out in a copy of the run, it meets setup by 190.8 ps at WC and hold by 33.9 ps at BC (53,664 instances, 14,687 um2, 44 % utilization, 83.5 mW). It took 2.1 hours, and detailed routing on four threads took 17.9 GB. pmt_csr (commit 57656f9) did not finish. At global routing, hold repair inserted 3,845 buffers in 78 minutes for 2,607 endpoints, most of them register outputs that must hold for 5 % of the period after the clock at the unit register, and the incremental global routing after it was stopped after 80 more minutes. pmt_box.core (commit e225b5c, at 25 % utilization) reached the end of global routing with 584.7 ps of negative setup slack at WC (TNS -19,056 ps) on the partial sums of the boxcar history, whose 136 macros spread over a die 415 um wide, and was not routed. pmt_sb1.tiles (commit d36e88a, at 22 %) reached global routing and was stopped there to leave memory for the routing of pmt_sb2. The macro placer found no packing for the 184 macros of pmt_sb1.lanes at 23 % either (commit d36e88a). pmt_sb1.core and pmt_nrm were not started. The partitions of pmt_mem were not laid out, because their cut is not registered. pmt_ing, pmt_dma, pmt_cnd and pmt_rob were not laid out again with this flow. With the port delays referred to the ideal clock edge they had passed: pmt_ing at commit bebee64 (18,024 cells), pmt_dma at bd8a034 (23,156 cells) and pmt_cnd at 1af7cba (41,362 cells) with a 2 um macro halo, and pmt_rob at its final RTL 1578860 (62,661 instances, worst setup slack 21.8 ps at WC, worst hold slack 43.7 ps at BC, 20.5 GB in detailed routing on six threads). Against the ideal edge, hold repair filled the registered unit-to-unit inputs of pmt_coi and pmt_csr with delay buffers until CTS stopped at its buffer limit | `make pnr` |
+| Layout, block by block at the reduced size | every block routed, no DRC, no negative setup or hold slack at WC and BC | make pnr does not pass. The blocks were run one by one with PNR_UNITS on the flow of this tree, in which unit-to-unit port delays refer to the clock at a register of the unit (Synthesis and Layout Flow, section 1), with MALLOC_ARENA_MAX=2 in the environment from the detailed routing of pmt_box.snr_high on. pmt_box.snr_high and pmt_box.snr_low pass (commit e225b5c, their final RTL): every net routed, 0 router DRC violations, worst setup slack 32.5 and 72.5 ps at WC, worst hold slack 46.6 and 46.8 ps at BC, 30,144 and 35,201 instances, 3,681 and 4,320 um2, 42 % utilization, 54.3 and 59.1 mW, 1.1 and 1.5 hours on four threads, at most 8.9 and 10.1 GB. pmt_sb2 (commit d36e88a, at 25 % utilization) met timing at the end of global routing (setup slack 214.9 ps at WC, hold slack 49.7 ps) but was ended by the kernel for memory in detailed routing twice: beside another routing run at 14.5 GB, and alone at 24.3 GB on four threads, 40 % into the first iteration with 3,373 violations. pmt_coi (commit 57656f9, its final RTL) routed every net with 0 router DRC violations but fails the power-grid check of the flow's final report, so the run writes no final figures. 98 filler and end-cap instances, in row pieces 4 um wide between two macros just below and above them, reach no power stripe, because the stripe of that channel spans only the height of the macros. With that check left out in a copy of the run, it meets setup by 190.8 ps at WC and hold by 33.9 ps at BC (53,664 instances, 14,687 um2, 44 % utilization, 83.5 mW). It took 2.1 hours, and detailed routing on four threads took 17.9 GB. pmt_csr (commit 57656f9) did not finish. At global routing, hold repair inserted 3,845 buffers in 78 minutes for 2,607 endpoints, most of them register outputs that must hold for 5 % of the period after the clock at the unit register, and the incremental global routing after it was stopped after 80 more minutes. pmt_box.core (commit e225b5c, at 25 % utilization) reached the end of global routing with 584.7 ps of negative setup slack at WC (TNS -19,056 ps) on the partial sums of the boxcar history, whose 136 macros spread over a die 415 um wide, and was not routed. pmt_sb1.tiles (commit d36e88a, at 22 %) reached global routing and was stopped there to leave memory for the routing of pmt_sb2. The macro placer found no packing for the 184 macros of pmt_sb1.lanes at 23 % either (commit d36e88a). pmt_sb1.core and pmt_nrm were not started. The partitions of pmt_mem were not laid out, because their cut is not registered. pmt_ing, pmt_dma, pmt_cnd and pmt_rob were not laid out again with this flow. With the port delays referred to the ideal clock edge they had passed: pmt_ing at commit bebee64 (18,024 cells), pmt_dma at bd8a034 (23,156 cells) and pmt_cnd at 1af7cba (41,362 cells) with a 2 um macro halo, and pmt_rob at its final RTL 1578860 (62,661 instances, worst setup slack 21.8 ps at WC, worst hold slack 43.7 ps at BC, 20.5 GB in detailed routing on six threads). Against the ideal edge, hold repair filled the registered unit-to-unit inputs of pmt_coi and pmt_csr with delay buffers until CTS stopped at its buffer limit | `make pnr` |
 | Netlist runs of every unit | every control output known after reset from X; one top-level test passes | In the buffered netlists of make synth-unit for the RTL of commit 4d05634, every net that a cell reads has a driver in all eleven units, and reset from X (Icarus, ASAP7 cell models, 512 cycles) leaves every control output known in ten of them. pmt_ing fails as a known issue. Its s_axis_mac_tready is X in every cycle after reset, because the handshake phase flops of pmt_async_fifo (write_phase, read_phase) have no reset and keep their X. top_pulses passes against the model (11 of 11 records, 97 counters equal) with the netlist of each of the eleven units in place of its RTL inside pmt_top, each run 1 to 2.5 minutes after a build of 5 to 15 minutes. The netlist of pmt_box in that run was synthesized before wires joined inside a module were given buffers, with the same cells and no undriven net. After the later changes, the six units whose RTL changed since (pmt_csr, pmt_nrm, pmt_sb2, pmt_box, pmt_sb1 and pmt_mem) were synthesized again at commit 5e0d26e (the final RTL of the first four), and each passed the driver check, the reset run from X and top_pulses (11 of 11 records, 97 counters equal). pmt_sb1 at commit ef85135 and pmt_mem at commit a1542b1 (their final RTL) were synthesized again and passed the same three runs (pmt_mem with 11 of 11 records and 97 counters equal). The laid-out netlist of pmt_rob on its final RTL (the layout of the layout row, NETLIST_FROM=pnr) passed the same three runs (11 of 11 records, 97 counters equal), with the models of the RAM macros that a laid-out netlist instantiates. The other laid-out units were not run as laid-out netlists, and pmt_top was not run as a whole netlist | `make netlist-reset netlist-test` |
 
 The cells of each unit at the reduced size, after buffering, are listed in the following table (`make
@@ -252,7 +252,7 @@ Each line gives the issue and its reason.
   unit-to-unit output costs a delay buffer chain on each registered output bit, and pmt_csr drives several
   thousand configuration bits. pmt_box.core misses setup by 584.7 ps at global routing, because the low
   utilization that lets its 136 history macros be packed spreads them over the die. The macro placer found
-  no packing for pmt_sb1.lanes at 23 % utilization. pmt_sb1.tiles, pmt_sb1.core, pmt_nrm and the partitions
+  no packing for pmt_sb1.lanes at 23 % utilization. The detailed routing of pmt_sb2 ran out of the 24 GB machine on four threads. pmt_sb1.tiles, pmt_sb1.core, pmt_nrm and the partitions
   of pmt_mem were not laid out, and pmt_ing, pmt_dma, pmt_cnd and pmt_rob were laid out only with the earlier
   port delays. Detailed routing of a block of 35,000 to 55,000 instances takes 10 to 18 GB on four threads,
   so one routes at a time on a 24 GB machine, and a plain make pnr of all 16 blocks takes more than a day.
