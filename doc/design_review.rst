@@ -401,5 +401,5 @@ run on the design in this repository. A finding whose covering test does not exi
    * - DR-73
      - At 40 % utilization the macros of pmt_box.core, pmt_sb2 and the pmt_sb1 partitions take 80 to 92 % of the floorplan once their 4 um halos are counted, and the macro placer finds no packing. At 25 %, pmt_box.core places but misses setup by 584.7 ps at global routing on the history partial sums, whose macros spread over the die.
      - serious
-     - Those blocks are floorplanned at 22 to 25 % utilization (Synthesis and Layout Flow, section 3). The setup miss of pmt_box.core is open, pmt_sb1.lanes finds no packing at 23 %, pmt_sb2 at 25 % ran out of the 24 GB machine in detailed routing, and a power stripe for row pieces between macros, which pmt_coi's final power-grid check found unconnected.
+     - Those blocks are floorplanned at 22 to 25 % utilization (Synthesis and Layout Flow, section 3). Open: the setup miss of pmt_box.core, no packing for pmt_sb1.lanes at 23 %, the memory of pmt_sb2's detailed routing (over 24 GB at 25 %), and a power stripe for the row pieces between macros that pmt_coi's final power-grid check found unconnected.
      - make pnr (pmt_box.core, pmt_sb2, pmt_sb1.lanes, pmt_coi); the misses are known issues
